@@ -1,0 +1,475 @@
+==========================================
+Gauley-TOE Interface Specification
+==========================================
+
+1 Overview
+==========
+
+Gauley-TOE terminates TCP order-entry sessions to one venue over one or two
+25GBASE-R ports. Everything runs on one clock, ``clk``, at 390.625 MHz
+(2.56 ns). Each port carries 64 bits of XGMII data and 8 control bits per
+cycle, so one cycle holds eight byte lanes of 0.32 ns each.
+
+Two builds ship from one source. The top-level parameter ``SMALL`` selects
+the build, and every other size follows from it.
+
+.. table:: Build sizes
+
+   =========================== =========== ===========
+   Parameter                   Large build Small build
+   =========================== =========== ===========
+   ``SMALL``                   0           1
+   Ports                       2           1
+   Sessions                    64          8
+   Retransmit store            256 KiB     32 KiB
+   Out-of-order store          16 KiB      4 KiB
+   Order table entries         4,096       512
+   =========================== =========== ===========
+
+In this document a cycle number is counted in rising edges of ``clk``. A
+transfer "in cycle n" is sampled at the end of cycle n. The cycle in which
+an arm handshake completes is cycle 0 of that order.
+
+2 Ports
+=======
+
+2.1 Clock, reset and time
+-------------------------
+
+The following table lists the global ports.
+
+============ ===== ====== ================================================
+Port         Dir   Width  Description
+============ ===== ====== ================================================
+clk          in    1      Core clock, 390.625 MHz
+rst_n        in    1      Asynchronous reset, active low
+time_in      in    94     IEEE 1588 time of the current cycle:
+                          ``sec`` [93:46], ``ns`` [45:16], ``frac``
+                          [15:0] in units of 2^-16 ns
+irq          out   1      Level interrupt, see the register section
+============ ===== ====== ================================================
+
+2.2 XGMII
+---------
+
+Each port ``p`` has one receive and one transmit XGMII lane set. Lane ``i``
+is ``data[8i+7:8i]`` with control bit ``ctrl[i]``. The control characters are
+idle (0x07), start (0xFB), terminate (0xFD) and error (0xFE). A start is only
+ever placed in lane 0 or lane 4.
+
+================= ===== ========== ==========================================
+Port              Dir   Width      Description
+================= ===== ========== ==========================================
+xgmii_rx_data     in    P x 64     Receive data per port
+xgmii_rx_ctrl     in    P x 8      Receive control per port
+xgmii_tx_data     out   P x 64     Transmit data per port
+xgmii_tx_ctrl     out   P x 8      Transmit control per port
+================= ===== ========== ==========================================
+
+2.3 Order-request port
+----------------------
+
+The order-request port arms an order, supplies its late fields and decides
+it. Structure layouts are given in section 3.
+
+================= ===== ========================================================
+Port              Dir   Description
+================= ===== ========================================================
+ord_arm_valid     in    Arm request
+ord_arm_ready     out   Arm accepted when both are high
+ord_arm           in    ``session`` [6], ``tpl`` [4], ``clid`` [64],
+                        ``orig_clid`` [64]
+ord_late_valid    in    Late fields, no ready
+ord_late          in    ``session`` [6], ``price`` [64], ``qty`` [32]
+ord_go_valid      in    Go or abort, no ready
+ord_go            in    ``session`` [6], ``abort`` [1]
+ord_refuse_valid  out   Arm refused, one cycle
+ord_refuse        out   ``session`` [6], ``cause`` [4]
+ord_start_valid   out   Start character of an order is on the wire
+ord_start         out   ``session``, ``port``, ``lane4``, ``tagged``, ``ts`` [94]
+ord_status_valid  out   Order committed or aborted, one cycle
+ord_status        out   ``session``, ``status`` [3], ``clid``, ``vseq`` [32],
+                        ``ts`` [94]
+ord_evt_valid     out   Order-table event, no ready
+ord_evt           out   ``session``, ``kind`` [3], ``clid``, ``leaves`` [32],
+                        ``fill_qty`` [32], ``fill_price`` [64]
+================= ===== ========================================================
+
+2.4 Decoded-message streams
+---------------------------
+
+Each port has one AXI4-Stream master without TREADY, because the wire
+cannot be stalled.
+
+============ ===== ======== ====================================================
+Port         Dir   Width    Description
+============ ===== ======== ====================================================
+dec_tvalid   out   P        Transfer valid
+dec_tdata    out   P x 64   Payload bytes in their wire lanes
+dec_tkeep    out   P x 8    Lanes holding delivered payload bytes
+dec_tlast    out   P        Last transfer of a delivered segment
+dec_tuser    out   P x 136  See section 4.3
+============ ===== ======== ====================================================
+
+2.5 Host queues
+---------------
+
+The host receive queue is an AXI4-Stream master and the host transmit queue
+an AXI4-Stream slave, both 64 bits wide with TKEEP and TLAST. Host receive
+TUSER carries ``port`` [1], ``reason`` [3] and ``ts`` [94] and is valid on
+every transfer of a frame. Host transmit TUSER carries the destination
+``port`` and is sampled on the first transfer of a frame.
+
+2.6 AXI4-Lite
+-------------
+
+The AXI4-Lite slave has a 16-bit byte address and 32-bit data
+(``s_axil_*``, without PROT). Unmapped addresses answer SLVERR.
+
+3 Order-request port
+====================
+
+3.1 Arm
+-------
+
+An arm names the session, a message template and the client order ID, and
+for a cancel or replace the original client order ID. The template's type
+byte decides the kind: new order (0x4E), cancel (0x58) or replace (0x52).
+``ord_arm_ready`` is low while the engine is in reset or clearing its RAMs,
+and high otherwise. Arms are never back-pressured for another reason. A
+refusal is reported in cycle 3 and an accepted arm reports no event until
+its start.
+
+The arm checks are evaluated in cycles 1 and 2. Their causes, in order of
+priority:
+
+================= ====== =======================================================
+Cause             Code   Condition
+================= ====== =======================================================
+SESSION           1      Session not ESTABLISHED and logged in, the lost-order
+                         sweep after login not finished, or after an RTO
+                         SND.UNA has not passed the recovery point
+TEMPLATE          2      Template type is not new order, cancel or replace
+PORT_BUSY         3      The session's port already has a waiting order
+UNDECIDED         4      The session has an undecided order
+SEND_LIMIT        5      SND.NXT plus the message length exceeds the send limit
+THROTTLE          6      N admissions already inside the last W cycles
+DUP_ID            7      New ID already in the order table
+UNKNOWN_ORIG      8      Cancel or replace of an ID not in the table
+SET_FULL          9      No free way in the new ID's set
+================= ====== =======================================================
+
+A refused arm holds no reservation after its refusal cycle.
+
+3.2 Arm to wire
+---------------
+
+On an idle port the start character of an accepted order is on
+``xgmii_tx`` in cycle 4, in lane 0. A port is idle when no frame is granted
+or on the wire and at least 12 idle bytes have been sent since the last
+terminate. From cycle 0 no lower-priority frame is granted on the session's
+port until the order is granted. On a busy port the start character leaves
+within 40 cycles of cycle 0.
+
+Let ``s`` be the cycle in which the start character is on ``xgmii_tx``.
+``ord_start`` is reported in cycle ``s + 1`` with the transmit timestamp.
+
+3.3 Late fields, go and abort
+-----------------------------
+
+Late fields, go and abort name a session with an undecided order and can
+be presented from cycle 1 of the order. The deadlines are counted from
+``s``. Let ``N`` be the frame length in bytes from the destination address
+up to the FCS (54 plus 4 if tagged, plus the message length), and let
+``F = s + 1 + floor((N + 4*lane4) / 8)``, which is the cycle in which the
+first FCS byte is on ``xgmii_tx``.
+
+The deadlines by VLAN tag and start lane are:
+
+======== ========== ======================= =========================
+Tagged   Start lane Last late-field cycle   Last go or abort cycle
+======== ========== ======================= =========================
+no       0          s + 3                   F - 2
+yes      0          s + 3                   F - 2
+no       4          s + 3                   F - 2
+yes      4          s + 3                   F - 2
+======== ========== ======================= =========================
+
+On an idle port ``s`` is cycle 4, so late fields are accepted up to cycle 7.
+An order whose late fields or go have not arrived by their deadline is
+aborted. A cancel carries no late fields and needs only go.
+
+At its go deadline the order is checked once more against the send limit
+and the login state. An order that passes ends with a good FCS and is
+committed. Otherwise, or on abort, the frame ends with an error character in
+place of the terminate, consumes no sequence space and never reaches the
+retransmit store. ``ord_status`` reports the outcome one cycle after the
+decision.
+
+================== ====== ================================================
+Status             Code   Meaning
+================== ====== ================================================
+SENT               0      Committed with venue sequence ``vseq``
+ABORT_STRATEGY     1      Abort received
+ABORT_LATE         2      Late fields missed their deadline
+ABORT_GO           3      Go missed its deadline
+ABORT_SEND_LIMIT   4      Send limit failed at the go deadline
+ABORT_SESSION      5      Session no longer logged in at the go deadline
+================== ====== ================================================
+
+3.4 Send limit
+--------------
+
+The send limit of a session is SND.UNA + min(cwnd, SND.WND, 4064). The
+4,064-byte term is the 4,096-byte retransmit ring less one 32-byte RAM word,
+so the merged tail word of an append never shares a RAM word with SND.UNA.
+Every frame that carries new data (orders, login, logout, heartbeat) must
+end at or below the send limit.
+
+4 Receive path
+==============
+
+4.1 Receive latency
+-------------------
+
+A payload byte that is on ``xgmii_rx`` in cycle ``c`` is on ``dec_tdata`` in
+cycle ``c + 5``, in the same lane, for every frame, start lane and tag.
+
+4.2 Commit and kill
+-------------------
+
+Let ``t`` be the cycle in which a frame's terminate character is on
+``xgmii_rx``. The engine commits or kills the frame internally in cycle
+``t + 3``. On the stream, the segment's commit or kill mark appears no later
+than cycle ``t + 8``, which is 3 cycles after the terminate beat's lanes
+reach the stream. The mark is carried on the segment's last data transfer
+when the result is known in time, and otherwise on one null transfer
+(TKEEP zero, TLAST high).
+
+4.3 Decoded-message TUSER
+-------------------------
+
+TUSER is the packed structure below, listed from the most significant bit.
+
+============= ======= ==========================================================
+Field         Width   Meaning
+============= ======= ==========================================================
+session       6       Session of the segment
+seg_first     1       First transfer of a delivered segment, ``ts`` valid
+msg_start     8       Lane holds the first byte of a message
+msg_end       8       Lane holds the last byte of a message
+end_type      3 x 8   Types of the messages ending in this transfer, in lane
+                      order, element 0 at bits [7:0]
+commit        1       Segment committed (on the TLAST transfer)
+kill          1       Segment killed (on the TLAST transfer)
+drained       1       Bytes come from the out-of-order store
+frame_err     1       A framing error was found in this segment
+ts            94      Receive timestamp of the frame
+============= ======= ==========================================================
+
+4.4 Timestamps
+--------------
+
+A frame's timestamp is the value of ``time_in`` in the cycle of its start
+character, plus the lane offset below, plus the port's offset for that
+direction, with the nanosecond field wrapped into seconds at 10^9.
+
+========== ============ ================
+Start lane ns           frac (2^-16 ns)
+========== ============ ================
+0          0            0
+4          1            18350
+========== ============ ================
+
+5 Venue protocol
+================
+
+Every message starts with a 2-byte big-endian length that counts the bytes
+after it, followed by a 1-byte type and fixed fields. All integers are
+big-endian. Application messages are sequenced implicitly: the first
+sequenced message a side sends after the connection opens is number 1 unless
+login says otherwise, and each later one is the next number. Session
+messages are not sequenced.
+
+Messages sent by the engine:
+
+=========== ====== ====== ====== ===================================================
+Message     Type   Bytes  Seq'd  Fields (offset: width)
+=========== ====== ====== ====== ===================================================
+LOGIN       0x4C   15     no     3: user 8, 11: next expected inbound sequence 4
+LOGOUT      0x4F   3      no     none
+HEARTBEAT   0x48   3      no     none
+NEW_ORDER   0x4E   41     yes    3: clid 8, 11: symbol 8, 19: side 1, 20: tif 1,
+                                 21: account 8, 29: price 8, 37: qty 4
+CANCEL      0x58   19     yes    3: clid 8, 11: orig_clid 8
+REPLACE     0x52   31     yes    3: clid 8, 11: orig_clid 8, 19: price 8,
+                                 27: qty 4
+=========== ====== ====== ====== ===================================================
+
+Messages sent by the venue:
+
+============ ====== ====== ====== ==================================================
+Message      Type   Bytes  Seq'd  Fields (offset: width)
+============ ====== ====== ====== ==================================================
+LOGIN_ACCEPT 0x41   7      no     3: next expected sequence from the engine 4
+LOGIN_REJECT 0x4A   4      no     3: reason 1
+LOGOUT       0x4F   3      no     none
+HEARTBEAT    0x48   3      no     none
+ACK          0x4B   16     yes    3: clid 8, 11: leaves 4, 15: flags 1
+FILL         0x46   35     yes    3: clid 8, 11: fill qty 4, 15: fill price 8,
+                                  23: leaves 4, 27: exec id 8
+REJECT       0x55   12     yes    3: clid 8, 11: reason 1
+CANCEL_ACK   0x43   19     yes    3: clid 8, 11: leaves 4, 15: cancelled qty 4
+BULLETIN     0x42   512    yes    3: text 509
+============ ====== ====== ====== ==================================================
+
+A length that does not match its type, or an unknown type, is a framing
+error. The venue acknowledges a replace with an ACK of the new ID, which
+retires the original order. A CANCEL_ACK names the cancelled order. A REJECT
+names the rejected new order or replace; a rejected cancel is reported as a
+REJECT of the original order with a reason of 0x80 or above, and the original
+stays live.
+
+The login message carries the next inbound sequence number the engine
+expects, and the venue replays from it. LOGIN_ACCEPT carries the next
+sequence number the venue expects from the engine. Every order-table entry
+whose outbound sequence is at or above that number is reported lost and
+freed, and outbound numbering resumes from it.
+
+6 Registers
+===========
+
+All registers are 32 bits wide at 4-byte aligned byte addresses. A read or
+write of an address not listed answers SLVERR and has no effect. Bits not
+listed read as zero and are ignored on write. RO registers ignore writes
+and answer OKAY. W1C bits clear where a one is written.
+
+6.1 Global registers
+--------------------
+
+The following registers identify the block and carry its status.
+
+======= ==================== ==== =============================================
+Offset  Name                 Type Fields
+======= ==================== ==== =============================================
+0x0000  ID                   RO   0x4759_544F
+0x0004  VERSION              RO   0x0001_0000
+0x0008  BUILD                RO   [3:0] ports, [14:8] sessions, [31:16] order
+                                  table entries
+0x000C  STATUS               RO   [0] ready: start-up sweeps finished
+0x0010  IRQ_STATUS           W1C  [0] session event, [1] host frame received,
+                                  [2] host receive drop
+0x0014  IRQ_ENABLE           RW   Same bits as IRQ_STATUS. ``irq`` is the OR
+                                  of the enabled status bits
+0x0018  SESSION_EVENT_LO     W1C  [31:0] sessions 0 to 31 with a state change
+0x001C  SESSION_EVENT_HI     W1C  [31:0] sessions 32 to 63
+0x0020  TIME_RX_NS_0         RW   [29:0] port 0 receive offset, ns
+0x0024  TIME_RX_FRAC_0       RW   [15:0] port 0 receive offset, 2^-16 ns
+0x0028  TIME_TX_NS_0         RW   [29:0] port 0 transmit offset, ns
+0x002C  TIME_TX_FRAC_0       RW   [15:0] port 0 transmit offset, 2^-16 ns
+0x0030  TIME_RX_NS_1         RW   Port 1, as above (large build only)
+0x0034  TIME_RX_FRAC_1       RW
+0x0038  TIME_TX_NS_1         RW
+0x003C  TIME_TX_FRAC_1       RW
+======= ==================== ==== =============================================
+
+Time offsets must be below one second.
+
+6.2 Session configuration
+-------------------------
+
+Per-session configuration is written into one shadow set and applied to a
+session by a write to SHADOW_COMMIT. The commit takes effect between the
+session's frames. While it is pending, SHADOW_COMMIT[31] reads as one and
+writes to the shadow set and to SHADOW_COMMIT are held off (AWREADY low)
+until it completes. A configuration commit to a session that is not CLOSED
+changes only its timers and throttle.
+
+======= ==================== ==== =============================================
+Offset  Name                 Type Fields
+======= ==================== ==== =============================================
+0x0040  SHADOW_PORT          RW   [0] port of the session
+0x0044  SHADOW_ISS           RW   Initial send sequence number
+0x0048  SHADOW_MSS           RW   [15:0] MSS sent in the SYN, [19:16] receive
+                                  window scale
+0x004C  SHADOW_USER_HI       RW   Login user [63:32]
+0x0050  SHADOW_USER_LO       RW   Login user [31:0]
+0x0054  SHADOW_TIMERS        RW   [15:0] heartbeat interval in ms,
+                                  [31:16] venue silence timeout in ms
+0x0058  SHADOW_THROTTLE_N    RW   [4:0] N, 0 disables the throttle, at most 16
+0x005C  SHADOW_THROTTLE_W    RW   W in cycles of ``clk``
+0x0060  SHADOW_RTO           RW   [15:0] minimum RTO in ms, [19:16] retry limit
+0x0064  SHADOW_COMMIT        RW   Write [5:0] session with [31] set to commit.
+                                  Read [31] pending
+0x0068  SESSION_CMD          WO   [5:0] session, [9:8] command: 1 open,
+                                  2 close (logout then FIN), 3 reset (RST)
+======= ==================== ==== =============================================
+
+6.3 Templates and CAM
+---------------------
+
+A write to TPL_DATA writes header template word TPL_ADDR[11:8] of session
+TPL_ADDR[5:0] into every port's copy. A write to MTPL_DATA writes word
+MTPL_ADDR[13:8] of message template MTPL_ADDR[3:0]. A write to CAM_CTRL
+writes the CAM entry of the session named in it from CAM_REMOTE_IP,
+CAM_LOCAL_IP and CAM_PORTS. The word layout of header templates is given in
+the architecture document, section "Configuration writes".
+
+======= ==================== ==== =============================================
+Offset  Name                 Type Fields
+======= ==================== ==== =============================================
+0x0070  TPL_ADDR             RW   [5:0] session, [11:8] word
+0x0074  TPL_DATA             WO   Template word
+0x0078  MTPL_ADDR            RW   [3:0] template, [13:8] word
+0x007C  MTPL_DATA            WO   Message template word
+0x0080  CAM_REMOTE_IP        RW   Remote IP address
+0x0084  CAM_LOCAL_IP         RW   Local IP address
+0x0088  CAM_PORTS            RW   [31:16] remote TCP port, [15:0] local TCP port
+0x008C  CAM_CTRL             WO   [5:0] session, [8] receiving port,
+                                  [16] entry enable
+======= ==================== ==== =============================================
+
+6.4 Session status and counters
+-------------------------------
+
+SESSION_SELECT chooses the session that the status and counter registers
+show. Counters are 32 bits, wrap, and clear on reset only.
+
+======= ==================== ==== =============================================
+Offset  Name                 Type Fields
+======= ==================== ==== =============================================
+0x0100  SESSION_SELECT       RW   [5:0] session
+0x0104  SESSION_STATE        RO   [3:0] TCP state, [6:4] venue state,
+                                  [8] arms accepted
+0x0108  SESSION_SND_UNA      RO   SND.UNA
+0x010C  SESSION_SND_NXT      RO   SND.NXT
+0x0110  SESSION_OUT_VSEQ     RO   Next outbound venue sequence
+0x0114  SESSION_IN_VSEQ      RO   Inbound sequenced messages received
+0x0118  CNT_RETRANSMIT       RO   Retransmitted segments
+0x011C  CNT_ABORT            RO   Aborted orders
+0x0120  CNT_DROP             RO   Received segments dropped
+0x0124  CNT_CSUM_ERR         RO   Received segments with a bad checksum
+======= ==================== ==== =============================================
+
+The TCP state codes are CLOSED 0, SYN_SENT 1, ESTABLISHED 2, FIN_WAIT_1 3,
+FIN_WAIT_2 4, CLOSING 5, TIME_WAIT 6, CLOSE_WAIT 7 and LAST_ACK 8. The venue
+state codes are IDLE 0, LOGIN_SENT 1, SWEEP 2, LIVE 3 and LOGOUT_SENT 4.
+
+6.5 Port counters and host queues
+---------------------------------
+
+Port ``p`` counters start at 0x0200 + 0x40 * ``p``.
+
+======= ==================== ==== =============================================
+Offset  Name                 Type Fields
+======= ==================== ==== =============================================
++0x00   RX_GOOD              RO   Frames received with a good FCS
++0x04   RX_RUNT              RO   Frames under 64 bytes dropped
++0x08   RX_OVERSIZE          RO   Frames over 1518 (1522 tagged) dropped
++0x0C   RX_FCS               RO   Frames with a bad FCS dropped
++0x10   RX_ERROR             RO   Frames with an error character dropped
++0x14   RX_HOST              RO   Frames queued for the host
++0x18   RX_HOST_DROP         RO   Host frames dropped on a full queue
++0x1C   TX_FRAMES            RO   Frames sent with a good FCS
++0x20   TX_KILLED            RO   Frames ended with an error character
+======= ==================== ==== =============================================
