@@ -1,0 +1,94 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and the OpenROAD flow
+# =============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+
+# ---- Settings ---------------------------------------------------------------
+BUILD_DIR    ?= build
+TOP          ?= gy_toe
+LARGE_F      ?= rtl/gy_toe_large.f
+SMALL_F      ?= rtl/gy_toe_small.f
+MACRO_F      := rtl/macro/gy_macro.f
+WAIVERS      := rtl/lint_waivers.vlt
+KNOWN_ISSUES := dv/known_issues.txt
+RESULT_DIR   := $(BUILD_DIR)/results
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+
+# Build name, file list and value of the top parameter SMALL
+BUILDS      := large small
+flist_large := $(LARGE_F)
+flist_small := $(SMALL_F)
+small_large := 0
+small_small := 1
+
+# ---- Tests ------------------------------------------------------------------
+# Each fragment adds its test names to TEST_TARGETS. A test recipe runs
+# scripts/run_test.sh, which records PASS or FAIL under RESULT_DIR.
+TEST_TARGETS :=
+RUN_TEST     := scripts/run_test.sh
+
+include $(sort $(wildcard dv/*/test.mk))
+
+.PHONY: all lint elab test model synth pnr clean $(TEST_TARGETS)
+
+all: lint elab test
+
+test: $(TEST_TARGETS)
+	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(TEST_TARGETS)
+
+# ---- Lint -------------------------------------------------------------------
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GSMALL=$(small_$*) \
+	  $(WAIVERS) -f $(MACRO_F) -f $(flist_$*)
+
+lint-slang-%:
+	$(SLANG) --quiet -Werror --top $(TOP) -G SMALL=$(small_$*) \
+	  -f $(MACRO_F) -f $(flist_$*)
+
+# ---- Elaboration ------------------------------------------------------------
+# A run passes only when scripts/elab_check.py accepts every line of its
+# output and check report and finds no undriven bit in the netlist.
+ELAB_DIR := $(BUILD_DIR)/elab
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(ELAB_DIR)
+	@rm -f $(ELAB_DIR)/$*.*
+	@GY_TOP=$(TOP) GY_SMALL=$(small_$*) GY_FLISTS="$(MACRO_F) $(flist_$*)" \
+	  GY_CHECK_LOG=$(ELAB_DIR)/$*.check GY_NETLIST=$(ELAB_DIR)/$*.json \
+	  $(YOSYS) -q -l $(ELAB_DIR)/$*.log -c syn/elab.tcl > $(ELAB_DIR)/$*.quiet 2>&1 \
+	  || echo "yosys exit status $$?" >> $(ELAB_DIR)/$*.quiet
+	@$(PYTHON) scripts/elab_check.py $* $(ELAB_DIR)/$*.quiet $(ELAB_DIR)/$*.log \
+	  $(ELAB_DIR)/$*.check $(ELAB_DIR)/$*.json
+
+# ---- Models -----------------------------------------------------------------
+model:
+	bash model/run.sh
+
+# ---- OpenROAD flow ----------------------------------------------------------
+# synth runs the large build, and pnr lays out the small build.
+ORFS_DIR = $(abspath $(BUILD_DIR))/orfs
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(ORFS_DIR)/large GY_SMALL=0 synth
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(ORFS_DIR)/small GY_SMALL=1 finish
+
+# ---- Clean ------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD_DIR)

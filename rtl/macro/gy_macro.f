@@ -1,0 +1,15 @@
+// ASAP7 macro simulation models, left out of synthesis where the macros are black boxes
+rtl/macro/fakeram7_128x64.sv
+rtl/macro/fakeram7_2048x39.sv
+rtl/macro/fakeram7_256x256.sv
+rtl/macro/fakeram7_256x32.sv
+rtl/macro/fakeram7_256x34.sv
+rtl/macro/fakeram7_64x21.sv
+rtl/macro/fakeram7_64x25.sv
+rtl/macro/fakeram7_64x256.sv
+rtl/macro/fakeram7_64x28.sv
+rtl/macro/fakeregfile_128x64.sv
+rtl/macro/fakeregfile_32x46.sv
+rtl/macro/fakeregfile_64x64.sv
+rtl/macro/gy_fakeram_model.sv
+rtl/macro/gy_fakeregfile_model.sv
