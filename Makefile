@@ -34,7 +34,7 @@ small_small := 1
 TEST_TARGETS :=
 RUN_TEST     := scripts/run_test.sh
 
-include $(sort $(wildcard dv/*/test.mk))
+include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 
 .PHONY: all lint elab test model synth pnr clean $(TEST_TARGETS)
 

@@ -288,8 +288,10 @@ package gy_pkg;
     GY_HOST_OTHER
   } gy_host_e;
 
-  // gy_rxparse header summary, valid at least one cycle before the first
-  // payload beat of the same frame leaves gy_rxparse
+  // gy_rxparse header summary. The pulse comes at least one cycle before the
+  // first payload beat of the frame leaves gy_rxparse. The window is valid
+  // from the cycle after the pulse, and the MSS and window-scale options from
+  // the frame's verdict. Every field is held until the next pulse.
   typedef struct packed {
     logic        valid;
     logic        hit;
