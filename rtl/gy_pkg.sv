@@ -335,6 +335,17 @@ package gy_pkg;
     gy_host_e   host;
   } gy_rx_verdict_t;
 
+  // gy_frame commit FIFO room, free entries after every record already
+  // written, registered. gy_tcprx accepts a segment only when the most
+  // records its payload can make fit both counts.
+  localparam int unsigned GY_FRAME_APP_RECS  = 128;
+  localparam int unsigned GY_FRAME_SES_RECS  = 8;
+
+  typedef struct packed {
+    logic [7:0] app;
+    logic [3:0] ses;
+  } gy_room_t;
+
   // gy_tcprx to gy_frame, accepted in-order payload lanes only
   typedef struct packed {
     logic        valid;

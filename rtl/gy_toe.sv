@@ -139,6 +139,7 @@ module gy_toe
   gy_rx_hdr_t [PORTS-1:0]                  rxparse_tcprx_hdr;
   gy_rx_verdict_t [PORTS-1:0]              rxparse_verdict;
   gy_acc_beat_t [PORTS-1:0]                tcprx_frame_beat;
+  gy_room_t [PORTS-1:0]                    frame_tcprx_room;
   logic                                    tcprx_frame_clear_valid;
   gy_sess_t                                tcprx_frame_clear_session;
   gy_rx_seg_t [PORTS-1:0]                  tcprx_session_seg;
@@ -268,6 +269,7 @@ module gy_toe
       .tcprx_frame_clear_valid   (tcprx_frame_clear_valid),
       .tcprx_frame_clear_session (tcprx_frame_clear_session),
       .time_frame_rx_ts          (time_frame_rx_ts[p]),
+      .frame_tcprx_room          (frame_tcprx_room[p]),
       .dec_tvalid                (dec_tvalid[p]),
       .dec_tdata                 (dec_tdata[p]),
       .dec_tkeep                 (dec_tkeep[p]),
@@ -343,6 +345,8 @@ module gy_toe
     .rxparse_tcprx_hdr           (rxparse_tcprx_hdr),
     .rxparse_verdict             (rxparse_verdict),
     .session_hot                 (session_hot),
+    .csr_session_cfg             (csr_session_cfg),
+    .frame_tcprx_room            (frame_tcprx_room),
     .session_tcprx_reset_valid   (session_tcprx_reset_valid),
     .session_tcprx_reset_session (session_tcprx_reset_session),
     .tcprx_frame_beat            (tcprx_frame_beat),

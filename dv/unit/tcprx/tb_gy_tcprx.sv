@@ -1,0 +1,693 @@
+// =============================================================================
+// tb_gy_tcprx.sv : Directed smoke tests of the acceptance lanes
+// =============================================================================
+
+module tb_gy_tcprx;
+
+  import gy_pkg::*;
+
+  localparam int unsigned PORTS = 2;
+  localparam int unsigned SESSIONS = 8;
+  localparam int unsigned WND = 65535;
+  localparam int unsigned FULL_SEG = 536;
+
+  // ---- Clock and reset -------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // ---- Unit ------------------------------------------------------------------
+
+  gy_rxp_beat_t   [   PORTS-1:0] rxparse_tcprx_beat;
+  gy_rx_hdr_t     [   PORTS-1:0] rxparse_tcprx_hdr;
+  gy_rx_verdict_t [   PORTS-1:0] rxparse_verdict;
+  gy_sess_hot_t   [SESSIONS-1:0] session_hot;
+  logic                          session_tcprx_reset_valid;
+  gy_sess_t                      session_tcprx_reset_session;
+  gy_acc_beat_t   [   PORTS-1:0] tcprx_frame_beat;
+  logic                          tcprx_frame_clear_valid;
+  gy_sess_t                      tcprx_frame_clear_session;
+  gy_rx_seg_t     [   PORTS-1:0] tcprx_session_seg;
+  gy_sess_t       [   PORTS-1:0] txspec_tcprx_rcv_session;
+  gy_rcv_rsp_t    [   PORTS-1:0] tcprx_txspec_rcv;
+  logic           [SESSIONS-1:0] tcprx_txsched_ack_req;
+  gy_tx_commit_t  [   PORTS-1:0] txspec_commit;
+  logic                          time_us_tick;
+  gy_cnt_evt_t    [   PORTS-1:0] tcprx_csr_cnt;
+  logic                          tcprx_init_done;
+
+  gy_tcprx #(
+      .PORTS    (PORTS),
+      .SESSIONS (SESSIONS),
+      .OOO_BYTES(GY_SMALL_OOO_BYTES)
+  ) u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .rxparse_tcprx_beat         (rxparse_tcprx_beat),
+      .rxparse_tcprx_hdr          (rxparse_tcprx_hdr),
+      .rxparse_verdict            (rxparse_verdict),
+      .session_hot                (session_hot),
+      .session_tcprx_reset_valid  (session_tcprx_reset_valid),
+      .session_tcprx_reset_session(session_tcprx_reset_session),
+      .tcprx_frame_beat           (tcprx_frame_beat),
+      .tcprx_frame_clear_valid    (tcprx_frame_clear_valid),
+      .tcprx_frame_clear_session  (tcprx_frame_clear_session),
+      .tcprx_session_seg          (tcprx_session_seg),
+      .txspec_tcprx_rcv_session   (txspec_tcprx_rcv_session),
+      .tcprx_txspec_rcv           (tcprx_txspec_rcv),
+      .tcprx_txsched_ack_req      (tcprx_txsched_ack_req),
+      .txspec_commit              (txspec_commit),
+      .time_us_tick               (time_us_tick),
+      .tcprx_csr_cnt              (tcprx_csr_cnt),
+      .tcprx_init_done            (tcprx_init_done)
+  );
+
+  // ---- Cycle count and monitors ----------------------------------------------
+  // Inputs change and outputs are sampled on the falling edge. An input set
+  // in cycle n is registered at the rising edge that ends it, so a one-stage
+  // output shows in cycle n+1.
+
+  int unsigned cycle;
+
+  typedef struct {
+    int unsigned cyc;
+    logic [7:0]  keep;
+    logic [63:0] data;
+    bit          first;
+    bit          last;
+    int unsigned session;
+  } out_beat_t;
+
+  typedef struct {
+    int unsigned cyc;
+    gy_rx_seg_t  seg;
+  } out_seg_t;
+
+  out_beat_t   out_beats[PORTS][$];
+  out_seg_t    out_segs[PORTS][$];
+  int unsigned drops[PORTS];
+  int unsigned clears[$];
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    // nothing is sampled before reset ends
+    for (int p = 0; p < PORTS && rst_n; p++) begin
+      if (tcprx_frame_beat[p].valid) begin
+        out_beats[p].push_back('{cycle, tcprx_frame_beat[p].keep, tcprx_frame_beat[p].data,
+                               tcprx_frame_beat[p].first, tcprx_frame_beat[p].last,
+                               int'(tcprx_frame_beat[p].session)});
+      end
+      if (tcprx_session_seg[p].valid) begin
+        out_segs[p].push_back('{cycle, tcprx_session_seg[p]});
+      end
+      if (tcprx_csr_cnt[p].valid) begin
+        drops[p]++;
+      end
+    end
+    if (rst_n && tcprx_frame_clear_valid) begin
+      clears.push_back(int'(tcprx_frame_clear_session));
+    end
+  end
+
+  // ---- Reference rules -------------------------------------------------------
+  // Written from the specification: modulo-2^32 distance from RCV.NXT, trim of
+  // the bytes below it, drop and ACK of anything else.
+
+  logic [31:0] model_rcv[SESSIONS];
+  bit          model_ack[SESSIONS];
+
+  function automatic int signed seq_diff(input logic [31:0] a, input logic [31:0] b);
+    return int'(a - b);
+  endfunction
+
+  typedef struct {
+    bit          deliver;
+    int unsigned trim;
+    bit          advance;
+    logic [31:0] rcv_next;
+    bit          ack_now;
+    bit          in_window;
+    int unsigned acc_len;
+  } expect_t;
+
+  function automatic expect_t rules(input gy_tcp_state_e state, input logic [31:0] rcv,
+                                    input logic [31:0] seq, input int unsigned len, input bit syn,
+                                    input bit ack, input bit fin, input bit rst);
+    expect_t   x;
+    int signed d;
+    int signed e;
+    bit        synced;
+    bit        data_ok;
+    bit        fin_ok;
+    bit        acceptable;
+    x = '{default: 0};
+    x.rcv_next = rcv;
+    d = seq_diff(seq, rcv);
+    e = d + int'(len);
+    synced = (state != GY_TCP_CLOSED) && (state != GY_TCP_SYN_SENT);
+    data_ok = (state == GY_TCP_ESTABLISHED) || (state == GY_TCP_FIN_WAIT_1)
+           || (state == GY_TCP_FIN_WAIT_2);
+    if (state == GY_TCP_SYN_SENT) begin
+      if (syn && ack && !rst) begin
+        x.advance   = 1;
+        x.rcv_next  = seq + 1;
+        x.ack_now   = 1;
+        x.in_window = 1;
+      end
+      return x;
+    end
+    fin_ok      = fin && (d <= 0) && (e >= 0);
+    acceptable  = ((d >= 0) && (d < int'(WND))) || ((d < 0) && (e > 0)) || fin_ok;
+    x.in_window = acceptable;
+    if (!synced || rst) begin
+      return x;
+    end
+    if (!syn && data_ok && (d <= 0) && (e > 0)) begin
+      x.deliver = 1;
+      x.trim    = -d;
+      x.acc_len = e;
+    end
+    if (!syn && data_ok && (x.deliver || fin_ok)) begin
+      x.advance  = 1;
+      x.rcv_next = seq + len + (fin ? 1 : 0);
+    end
+    x.ack_now = syn || !acceptable || ((d > 0) && (len > 0 || fin)) || (fin && x.advance)
+             || (fin && !x.advance) || ((d <= 0) && (e > 0) && !data_ok);
+    return x;
+  endfunction
+
+  // ---- Drivers ---------------------------------------------------------------
+
+  int errors;
+  string test_name;
+
+  task automatic fail(input string what);
+    $display("  error in %s at cycle %0d: %s", test_name, cycle, what);
+    errors++;
+  endtask
+
+  task automatic idle_inputs();
+    rxparse_tcprx_beat        = '0;
+    rxparse_tcprx_hdr         = '0;
+    rxparse_verdict           = '0;
+    session_tcprx_reset_valid = 1'b0;
+    txspec_commit             = '0;
+    time_us_tick              = 1'b0;
+  endtask
+
+  task automatic step(input int unsigned n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        rxparse_tcprx_beat[p] = '0;
+        rxparse_tcprx_hdr[p]  = '0;
+        rxparse_verdict[p]    = '0;
+        txspec_commit[p]      = '0;
+      end
+      session_tcprx_reset_valid = 1'b0;
+      time_us_tick              = 1'b0;
+    end
+  endtask
+
+  function automatic logic [7:0] pay_byte(input int unsigned index, input int unsigned salt);
+    return 8'((index * 7 + salt * 13 + 5) & 8'hFF);
+  endfunction
+
+  task automatic read_rcv(input int unsigned port, input int unsigned session,
+                          output logic [31:0] value);
+    txspec_tcprx_rcv_session[port] = GY_SESS_W'(session);
+    @(negedge clk);
+    value = tcprx_txspec_rcv[port].rcv_nxt;
+    if (tcprx_txspec_rcv[port].window != 16'hFFFF) begin
+      fail("window field is not 0xFFFF");
+    end
+  endtask
+
+  // One segment: header pulse, payload beats from lane0, then the verdict in
+  // the cycle after the last beat. Checks every output against the rules.
+  task automatic segment(input int unsigned port, input int unsigned session,
+                         input logic [31:0] seq, input int unsigned len, input bit syn = 0,
+                         input bit ack = 1, input bit fin = 0, input bit rst = 0,
+                         input bit good = 1, input int unsigned lane0 = 6,
+                         input int unsigned salt = 0, input bit trunc = 0);
+    expect_t            x;
+    int unsigned        beats;
+    int unsigned        beat_cycle    [$];
+    int unsigned        verdict_cycle;
+    int unsigned        nout;
+    int unsigned        nseg;
+    int unsigned        ndrop;
+    int unsigned        nclear;
+    logic        [31:0] rcv_now;
+    int unsigned        delivered;
+    bit                 seen_first;
+
+    x = rules(session_hot[session].tcp_state, model_rcv[session], seq, len, syn, ack, fin, rst);
+    nout = out_beats[port].size();
+    nseg = out_segs[port].size();
+    ndrop = drops[port];
+    nclear = clears.size();
+
+    // header
+    @(negedge clk);
+    rxparse_tcprx_hdr[port]         = '0;
+    rxparse_tcprx_hdr[port].valid   = 1'b1;
+    rxparse_tcprx_hdr[port].hit     = 1'b1;
+    rxparse_tcprx_hdr[port].session = GY_SESS_W'(session);
+    rxparse_tcprx_hdr[port].syn     = syn;
+    rxparse_tcprx_hdr[port].ack     = ack;
+    rxparse_tcprx_hdr[port].fin     = fin;
+    rxparse_tcprx_hdr[port].rst     = rst;
+    rxparse_tcprx_hdr[port].seq     = seq;
+    rxparse_tcprx_hdr[port].ack_num = 32'h1234_5678;
+    rxparse_tcprx_hdr[port].window  = 16'd4000;
+    rxparse_tcprx_hdr[port].pay_len = GY_LEN_W'(len);
+
+    // payload, and for a truncated frame one more beat without lanes
+    beats                           = (len == 0) ? 0 : (lane0 + len + 7) / 8;
+    for (int unsigned b = 0; b < beats + (trunc ? 1 : 0); b++) begin
+      @(negedge clk);
+      rxparse_tcprx_hdr[port]            = '0;
+      rxparse_tcprx_beat[port]           = '0;
+      rxparse_tcprx_beat[port].valid     = 1'b1;
+      rxparse_tcprx_beat[port].pay_first = (b == 0);
+      rxparse_tcprx_beat[port].pay_last  = trunc ? (b == beats) : (b == beats - 1);
+      for (int unsigned l = 0; l < 8; l++) begin
+        int signed k;
+        k = int'(b * 8 + l) - int'(lane0);
+        rxparse_tcprx_beat[port].data[8*l+:8] = 8'hEE;
+        if (k >= 0 && k < int'(len)) begin
+          rxparse_tcprx_beat[port].pay_keep[l]  = 1'b1;
+          rxparse_tcprx_beat[port].data[8*l+:8] = pay_byte(k, salt);
+        end
+      end
+      beat_cycle.push_back(cycle);
+    end
+
+    // verdict
+    @(negedge clk);
+    rxparse_tcprx_hdr[port]       = '0;
+    rxparse_tcprx_beat[port]      = '0;
+    rxparse_verdict[port]         = '0;
+    rxparse_verdict[port].valid   = 1'b1;
+    rxparse_verdict[port].good    = good;
+    rxparse_verdict[port].hit     = 1'b1;
+    rxparse_verdict[port].session = GY_SESS_W'(session);
+    verdict_cycle                 = cycle;
+    @(negedge clk);
+    rxparse_verdict[port] = '0;
+    // let the monitor take the outputs of the verdict cycle
+    @(negedge clk);
+
+    // accepted beats, one cycle after their input beat
+    delivered  = 0;
+    seen_first = 0;
+    for (int unsigned b = 0; b < beats; b++) begin
+      logic [7:0] want_keep;
+      want_keep = '0;
+      for (int unsigned l = 0; l < 8; l++) begin
+        int signed k;
+        k = int'(b * 8 + l) - int'(lane0);
+        if (x.deliver && k >= int'(x.trim) && k < int'(len)) begin
+          want_keep[l] = 1'b1;
+        end
+      end
+      if (want_keep != '0) begin
+        out_beat_t o;
+        if (out_beats[port].size() <= nout) begin
+          fail($sformatf("accepted beat %0d missing", b));
+          continue;
+        end
+        o = out_beats[port][nout];
+        nout++;
+        if (o.cyc != beat_cycle[b] + 1) begin
+          fail($sformatf("beat %0d out in cycle %0d, in %0d", b, o.cyc, beat_cycle[b]));
+        end
+        if (o.keep != want_keep) begin
+          fail($sformatf("beat %0d keep %02x want %02x", b, o.keep, want_keep));
+        end
+        for (int unsigned l = 0; l < 8; l++) begin
+          if (want_keep[l] && o.data[8*l+:8] != pay_byte(b * 8 + l - lane0, salt)) begin
+            fail($sformatf("beat %0d lane %0d data", b, l));
+          end
+        end
+        if (o.first != !seen_first) begin
+          fail($sformatf("beat %0d first flag %0d", b, o.first));
+        end
+        if (o.last != (!trunc && b == beats - 1)) begin
+          fail($sformatf("beat %0d last flag %0d", b, o.last));
+        end
+        if (o.session != session) begin
+          fail("beat session");
+        end
+        seen_first = 1;
+        delivered += $countones(want_keep);
+      end
+    end
+    if (trunc && x.deliver) begin
+      if (out_beats[port].size() <= nout) begin
+        fail("no empty last beat");
+      end else begin
+        out_beat_t o;
+        o = out_beats[port][nout];
+        nout++;
+        if (o.keep != '0 || !o.last || o.first || o.cyc != beat_cycle[beats] + 1) begin
+          fail("empty last beat");
+        end
+      end
+    end
+    if (out_beats[port].size() != nout) begin
+      fail($sformatf("%0d unexpected accepted beats", out_beats[port].size() - nout));
+    end
+    if (x.deliver && delivered != x.acc_len) begin
+      fail($sformatf("delivered %0d bytes, expected %0d", delivered, x.acc_len));
+    end
+
+    // segment descriptor and drop count
+    if (good) begin
+      if (out_segs[port].size() != nseg + 1) begin
+        fail("no segment descriptor");
+      end else begin
+        out_seg_t s;
+        s = out_segs[port][nseg];
+        if (s.cyc > verdict_cycle + 2) begin
+          fail("descriptor later than two cycles after the verdict");
+        end
+        if (int'(s.seg.session) != session || s.seg.seq != seq || int'(s.seg.pay_len) != len
+            || int'(s.seg.port) != port) begin
+          fail("descriptor fields");
+        end
+        if (s.seg.acc_len != GY_LEN_W'(x.deliver ? x.acc_len : 0)) begin
+          fail($sformatf("descriptor acc_len %0d want %0d", s.seg.acc_len, x.deliver ? x.acc_len : 0
+               ));
+        end
+        if (s.seg.in_window != x.in_window) begin
+          fail($sformatf("descriptor in_window %0d want %0d", s.seg.in_window, x.in_window));
+        end
+      end
+      if (drops[port] != ndrop + ((len > 0 && !x.deliver) ? 1 : 0)) begin
+        fail("drop count");
+      end
+    end else begin
+      if (out_segs[port].size() != nseg) begin
+        fail("descriptor for a killed frame");
+      end
+      if (drops[port] != ndrop) begin
+        fail("drop counted for a killed frame");
+      end
+    end
+
+    // deframer clear on the SYN-ACK
+    if (good && syn && ack && session_hot[session].tcp_state == GY_TCP_SYN_SENT) begin
+      step(2);
+      if (clears.size() != nclear + 1 || clears[nclear] != session) begin
+        fail("no deframer clear for the SYN-ACK");
+      end
+    end else if (clears.size() != nclear) begin
+      fail("unexpected deframer clear");
+    end
+
+    // RCV.NXT and ACK request
+    if (good && x.advance) begin
+      model_rcv[session] = x.rcv_next;
+    end
+    if (good && x.ack_now) begin
+      model_ack[session] = 1;
+    end
+    read_rcv(port, session, rcv_now);
+    if (rcv_now != model_rcv[session]) begin
+      fail($sformatf("RCV.NXT %08x want %08x", rcv_now, model_rcv[session]));
+    end
+    if (model_ack[session] && !tcprx_txsched_ack_req[session]) begin
+      fail("ACK request missing");
+    end
+    if (!model_ack[session] && tcprx_txsched_ack_req[session] && good && !x.ack_now
+        && !x.deliver) begin
+      fail("unexpected ACK request");
+    end
+
+    // the next segment of a session reaches the check 6 cycles after this one
+    step(6);
+  endtask
+
+  // A committed transmit frame carrying ack_num
+  task automatic tx_ack(input int unsigned port, input int unsigned session,
+                        input logic [31:0] ack_num);
+    @(negedge clk);
+    txspec_commit[port]         = '0;
+    txspec_commit[port].valid   = 1'b1;
+    txspec_commit[port].commit  = 1'b1;
+    txspec_commit[port].port    = GY_PORT_W'(port);
+    txspec_commit[port].session = GY_SESS_W'(session);
+    txspec_commit[port].kind    = GY_TXK_ACK;
+    txspec_commit[port].ack_num = ack_num;
+    step(3);
+    if (ack_num == model_rcv[session]) begin
+      model_ack[session] = 0;
+    end
+  endtask
+
+  task automatic check_ack(input int unsigned session, input bit want, input string what);
+    if (tcprx_txsched_ack_req[session] != want) begin
+      fail($sformatf("%s: ACK request %0d want %0d", what, tcprx_txsched_ack_req[session], want));
+    end
+  endtask
+
+  task automatic open_session(input int unsigned port, input int unsigned session,
+                              input logic [31:0] irs);
+    session_hot[session].tcp_state = GY_TCP_SYN_SENT;
+    segment(port, session, irs, 0, .syn(1), .ack(1));
+    session_hot[session].tcp_state = GY_TCP_ESTABLISHED;
+    tx_ack(port, session, irs + 1);
+    check_ack(session, 0, "after the handshake ACK");
+  endtask
+
+  string only;
+  int    total_failures;
+
+  function automatic bit want(input string name);
+    return (only == "") || (only == name);
+  endfunction
+
+  task automatic begin_test(input string name);
+    test_name = name;
+    errors    = 0;
+  endtask
+
+  task automatic end_test();
+    if (errors == 0) begin
+      $display("PASS: %s", test_name);
+    end else begin
+      $display("FAIL: %s", test_name);
+      total_failures++;
+    end
+  endtask
+
+  // ---- Tests -----------------------------------------------------------------
+  // Each test opens its own session, so any one can run alone with +test=NAME.
+
+  initial begin
+    if (!$value$plusargs("test=%s", only)) begin
+      only = "";
+    end
+    rst_n          = 1'b0;
+    cycle          = 0;
+    total_failures = 0;
+    idle_inputs();
+    session_hot              = '0;
+    txspec_tcprx_rcv_session = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      model_rcv[s] = '0;
+      model_ack[s] = 0;
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    step(2);
+
+    if (want("tcprx_synack")) begin
+      begin_test("tcprx_synack");
+      if (!tcprx_init_done) begin
+        fail("init not done");
+      end
+      open_session(0, 1, 32'h1000_0000);
+      open_session(1, 6, 32'h7FFF_FFFF);
+      end_test();
+    end
+
+    if (want("tcprx_in_order")) begin
+      begin_test("tcprx_in_order");
+      open_session(0, 1, 32'h2000_0000);
+      segment(0, 1, model_rcv[1], 100, .salt(1));
+      check_ack(1, 0, "short in-order segment");
+      segment(0, 1, model_rcv[1], 37, .lane0(2), .salt(2));
+      segment(0, 1, model_rcv[1], 1, .lane0(7), .salt(3));
+      segment(0, 1, model_rcv[1], 0);
+      segment(0, 1, model_rcv[1], 1460, .lane0(6), .salt(4));
+      end_test();
+    end
+
+    if (want("tcprx_delayed_ack")) begin
+      begin_test("tcprx_delayed_ack");
+      open_session(0, 2, 32'h3000_0000);
+      segment(0, 2, model_rcv[2], 20, .salt(4));
+      check_ack(2, 0, "before the timer");
+      // 20 us ticks per epoch, the request comes at the second epoch boundary
+      for (int t = 0; t < 45; t++) begin
+        @(negedge clk);
+        time_us_tick = 1'b1;
+        @(negedge clk);
+        time_us_tick = 1'b0;
+        if (t < 19 && tcprx_txsched_ack_req[2]) begin
+          fail("delayed ACK before 20 us");
+        end
+      end
+      check_ack(2, 1, "after 40 us");
+      model_ack[2] = 1;
+      tx_ack(0, 2, model_rcv[2] - 1);
+      check_ack(2, 1, "stale ACK number");
+      tx_ack(0, 2, model_rcv[2]);
+      check_ack(2, 0, "current ACK number");
+      end_test();
+    end
+
+    if (want("tcprx_full_size")) begin
+      begin_test("tcprx_full_size");
+      open_session(0, 3, 32'h4000_0000);
+      segment(0, 3, model_rcv[3], FULL_SEG, .salt(5));
+      check_ack(3, 0, "first full-size segment");
+      segment(0, 3, model_rcv[3], FULL_SEG + 100, .lane0(3), .salt(6));
+      check_ack(3, 1, "second full-size segment");
+      model_ack[3] = 1;
+      tx_ack(0, 3, model_rcv[3]);
+      end_test();
+    end
+
+    if (want("tcprx_overlap_trim")) begin
+      begin_test("tcprx_overlap_trim");
+      open_session(0, 4, 32'h5000_0000);
+      segment(0, 4, model_rcv[4], 100, .salt(7));
+      // 13 bytes already delivered, across the first two beats
+      segment(0, 4, model_rcv[4] - 13, 40, .salt(7));
+      // trim of exactly one beat
+      segment(0, 4, model_rcv[4] - 8, 30, .lane0(0), .salt(8));
+      // trim of all but the last byte
+      segment(0, 4, model_rcv[4] - 59, 60, .lane0(5), .salt(9));
+      tx_ack(0, 4, model_rcv[4]);
+      end_test();
+    end
+
+    if (want("tcprx_duplicate")) begin
+      begin_test("tcprx_duplicate");
+      open_session(1, 5, 32'h6000_0000);
+      segment(1, 5, model_rcv[5], 100, .salt(10));
+      segment(1, 5, model_rcv[5] - 50, 30, .salt(10));
+      check_ack(5, 1, "duplicate");
+      segment(1, 5, model_rcv[5] - 30, 30, .salt(11));
+      tx_ack(1, 5, model_rcv[5]);
+      // keepalive: zero length one below RCV.NXT
+      segment(1, 5, model_rcv[5] - 1, 0);
+      check_ack(5, 1, "keepalive");
+      tx_ack(1, 5, model_rcv[5]);
+      end_test();
+    end
+
+    if (want("tcprx_out_of_window")) begin
+      begin_test("tcprx_out_of_window");
+      open_session(1, 6, 32'h7000_0000);
+      segment(1, 6, model_rcv[6] + 100000, 64, .salt(12));
+      check_ack(6, 1, "out of window");
+      tx_ack(1, 6, model_rcv[6]);
+      segment(1, 6, model_rcv[6] + 32'h8000_0000, 64, .salt(13));
+      tx_ack(1, 6, model_rcv[6]);
+      // above RCV.NXT inside the window: dropped and acknowledged
+      segment(1, 6, model_rcv[6] + 10, 64, .salt(14));
+      check_ack(6, 1, "gap");
+      tx_ack(1, 6, model_rcv[6]);
+      end_test();
+    end
+
+    if (want("tcprx_kill")) begin
+      begin_test("tcprx_kill");
+      open_session(0, 7, 32'h8000_0000);
+      segment(0, 7, model_rcv[7], 80, .good(0), .salt(15));
+      segment(0, 7, model_rcv[7], 80, .salt(15));
+      segment(0, 7, model_rcv[7] - 40, 80, .good(0), .salt(16));
+      segment(0, 7, model_rcv[7] - 40, 80, .lane0(1), .salt(16));
+      tx_ack(0, 7, model_rcv[7]);
+      end_test();
+    end
+
+    if (want("tcprx_wraparound")) begin
+      begin_test("tcprx_wraparound");
+      open_session(1, 5, 32'hFFFF_FF80);
+      segment(1, 5, model_rcv[5], 200, .salt(17));
+      if (model_rcv[5] != 32'h0000_0049) begin
+        fail("reference wrap");
+      end
+      segment(1, 5, model_rcv[5] - 100, 150, .lane0(4), .salt(18));
+      segment(1, 5, 32'hFFFF_FFF0, 20, .salt(19));
+      segment(1, 5, model_rcv[5] + 32'hFFFF_0000, 20, .salt(20));
+      tx_ack(1, 5, model_rcv[5]);
+      end_test();
+    end
+
+    if (want("tcprx_fin")) begin
+      begin_test("tcprx_fin");
+      open_session(1, 3, 32'hA000_0000);
+      segment(1, 3, model_rcv[3], 25, .fin(1), .salt(21));
+      check_ack(3, 1, "FIN");
+      tx_ack(1, 3, model_rcv[3]);
+      session_hot[3].tcp_state = GY_TCP_CLOSE_WAIT;
+      segment(1, 3, model_rcv[3] - 1, 0, .fin(1));
+      check_ack(3, 1, "retransmitted FIN");
+      tx_ack(1, 3, model_rcv[3]);
+      end_test();
+    end
+
+    if (want("tcprx_truncated")) begin
+      begin_test("tcprx_truncated");
+      // the frame ends before its IP length, so the payload runs to lane 7
+      // and its end is marked on a beat without payload lanes
+      open_session(1, 4, 32'hC000_0000);
+      segment(1, 4, model_rcv[4], 42, .trunc(1), .salt(23));
+      segment(1, 4, model_rcv[4] - 5, 46, .trunc(1), .lane0(2), .salt(24));
+      segment(1, 4, model_rcv[4] - 10, 18, .trunc(1), .salt(25));
+      tx_ack(1, 4, model_rcv[4]);
+      end_test();
+    end
+
+    if (want("tcprx_reset")) begin
+      begin_test("tcprx_reset");
+      open_session(0, 1, 32'hB000_0000);
+      segment(0, 1, model_rcv[1] + 7, 10, .salt(22));
+      check_ack(1, 1, "gap before reset");
+      @(negedge clk);
+      session_tcprx_reset_valid   = 1'b1;
+      session_tcprx_reset_session = GY_SESS_W'(1);
+      step(2);
+      model_rcv[1] = '0;
+      model_ack[1] = 0;
+      check_ack(1, 0, "after reset");
+      begin
+        logic [31:0] value;
+        read_rcv(0, 1, value);
+        if (value != 32'd0) begin
+          fail("RCV.NXT after reset");
+        end
+      end
+      session_hot[1].tcp_state = GY_TCP_CLOSED;
+      segment(0, 1, 32'd0, 50, .salt(22));
+      check_ack(1, 0, "closed session");
+      end_test();
+    end
+
+    step(4);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,246 @@
+// =============================================================================
+// gy_frame_chk.sv : Bound assertions for gy_frame
+// =============================================================================
+
+module gy_frame_chk
+  import gy_pkg::*;
+  import gy_frame_pkg::*;
+#(
+    parameter int unsigned SESSIONS = GY_MAX_SESSIONS,
+    localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input gy_acc_beat_t                 tcprx_frame_beat,
+    input gy_rx_verdict_t               rxparse_verdict,
+    input logic                         tcprx_frame_clear_valid,
+    input gy_sess_t                     tcprx_frame_clear_session,
+    input gy_ts_t                       time_frame_rx_ts,
+    input logic                         dec_tvalid,
+    input logic             [     63:0] dec_tdata,
+    input logic             [      7:0] dec_tkeep,
+    input logic                         dec_tlast,
+    input gy_dec_user_t                 dec_tuser,
+    input gy_frame_commit_t             frame_session_commit,
+    input logic                         frame_session_rec_valid,
+    input gy_vrec_t                     frame_session_rec,
+    input logic                         session_frame_rec_ready,
+    input logic                         frame_ordtab_rec_valid,
+    input gy_vrec_t                     frame_ordtab_rec,
+    input logic                         ordtab_frame_rec_ready,
+    input logic                         frame_init_done,
+    // internal
+    input logic                         beat_first,
+    input logic                         seg_open_q,
+    input gy_sess_t                     seg_session_q,
+    input logic                         close,
+    input logic                         close_q1,
+    input logic                         close_q2,
+    input logic                         state_we,
+    input logic             [SessW-1:0] state_waddr,
+    input logic                         clear_full,
+    input logic                         writeback
+);
+
+  logic unused_chk;
+  assign unused_chk = ^{time_frame_rx_ts, dec_tdata, close_q2, writeback, tcprx_frame_beat,
+                        rxparse_verdict, dec_tuser, frame_session_commit};
+
+  function automatic logic contiguous(input logic [7:0] lanes);
+    logic [7:0] low;
+    low = lanes & (~lanes + 8'd1);
+    return ((lanes + low) & lanes) == 8'd0;
+  endfunction
+
+  // ---- Input beats -----------------------------------------------------------
+
+  logic in_seg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_seg_q <= 1'b0;
+    end else if (tcprx_frame_beat.valid) begin
+      in_seg_q <= !tcprx_frame_beat.last;
+    end
+  end
+
+  a_in_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tcprx_frame_beat.valid |-> ((tcprx_frame_beat.keep != '0)
+                                || (tcprx_frame_beat.last && !tcprx_frame_beat.first))
+                               && contiguous(
+      tcprx_frame_beat.keep
+  ));
+
+  a_in_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tcprx_frame_beat.valid |-> (tcprx_frame_beat.first == !in_seg_q));
+
+  a_in_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tcprx_frame_beat.valid && !tcprx_frame_beat.first && (tcprx_frame_beat.keep != '0))
+      |-> tcprx_frame_beat.keep[0]);
+
+  a_in_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tcprx_frame_beat.valid && !tcprx_frame_beat.last) |-> tcprx_frame_beat.keep[7]);
+
+  a_in_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) tcprx_frame_beat.valid |-> frame_init_done);
+
+  // ---- Segment order and state access ----------------------------------------
+
+  // Segments never overlap in the pipeline
+  a_one_segment :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_first |-> (!seg_open_q || close));
+
+  a_verdict_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rxparse_verdict.valid && seg_open_q)
+      |-> (rxparse_verdict.hit && (rxparse_verdict.session == seg_session_q)));
+
+  // A verdict in the cycle of a first beat belongs to that beat's frame
+  a_verdict_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rxparse_verdict.valid && beat_first && !seg_open_q)
+      |-> (rxparse_verdict.hit && (rxparse_verdict.session == tcprx_frame_beat.session)));
+
+  // The state is read without forwarding: the previous segment of the same
+  // session must have been written back before its next first beat
+  a_no_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_first && (close || close_q1))
+      |-> (tcprx_frame_beat.session != seg_session_q));
+
+  a_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_first && state_we) |-> (SessW'(tcprx_frame_beat.session) != state_waddr));
+
+  a_clear_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tcprx_frame_clear_valid |-> !clear_full);
+
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tcprx_frame_clear_valid |-> !(seg_open_q && (tcprx_frame_clear_session == seg_session_q)));
+
+  // ---- Decoded stream --------------------------------------------------------
+
+  logic out_seg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_seg_q <= 1'b0;
+    end else if (dec_tvalid) begin
+      out_seg_q <= !dec_tlast;
+    end
+  end
+
+  function automatic int unsigned types_used(input logic [2:0][7:0] types);
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < 3; i++) begin
+      n += int'(types[i] != '0);
+    end
+    return n;
+  endfunction
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_tvalid |-> contiguous(dec_tkeep));
+
+  a_marks_in_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_tvalid |-> (((dec_tuser.msg_start | dec_tuser.msg_end) & ~dec_tkeep) == '0));
+
+  a_end_types :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_tvalid |-> (types_used(
+      dec_tuser.end_type
+  ) == $countones(
+      dec_tuser.msg_end
+  )));
+
+  a_end_types_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_tvalid |-> ((dec_tuser.end_type[2] == '0) || (dec_tuser.end_type[1] != '0))
+                   && ((dec_tuser.end_type[1] == '0) || (dec_tuser.end_type[0] != '0)));
+
+  a_last_has_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_tvalid |-> (dec_tlast == (dec_tuser.commit || dec_tuser.kill)));
+
+  a_mark_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_tvalid |-> !(dec_tuser.commit && dec_tuser.kill));
+
+  a_null_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_tvalid && (dec_tkeep == '0)) |-> dec_tlast);
+
+  a_seg_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_tvalid |-> (dec_tuser.seg_first == !out_seg_q));
+
+  a_seg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_tvalid && out_seg_q)
+      |-> ((dec_tuser.session == $past(
+      dec_tuser.session
+  )) && (dec_tuser.ts == $past(
+      dec_tuser.ts
+  ))));
+
+  a_not_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_tvalid |-> !dec_tuser.drained);
+
+  // The mark follows the verdict within two cycles
+  a_mark_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) (dec_tvalid && dec_tlast) |-> ($past(
+      rxparse_verdict.valid
+  ) || $past(
+      rxparse_verdict.valid, 2
+  )));
+
+  // ---- Commit summary and records --------------------------------------------
+
+  a_commit_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_session_commit.valid |-> ($past(
+      rxparse_verdict.valid
+  ) || $past(
+      rxparse_verdict.valid, 2
+  )));
+
+  a_seq_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_session_commit.valid |-> (frame_session_commit.seq_count <= 8'd122));
+
+  a_session_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frame_session_rec_valid && !session_frame_rec_ready)
+      |=> (frame_session_rec_valid && $stable(
+      frame_session_rec
+  )));
+
+  a_ordtab_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frame_ordtab_rec_valid && !ordtab_frame_rec_ready)
+      |=> (frame_ordtab_rec_valid && $stable(
+      frame_ordtab_rec
+  )));
+
+  a_session_rec_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_session_rec_valid |-> ((frame_session_rec.kind == GY_VREC_LOGIN_ACCEPT)
+                                 || (frame_session_rec.kind == GY_VREC_LOGIN_REJECT)
+                                 || (frame_session_rec.kind == GY_VREC_LOGOUT)));
+
+  a_ordtab_rec_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_ordtab_rec_valid |-> ((frame_ordtab_rec.kind == GY_VREC_ACK)
+                                || (frame_ordtab_rec.kind == GY_VREC_FILL)
+                                || (frame_ordtab_rec.kind == GY_VREC_REJECT)
+                                || (frame_ordtab_rec.kind == GY_VREC_CANCEL_ACK)));
+
+endmodule
+
+`ifndef SYNTHESIS
+bind gy_frame gy_frame_chk #(.SESSIONS(SESSIONS)) u_frame_chk (.*);
+`endif

@@ -1,0 +1,481 @@
+// =============================================================================
+// gy_frame.sv : Carry-over deframer and decoded-message stream
+// =============================================================================
+
+module gy_frame
+  import gy_pkg::*;
+  import gy_frame_pkg::*;
+#(
+    parameter int unsigned SESSIONS = GY_MAX_SESSIONS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ---- Accepted payload and frame verdict ------------------------------------
+    input gy_acc_beat_t   tcprx_frame_beat,
+    input gy_rx_verdict_t rxparse_verdict,
+    input logic           tcprx_frame_clear_valid,
+    input gy_sess_t       tcprx_frame_clear_session,
+    input gy_ts_t         time_frame_rx_ts,
+
+    // ---- Decoded-message stream ------------------------------------------------
+    output logic                dec_tvalid,
+    output logic         [63:0] dec_tdata,
+    output logic         [ 7:0] dec_tkeep,
+    output logic                dec_tlast,
+    output gy_dec_user_t        dec_tuser,
+
+    // ---- Commit summary and records ---------------------------------------------
+    output gy_frame_commit_t frame_session_commit,
+    output logic             frame_session_rec_valid,
+    output gy_vrec_t         frame_session_rec,
+    input  logic             session_frame_rec_ready,
+    output logic             frame_ordtab_rec_valid,
+    output gy_vrec_t         frame_ordtab_rec,
+    input  logic             ordtab_frame_rec_ready,
+
+    output logic frame_init_done
+);
+
+  localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+
+  // ---- Precompute stage ------------------------------------------------------
+
+  gy_fr_pre_t pre_q;
+
+  gy_frame_pre u_pre (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tcprx_frame_beat(tcprx_frame_beat),
+      .pre_q           (pre_q)
+  );
+
+  logic beat_first;
+  logic beat_last;
+
+  assign beat_first = tcprx_frame_beat.valid && tcprx_frame_beat.first;
+  assign beat_last  = pre_q.valid && pre_q.last;
+
+  // Verdict fields other than valid and good are checked by the bound checker
+  logic unused_verdict;
+  assign unused_verdict = ^{rxparse_verdict.hit, rxparse_verdict.session, rxparse_verdict.drop,
+                            rxparse_verdict.ip_csum_bad, rxparse_verdict.tcp_csum_bad,
+                            rxparse_verdict.host};
+
+  // ---- Segment tracking ------------------------------------------------------
+  // One segment is in flight at a time. It opens with its first beat at the
+  // stage input and closes once its last beat is deframed and the verdict of
+  // its frame is known.
+
+  logic     close;
+  logic     seg_open_q;
+  logic     last_done_q;
+  logic     verdict_hit;
+  logic     verdict_known;
+  logic     verdict_good;
+  logic     verdict_valid_q;
+  logic     verdict_good_q;
+  gy_ts_t   seg_ts_q;
+  gy_sess_t seg_session_q;
+
+  assign verdict_hit   = rxparse_verdict.valid && (seg_open_q || beat_first);
+  assign verdict_known = verdict_valid_q || verdict_hit;
+  assign verdict_good  = verdict_valid_q ? verdict_good_q : rxparse_verdict.good;
+  assign close         = seg_open_q && (beat_last || last_done_q) && verdict_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_open_q <= 1'b0;
+    end else if (beat_first || close) begin
+      seg_open_q <= beat_first;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_done_q <= 1'b0;
+    end else if (beat_last || close) begin
+      last_done_q <= !close;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid_q <= 1'b0;
+      verdict_good_q  <= 1'b0;
+    end else if (close) begin
+      verdict_valid_q <= 1'b0;
+      verdict_good_q  <= 1'b0;
+    end else if (verdict_hit) begin
+      verdict_valid_q <= 1'b1;
+      verdict_good_q  <= rxparse_verdict.good;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_first) begin
+      seg_ts_q <= time_frame_rx_ts;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_session_q <= '0;
+    end else if (beat_first) begin
+      seg_session_q <= tcprx_frame_beat.session;
+    end
+  end
+
+  // ---- State RAMs ------------------------------------------------------------
+  // The header state is read with the first beat at the precompute stage and
+  // the field buffer one cycle later, each in time for the stage that uses it.
+
+  logic                     state_we;
+  logic         [SessW-1:0] state_waddr;
+  gy_fr_carry_t             state_wdata;
+  gy_fr_field_t             field_wdata;
+  gy_fr_carry_t             state_rdata;
+  gy_fr_field_t             field_rdata;
+  logic                     field_re;
+
+  assign field_re = pre_q.valid && pre_q.first;
+
+  gy_ram_1r1w #(
+      .WIDTH($bits(gy_fr_carry_t)),
+      .DEPTH(SESSIONS)
+  ) u_state_ram (
+      .clk  (clk),
+      .re   (beat_first),
+      .raddr(SessW'(tcprx_frame_beat.session)),
+      .rdata(state_rdata),
+      .we   (state_we),
+      .waddr(state_waddr),
+      .wdata(state_wdata)
+  );
+
+  gy_ram_1r1w #(
+      .WIDTH($bits(gy_fr_field_t)),
+      .DEPTH(SESSIONS)
+  ) u_field_ram (
+      .clk  (clk),
+      .re   (field_re),
+      .raddr(SessW'(pre_q.session)),
+      .rdata(field_rdata),
+      .we   (state_we),
+      .waddr(state_waddr),
+      .wdata(field_wdata)
+  );
+
+  // ---- Deframe stage ---------------------------------------------------------
+
+  gy_fr_carry_t             carry_q;
+  gy_fr_carry_t             carry_in;
+  gy_fr_carry_t             carry_out;
+  logic          [7:0]      chain_keep;
+  logic          [7:0]      chain_start;
+  logic          [7:0]      chain_end;
+  logic          [2:0][7:0] chain_end_type;
+  logic                     chain_err;
+  logic                     chain_seq_end;
+  logic                     chain_any_end;
+  logic                     chain_app_rec;
+  logic          [1:0]      chain_ses_count;
+  gy_fr_rec_in_t            chain_rec;
+
+  assign carry_in = pre_q.first ? state_rdata : carry_q;
+
+  gy_frame_chain u_chain (
+      .pre      (pre_q),
+      .carry_in (carry_in),
+      .carry_out(carry_out),
+      .keep     (chain_keep),
+      .msg_start(chain_start),
+      .msg_end  (chain_end),
+      .end_type (chain_end_type),
+      .err_found(chain_err),
+      .seq_end  (chain_seq_end),
+      .any_end  (chain_any_end),
+      .app_rec  (chain_app_rec),
+      .ses_count(chain_ses_count),
+      .rec      (chain_rec)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pre_q.valid) begin
+      carry_q <= carry_out;
+    end
+  end
+
+  // ---- Segment summary -------------------------------------------------------
+  // A session whose state holds a committed framing error is dead: its
+  // segments produce no transfers, records or commit until it is cleared.
+
+  logic       dead_q;
+  logic       nofit_q;
+  logic       frame_err_q;
+  logic       activity_q;
+  logic [7:0] seq_count_q;
+  logic       emitted_q;
+
+  logic       dead;
+  logic       nofit;
+  logic       frame_err;
+  logic       activity;
+  logic [7:0] seq_count;
+  logic       emitted;
+  logic       app_room;
+  logic       ses_room;
+  logic       app_push;
+  logic       ses_push;
+  logic       no_room;
+
+  // Records that find no room kill their segment, so the venue retransmits
+  assign no_room  = (chain_app_rec && !app_room)
+                 || ((chain_ses_count != 2'd0) && !ses_room)
+                 || (chain_ses_count > 2'd2);
+
+  always_comb begin
+    dead      = dead_q;
+    nofit     = nofit_q;
+    frame_err = frame_err_q;
+    activity  = activity_q;
+    seq_count = seq_count_q;
+    emitted   = emitted_q;
+    if (pre_q.valid) begin
+      if (pre_q.first) begin
+        dead      = state_rdata.err;
+        nofit     = 1'b0;
+        frame_err = 1'b0;
+        activity  = 1'b0;
+        seq_count = '0;
+        emitted   = 1'b0;
+      end
+      nofit     = nofit || no_room;
+      frame_err = frame_err || chain_err;
+      activity  = activity || chain_any_end;
+      seq_count = seq_count + 8'(chain_seq_end);
+    end
+  end
+
+  assign app_push = chain_app_rec && !nofit;
+  assign ses_push = (chain_ses_count != 2'd0) && !nofit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_q      <= 1'b0;
+      nofit_q     <= 1'b0;
+      frame_err_q <= 1'b0;
+      activity_q  <= 1'b0;
+      seq_count_q <= '0;
+    end else if (pre_q.valid) begin
+      dead_q      <= dead;
+      nofit_q     <= nofit;
+      frame_err_q <= frame_err;
+      activity_q  <= activity;
+      seq_count_q <= seq_count;
+    end
+  end
+
+  // ---- Outcome ---------------------------------------------------------------
+
+  logic commit;
+  logic report;
+
+  assign commit = verdict_good && !nofit;
+  assign report = close && !dead;
+
+  // ---- Stream output ---------------------------------------------------------
+  // The mark rides the last data transfer when the outcome is known in its
+  // deframe cycle, otherwise it follows alone on a null transfer.
+
+  logic data_emit;
+  logic null_emit;
+  logic emit;
+
+  assign data_emit = pre_q.valid && !dead && ((chain_keep != '0) || (pre_q.last && close));
+  assign null_emit = !pre_q.valid && report;
+  assign emit      = data_emit || null_emit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emitted_q <= 1'b0;
+    end else if (pre_q.valid || emit) begin
+      emitted_q <= emitted || emit;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_tvalid <= 1'b0;
+      dec_tlast  <= 1'b0;
+    end else begin
+      dec_tvalid <= emit;
+      dec_tlast  <= emit && report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      dec_tdata           <= pre_q.data;
+      dec_tkeep           <= data_emit ? chain_keep : '0;
+      dec_tuser.session   <= seg_session_q;
+      dec_tuser.seg_first <= !emitted;
+      dec_tuser.msg_start <= data_emit ? chain_start : '0;
+      dec_tuser.msg_end   <= data_emit ? chain_end : '0;
+      dec_tuser.end_type  <= data_emit ? chain_end_type : '0;
+      dec_tuser.commit    <= report && commit;
+      dec_tuser.kill      <= report && !commit;
+      dec_tuser.drained   <= 1'b0;
+      dec_tuser.frame_err <= frame_err;
+      dec_tuser.ts        <= seg_ts_q;
+    end
+  end
+
+  // ---- Commit summary --------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_session_commit <= '0;
+    end else begin
+      frame_session_commit.valid     <= report && commit;
+      frame_session_commit.session   <= seg_session_q;
+      frame_session_commit.activity  <= activity;
+      frame_session_commit.seq_count <= seq_count;
+      frame_session_commit.frame_err <= frame_err;
+    end
+  end
+
+  // ---- Close pipeline --------------------------------------------------------
+  // The last records are written one cycle after the last deframe cycle, so
+  // the FIFOs are committed or rolled back and the state written back two
+  // cycles after the close.
+
+  logic close_q1;
+  logic close_q2;
+  logic commit_q1;
+  logic commit_q2;
+  logic live_q1;
+  logic live_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_q1  <= 1'b0;
+      close_q2  <= 1'b0;
+      commit_q1 <= 1'b0;
+      commit_q2 <= 1'b0;
+      live_q1   <= 1'b0;
+      live_q2   <= 1'b0;
+    end else begin
+      close_q1  <= close;
+      close_q2  <= close_q1;
+      commit_q1 <= close && commit;
+      commit_q2 <= commit_q1;
+      live_q1   <= report;
+      live_q2   <= live_q1;
+    end
+  end
+
+  logic fifo_commit;
+  logic fifo_rollback;
+  logic writeback;
+
+  assign fifo_commit   = close_q2 && commit_q2;
+  assign fifo_rollback = close_q2 && !commit_q2;
+  assign writeback     = close_q2 && commit_q2 && live_q2;
+
+  // ---- Record stage ----------------------------------------------------------
+
+  gy_fr_field_t field_q;
+
+  gy_frame_rec u_rec (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rec_d                  (chain_rec),
+      .app_push_d             (app_push),
+      .ses_push_d             (ses_push),
+      .app_room               (app_room),
+      .ses_room               (ses_room),
+      .field_rdata            (field_rdata),
+      .field_q                (field_q),
+      .fifo_commit            (fifo_commit),
+      .fifo_rollback          (fifo_rollback),
+      .frame_session_rec_valid(frame_session_rec_valid),
+      .frame_session_rec      (frame_session_rec),
+      .session_frame_rec_ready(session_frame_rec_ready),
+      .frame_ordtab_rec_valid (frame_ordtab_rec_valid),
+      .frame_ordtab_rec       (frame_ordtab_rec),
+      .ordtab_frame_rec_ready (ordtab_frame_rec_ready)
+  );
+
+  // ---- State writes ----------------------------------------------------------
+  // Write-back of a committed segment has the port first. Clears wait in a
+  // short queue, and the RAMs are swept to the idle state after reset.
+
+  logic                 init_q;
+  logic     [SessW-1:0] init_addr_q;
+  logic                 clear_pop;
+  logic                 clear_empty;
+  logic                 clear_full;
+  logic     [      1:0] clear_count;
+  logic     [      1:0] clear_committed;
+  gy_sess_t             clear_session;
+
+  gy_fifo #(
+      .WIDTH (GY_SESS_W),
+      .DEPTH (2),
+      .COMMIT(1'b0)
+  ) u_clear_fifo (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push           (tcprx_frame_clear_valid && !init_q),
+      .push_data      (tcprx_frame_clear_session),
+      .full           (clear_full),
+      .pop            (clear_pop),
+      .pop_data       (clear_session),
+      .empty          (clear_empty),
+      .count          (clear_count),
+      .committed_count(clear_committed),
+      .mark           (1'b0),
+      .rollback       (1'b0),
+      .commit         (1'b0)
+  );
+
+  assign clear_pop = !clear_empty && !writeback && !init_q;
+
+  // One clear per cycle and a write-back at most every eight keep the queue
+  // from filling, which the checker asserts
+  logic unused_clear;
+  assign unused_clear = ^{clear_full, clear_count, clear_committed, clear_session};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q      <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_q) begin
+      init_q      <= (init_addr_q != SessW'(SESSIONS - 1));
+      init_addr_q <= init_addr_q + 1'b1;
+    end
+  end
+
+  assign frame_init_done = !init_q;
+
+  always_comb begin
+    state_we    = 1'b0;
+    state_waddr = '0;
+    state_wdata = '0;
+    field_wdata = '0;
+    if (init_q) begin
+      state_we    = 1'b1;
+      state_waddr = init_addr_q;
+    end else if (writeback) begin
+      state_we    = 1'b1;
+      state_waddr = SessW'(seg_session_q);
+      state_wdata = carry_q;
+      field_wdata = field_q;
+    end else if (clear_pop) begin
+      state_we    = 1'b1;
+      state_waddr = SessW'(clear_session);
+    end
+  end
+
+endmodule

@@ -1,0 +1,329 @@
+// =============================================================================
+// gy_frame_chain.sv : Deframe stage, boundary chain and carried state
+// =============================================================================
+
+module gy_frame_chain
+  import gy_pkg::*;
+  import gy_frame_pkg::*;
+(
+    input  gy_fr_pre_t               pre,
+    input  gy_fr_carry_t             carry_in,
+    output gy_fr_carry_t             carry_out,
+    output logic          [7:0]      keep,
+    output logic          [7:0]      msg_start,
+    output logic          [7:0]      msg_end,
+    output logic          [2:0][7:0] end_type,
+    output logic                     err_found,
+    output logic                     seq_end,
+    output logic                     any_end,
+    output logic                     app_rec,
+    output logic          [1:0]      ses_count,
+    output gy_fr_rec_in_t            rec
+);
+
+  localparam int unsigned Lanes = GY_FR_LANES;
+
+  logic [Lanes-1:0][7:0] lane_byte;
+  logic                  live;
+
+  assign lane_byte = pre.data;
+  // An empty last beat carries no bytes and leaves the state as it was
+  assign live      = pre.valid && !carry_in.err && (pre.keep != '0);
+
+  // ---- Carried message -------------------------------------------------------
+
+  logic                         carried;
+  logic                         carried_in;
+  logic                         carried_le;
+  logic                         carried_bad;
+  logic                         carried_err;
+  logic         [          2:0] carried_err_lane;
+  logic         [          7:0] carried_type;
+  logic         [          2:0] b1;
+  gy_fr_off_t                   carried_off;
+  gy_fr_carry_t                 carried_next;
+
+  logic                         l0_sel;
+  logic                         l0_bad_hi;
+  logic                         rem_in;
+  logic                         rem_le;
+  logic         [          2:0] rem_lane;
+  gy_fr_rem_t                   rem_out;
+  logic         [GY_FR_REM_W:0] body_off;
+
+  assign l0_sel    = carry_in.len_hi[0];
+  assign l0_bad_hi = (carry_in.len_hi[7:1] != 7'd0);
+  assign rem_in    = (carry_in.rem < GY_FR_REM_W'(pre.nbytes));
+  assign rem_le    = (carry_in.rem <= GY_FR_REM_W'(pre.nbytes));
+  assign rem_lane  = pre.lo + carry_in.rem[2:0];
+  assign rem_out   = carry_in.rem - GY_FR_REM_W'(pre.nbytes);
+  assign body_off  = {2'b00, carry_in.len} + (GY_FR_REM_W + 1)'(2) - {1'b0, carry_in.rem};
+
+  always_comb begin
+    carried          = 1'b0;
+    carried_in       = 1'b1;
+    carried_le       = 1'b0;
+    carried_bad      = 1'b0;
+    carried_err      = 1'b0;
+    carried_err_lane = pre.lo;
+    carried_type     = '0;
+    b1               = pre.lo;
+    carried_off      = '0;
+    carried_next     = carry_in;
+
+    unique case (carry_in.hdr)
+      GY_FR_HDR_NONE: begin
+        carried_next.hdr = GY_FR_HDR_NONE;
+      end
+
+      GY_FR_HDR_L0: begin
+        carried              = 1'b1;
+        carried_in           = pre.l0_next_in[l0_sel] && !l0_bad_hi;
+        carried_le           = pre.l0_next_le[l0_sel] && !l0_bad_hi;
+        carried_bad          = l0_bad_hi || pre.l0_bad[l0_sel];
+        carried_err          = carried_bad && pre.l0_type_in;
+        carried_err_lane     = pre.lo + 3'd1;
+        carried_type         = pre.l0_type;
+        b1                   = pre.l0_next_lane[l0_sel];
+        carried_off          = gy_fr_off_t'(1);
+        carried_next.hdr     = pre.l0_type_in ? GY_FR_HDR_BODY : GY_FR_HDR_LEN;
+        carried_next.len     = {l0_sel, pre.lo_type};
+        carried_next.len_bad = l0_bad_hi || pre.l0_len_bad[l0_sel];
+        carried_next.mtype   = pre.l0_type;
+        carried_next.rem     = l0_bad_hi ? GY_FR_REM_W'(1) : pre.l0_rout[l0_sel];
+      end
+
+      GY_FR_HDR_LEN: begin
+        carried            = 1'b1;
+        carried_in         = rem_in;
+        carried_le         = rem_le;
+        carried_bad        = carry_in.len_bad || !pre.lo_known || (pre.lo_exp != carry_in.len);
+        carried_err        = carried_bad;
+        carried_type       = pre.lo_type;
+        b1                 = rem_lane;
+        carried_off        = gy_fr_off_t'(2);
+        carried_next.hdr   = GY_FR_HDR_BODY;
+        carried_next.mtype = pre.lo_type;
+        carried_next.rem   = rem_out;
+      end
+
+      GY_FR_HDR_BODY: begin
+        carried = 1'b1;
+        carried_in = rem_in;
+        carried_le = rem_le;
+        carried_type = carry_in.mtype;
+        b1 = rem_lane;
+        carried_off      = (body_off > (GY_FR_REM_W + 1)'(GY_FR_FIELD_LAST + 1))
+                         ? gy_fr_off_t'(GY_FR_FIELD_LAST + 1) : gy_fr_off_t'(body_off);
+        carried_next.rem = rem_out;
+      end
+
+      default: begin
+        carried_next = carry_in;
+      end
+    endcase
+  end
+
+  // ---- Boundary chain --------------------------------------------------------
+  // b1 is the first message start in the beat, b2 and b3 follow along the
+  // precomputed next-start table. A fourth start never fits in eight lanes.
+
+  logic       c1;
+  logic       c2;
+  logic       c3;
+  logic       s1;
+  logic       s2;
+  logic       s3;
+  logic [2:0] b2;
+  logic [2:0] b3;
+  logic [2:0] last_start;
+  logic       e1;
+  logic       e2;
+  logic [2:0] end0_lane;
+  logic [2:0] end1_lane;
+  logic [2:0] end2_lane;
+  logic       carried_end;
+
+  assign c1          = carried_in;
+  assign s1          = c1 && !pre.split[b1];
+  assign b2          = pre.next_lane[b1];
+  assign c2          = s1 && pre.next_in[b1];
+  assign s2          = c2 && !pre.split[b2];
+  assign b3          = pre.next_lane[b2];
+  assign c3          = s2 && pre.next_in[b2];
+  assign s3          = c3 && !pre.split[b3];
+
+  assign last_start  = c3 ? b3 : (c2 ? b2 : b1);
+
+  assign carried_end = carried && carried_le && !carried_bad;
+  assign e1          = s1 && pre.next_le[b1] && !pre.bad[b1];
+  assign e2          = s2 && pre.next_le[b2] && !pre.bad[b2];
+  assign end0_lane   = b1 - 3'd1;
+  assign end1_lane   = b2 - 3'd1;
+  assign end2_lane   = b3 - 3'd1;
+
+  // ---- Framing errors --------------------------------------------------------
+  // A fault is found at the type byte of the first bad message on the chain,
+  // and nothing is delivered from that lane on.
+
+  logic [2:0] err_lane;
+  logic [7:0] lane_ok;
+
+  always_comb begin
+    err_found = 1'b0;
+    err_lane  = '0;
+    if (carried_err) begin
+      err_found = 1'b1;
+      err_lane  = carried_err_lane;
+    end else if (s1 && pre.bad[b1] && pre.type_in[b1]) begin
+      err_found = 1'b1;
+      err_lane  = b1 + 3'd2;
+    end else if (s2 && pre.bad[b2] && pre.type_in[b2]) begin
+      err_found = 1'b1;
+      err_lane  = b2 + 3'd2;
+    end else if (s3 && pre.bad[b3] && pre.type_in[b3]) begin
+      err_found = 1'b1;
+      err_lane  = b3 + 3'd2;
+    end
+    err_found = err_found && live;
+  end
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      lane_ok[j] = live && pre.keep[j] && !(err_found && (3'(j) >= err_lane));
+    end
+  end
+
+  // ---- Marks and types -------------------------------------------------------
+
+  logic              fe0;
+  logic              fe1;
+  logic              fe2;
+  logic        [7:0] type1;
+  logic        [7:0] type2;
+  gy_fr_type_t       info0;
+  gy_fr_type_t       info1;
+  gy_fr_type_t       info2;
+
+  assign fe0   = carried_end && lane_ok[end0_lane];
+  assign fe1   = e1 && lane_ok[end1_lane];
+  assign fe2   = e2 && lane_ok[end2_lane];
+  assign type1 = pre.mtype[b1];
+  assign type2 = pre.mtype[b2];
+  assign info0 = gy_fr_type(carried_type);
+  assign info1 = gy_fr_type(type1);
+  assign info2 = gy_fr_type(type2);
+
+  // Lengths were checked in the precompute stage
+  logic unused_info;
+  assign unused_info = ^{info0.known, info0.len, info1.known, info1.len, info1.seq, info1.app,
+                         info2.known, info2.len, info2.seq, info2.app, pre.last, s3};
+  always_comb begin
+    logic [7:0] starts;
+    logic [7:0] ends;
+    starts = '0;
+    ends   = '0;
+    if (c1) begin
+      starts[b1] = 1'b1;
+    end
+    if (c2) begin
+      starts[b2] = 1'b1;
+    end
+    if (c3) begin
+      starts[b3] = 1'b1;
+    end
+    if (fe0) begin
+      ends[end0_lane] = 1'b1;
+    end
+    if (fe1) begin
+      ends[end1_lane] = 1'b1;
+    end
+    if (fe2) begin
+      ends[end2_lane] = 1'b1;
+    end
+    msg_start = starts & lane_ok;
+    msg_end   = ends;
+    keep      = lane_ok;
+  end
+
+  // Ends in lane order: the carried message, then the chain messages
+  always_comb begin
+    end_type = '0;
+    if (fe0) begin
+      end_type[0] = carried_type;
+      end_type[1] = fe1 ? type1 : '0;
+      end_type[2] = (fe1 && fe2) ? type2 : '0;
+    end else begin
+      end_type[0] = fe1 ? type1 : '0;
+      end_type[1] = (fe1 && fe2) ? type2 : '0;
+    end
+  end
+
+  assign any_end   = fe0 || fe1 || fe2;
+  assign seq_end   = fe0 && info0.seq;
+  assign app_rec   = fe0 && info0.app;
+  assign ses_count = 2'(fe0 && info0.ses) + 2'(fe1 && info1.ses) + 2'(fe2 && info2.ses);
+
+  // ---- Carried state out -----------------------------------------------------
+
+  always_comb begin
+    carry_out = carried_next;
+
+    if (c1) begin
+      carry_out.len_bad = 1'b0;
+      if (pre.split[last_start]) begin
+        carry_out.hdr    = GY_FR_HDR_L0;
+        carry_out.len_hi = lane_byte[last_start];
+      end else if (!pre.type_in[last_start]) begin
+        carry_out.hdr     = GY_FR_HDR_LEN;
+        carry_out.len     = pre.len[last_start];
+        carry_out.len_bad = pre.len_bad[last_start];
+        carry_out.rem     = pre.rout[last_start];
+      end else if (pre.next_le[last_start]) begin
+        carry_out.hdr = GY_FR_HDR_NONE;
+      end else begin
+        carry_out.hdr   = GY_FR_HDR_BODY;
+        carry_out.len   = pre.len[last_start];
+        carry_out.mtype = pre.mtype[last_start];
+        carry_out.rem   = pre.rout[last_start];
+      end
+    end else if (carried && carried_le) begin
+      carry_out.hdr = GY_FR_HDR_NONE;
+    end
+
+    carry_out.vseq = carry_in.vseq + GY_VSEQ_W'(seq_end);
+    carry_out.err  = carry_in.err || err_found;
+
+    if (!live) begin
+      carry_out = carry_in;
+    end
+  end
+
+  // ---- Record stage input ----------------------------------------------------
+
+  always_comb begin
+    rec = '0;
+    rec.valid = pre.valid;
+    rec.first = pre.first;
+    rec.session = pre.session;
+    rec.lo = pre.lo;
+    rec.hi = pre.hi;
+    rec.data = pre.data;
+    rec.carry_off = carried_off;
+    rec.carry_app = app_rec;
+    rec.carry_ses = fe0 && info0.ses;
+    rec.carry_kind = info0.kind;
+    rec.carry_vseq = carry_in.vseq + GY_VSEQ_W'(1);
+    rec.inner_ses[0] = fe1 && info1.ses;
+    rec.inner_lane[0] = b1;
+    rec.inner_kind[0] = info1.kind;
+    rec.inner_ses[1] = fe2 && info2.ses;
+    rec.inner_lane[1] = b2;
+    rec.inner_kind[1] = info2.kind;
+    rec.cont          = live && !err_found
+                     && ((carry_out.hdr == GY_FR_HDR_LEN) || (carry_out.hdr == GY_FR_HDR_BODY));
+    rec.cont_lane = c1 ? last_start : pre.lo;
+    rec.cont_off = c1 ? gy_fr_off_t'(0) : carried_off;
+  end
+
+endmodule

@@ -1,0 +1,329 @@
+// =============================================================================
+// gy_tcprx_lane.sv : Per-port sequence check, trim and segment report
+// =============================================================================
+
+module gy_tcprx_lane
+  import gy_pkg::*;
+  import gy_tcprx_pkg::*;
+#(
+    parameter int unsigned SESSIONS = GY_MAX_SESSIONS,
+    parameter int unsigned PORT     = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input gy_rxp_beat_t   rxparse_tcprx_beat,
+    input gy_rx_hdr_t     rxparse_tcprx_hdr,
+    input gy_rx_verdict_t rxparse_verdict,
+
+    // per-session state
+    input gy_seq_t       [SESSIONS-1:0] rcv_nxt,
+    input gy_tcp_state_e [SESSIONS-1:0] tcp_state,
+    input logic                         reset_valid,
+    input gy_sess_t                     reset_session,
+
+    output gy_acc_beat_t tcprx_frame_beat,
+    output gy_rx_seg_t   tcprx_session_seg,
+    output gy_cnt_evt_t  tcprx_csr_cnt,
+    output gy_trx_evt_t  evt,
+    output logic         seg_open,
+    output gy_sess_t     seg_session
+);
+
+  localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+
+  // ---- Header stage ----------------------------------------------------------
+  // RCV.NXT is read from flops in the cycle of the header pulse, and the
+  // differences are registered for the classification that follows.
+
+  typedef struct packed {
+    gy_sess_t               session;
+    gy_tcp_state_e          state;
+    logic                   syn;
+    logic                   ack;
+    logic                   fin;
+    logic                   rst;
+    gy_seq_t                seq;
+    gy_seq_t                ack_num;
+    logic [15:0]            window;
+    gy_len_t                pay_len;
+    logic                   mss_valid;
+    logic [15:0]            mss;
+    logic                   wscale_valid;
+    logic [GY_WSCALE_W-1:0] wscale;
+    gy_seq_t                seq_dist;
+    gy_seq_t                end_dist;
+    gy_len_t                trim;
+    gy_seq_t                seg_end;
+    gy_seq_t                syn_next;
+  } hdr_t;
+
+  hdr_t          hdr_q;
+  logic          hdr_valid_q;
+  logic          hdr_cancel_q;
+  gy_seq_t       hdr_rcv_nxt;
+  gy_tcp_state_e hdr_state;
+  logic          hdr_load;
+
+  assign hdr_rcv_nxt = rcv_nxt[SessW'(rxparse_tcprx_hdr.session)];
+  assign hdr_state   = tcp_state[SessW'(rxparse_tcprx_hdr.session)];
+  assign hdr_load    = rxparse_tcprx_hdr.valid;
+
+  // Frame marks, tag, host class and verdict detail are checked by the bound
+  // checker, not used here
+  logic unused_in;
+  assign unused_in = ^{rxparse_tcprx_beat.sof, rxparse_tcprx_beat.eof, rxparse_tcprx_hdr.vlan,
+                       rxparse_tcprx_hdr.host, rxparse_verdict.hit, rxparse_verdict.session,
+                       rxparse_verdict.drop, rxparse_verdict.ip_csum_bad,
+                       rxparse_verdict.tcp_csum_bad, rxparse_verdict.host};
+
+  logic verdict_here;
+  assign verdict_here = rxparse_verdict.valid && hdr_valid_q;
+
+  // A session reset while its frame is open cancels the frame's state update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_valid_q  <= 1'b0;
+      hdr_cancel_q <= 1'b0;
+    end else if (hdr_load) begin
+      hdr_valid_q  <= rxparse_tcprx_hdr.hit;
+      hdr_cancel_q <= 1'b0;
+    end else if (verdict_here) begin
+      hdr_valid_q  <= 1'b0;
+      hdr_cancel_q <= 1'b0;
+    end else if (reset_valid && hdr_valid_q && (reset_session == hdr_q.session)) begin
+      hdr_cancel_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_load) begin
+      hdr_q.session <= rxparse_tcprx_hdr.session;
+      hdr_q.state <= hdr_state;
+      hdr_q.syn <= rxparse_tcprx_hdr.syn;
+      hdr_q.ack <= rxparse_tcprx_hdr.ack;
+      hdr_q.fin <= rxparse_tcprx_hdr.fin;
+      hdr_q.rst <= rxparse_tcprx_hdr.rst;
+      hdr_q.seq <= rxparse_tcprx_hdr.seq;
+      hdr_q.ack_num <= rxparse_tcprx_hdr.ack_num;
+      hdr_q.window <= rxparse_tcprx_hdr.window;
+      hdr_q.pay_len <= rxparse_tcprx_hdr.pay_len;
+      hdr_q.mss_valid <= rxparse_tcprx_hdr.mss_valid;
+      hdr_q.mss <= rxparse_tcprx_hdr.mss;
+      hdr_q.wscale_valid <= rxparse_tcprx_hdr.wscale_valid;
+      hdr_q.wscale <= rxparse_tcprx_hdr.wscale;
+      hdr_q.seq_dist <= rxparse_tcprx_hdr.seq - hdr_rcv_nxt;
+      hdr_q.end_dist <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(rxparse_tcprx_hdr.pay_len) - hdr_rcv_nxt;
+      hdr_q.trim <= hdr_rcv_nxt[GY_LEN_W-1:0] - rxparse_tcprx_hdr.seq[GY_LEN_W-1:0];
+      hdr_q.seg_end      <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(rxparse_tcprx_hdr.pay_len)
+                          + GY_SEQ_W'(rxparse_tcprx_hdr.fin);
+      hdr_q.syn_next <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(1);
+    end
+  end
+
+  // ---- Classification --------------------------------------------------------
+  // All comparisons are modulo 2^32 through the sign of the distance from
+  // RCV.NXT. The first payload beat may follow the header pulse at once, so
+  // the class is combinational from the header stage.
+
+  logic seq_zero;
+  logic seq_neg;
+  logic seq_le0;
+  logic end_neg;
+  logic end_pos;
+  logic in_wnd;
+  logic has_pay;
+  logic synced;
+  logic data_state;
+  logic synack;
+  logic new_data;
+  logic fin_ok;
+  logic fin_accept;
+  logic acceptable;
+  logic ahead;
+  logic deliver;
+  logic ack_now;
+  logic dropped;
+
+  assign seq_zero = (hdr_q.seq_dist == '0);
+  assign seq_neg = hdr_q.seq_dist[GY_SEQ_W-1];
+  assign seq_le0 = seq_neg || seq_zero;
+  assign end_neg = hdr_q.end_dist[GY_SEQ_W-1];
+  assign end_pos = !end_neg && (hdr_q.end_dist != '0);
+  assign in_wnd = !seq_neg && (hdr_q.seq_dist < GY_TRX_RCV_WND);
+  assign has_pay = (hdr_q.pay_len != '0);
+
+  assign synced = (hdr_q.state != GY_TCP_CLOSED) && (hdr_q.state != GY_TCP_SYN_SENT);
+  assign data_state = (hdr_q.state == GY_TCP_ESTABLISHED) || (hdr_q.state == GY_TCP_FIN_WAIT_1)
+                   || (hdr_q.state == GY_TCP_FIN_WAIT_2);
+  assign synack = hdr_q.syn && hdr_q.ack && !hdr_q.rst && (hdr_q.state == GY_TCP_SYN_SENT);
+
+  assign new_data = seq_le0 && end_pos;
+  assign fin_ok = hdr_q.fin && seq_le0 && !end_neg;
+  assign acceptable = in_wnd || (seq_neg && end_pos) || fin_ok;
+  assign ahead = !seq_le0 && (has_pay || hdr_q.fin);
+
+  // Segments above RCV.NXT inside the window are where the out-of-order store
+  // takes over. Until it is present they are dropped and acknowledged.
+  assign deliver = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && new_data;
+  assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && fin_ok;
+
+  assign ack_now    = synack
+                   || (synced && !hdr_q.rst
+                       && (hdr_q.syn || !acceptable || ahead || fin_accept
+                           || (new_data && !data_state) || (hdr_q.fin && !fin_accept)));
+  assign dropped = has_pay && !deliver;
+
+  // ---- Payload trim ----------------------------------------------------------
+  // The first trim bytes of the payload were delivered before. They are
+  // masked beat by beat, possibly over several beats.
+
+  gy_len_t       skip_q;
+  gy_len_t       skip;
+  gy_len_t       skip_used;
+  logic    [3:0] pay_count;
+  logic    [7:0] keep;
+  logic          sent_q;
+  logic          pay_beat;
+
+  assign pay_beat = rxparse_tcprx_beat.valid && (rxparse_tcprx_beat.pay_keep != '0);
+  assign skip     = rxparse_tcprx_beat.pay_first ? (seq_neg ? hdr_q.trim : '0) : skip_q;
+
+  always_comb begin
+    logic [3:0] prefix;
+    prefix    = '0;
+    pay_count = '0;
+    for (int j = 0; j < 8; j++) begin
+      keep[j] = deliver && rxparse_tcprx_beat.valid && rxparse_tcprx_beat.pay_keep[j]
+             && (GY_LEN_W'(prefix) >= skip);
+      prefix = prefix + 4'(rxparse_tcprx_beat.pay_keep[j]);
+    end
+    pay_count = prefix;
+  end
+
+  assign skip_used = (skip > GY_LEN_W'(pay_count)) ? GY_LEN_W'(pay_count) : skip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q <= '0;
+    end else if (pay_beat) begin
+      skip_q <= skip - skip_used;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= 1'b0;
+    end else if (hdr_load || (keep != '0)) begin
+      sent_q <= !hdr_load;
+    end
+  end
+
+  // ---- Accepted beat ---------------------------------------------------------
+
+  logic         beat_valid_q;
+  gy_acc_beat_t beat_q;
+  logic         empty_last;
+  logic         beat_load;
+
+  // A frame cut short before its IP length marks its payload end on a beat
+  // without payload lanes. An empty last beat then closes the segment.
+  assign empty_last = deliver && rxparse_tcprx_beat.valid && rxparse_tcprx_beat.pay_last
+                   && (keep == '0) && sent_q;
+  assign beat_load = (keep != '0) || empty_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= beat_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_load) begin
+      beat_q.valid   <= 1'b0;
+      beat_q.session <= hdr_q.session;
+      beat_q.first   <= !sent_q;
+      beat_q.last    <= rxparse_tcprx_beat.pay_last;
+      beat_q.keep    <= keep;
+      beat_q.data    <= rxparse_tcprx_beat.data;
+    end
+  end
+
+  always_comb begin
+    tcprx_frame_beat       = beat_q;
+    tcprx_frame_beat.valid = beat_valid_q;
+  end
+
+  // ---- Verdict ---------------------------------------------------------------
+
+  logic commit;
+
+  assign commit = verdict_here && rxparse_verdict.good;
+
+  always_comb begin
+    evt         = '0;
+    evt.valid   = commit && !hdr_cancel_q;
+    evt.session = hdr_q.session;
+    evt.advance = synack || deliver || fin_accept;
+    evt.rcv_nxt = synack ? hdr_q.syn_next : hdr_q.seg_end;
+    evt.ack_now = ack_now;
+    evt.data    = deliver;
+    evt.full    = (hdr_q.pay_len >= GY_LEN_W'(GY_TRX_FULL_SEG));
+    evt.clear   = synack;
+  end
+
+  assign seg_open    = hdr_valid_q;
+  assign seg_session = hdr_q.session;
+
+  // ---- Segment descriptor and drop count -------------------------------------
+
+  logic        seg_valid_q;
+  logic        cnt_valid_q;
+  gy_rx_seg_t  seg_q;
+  gy_cnt_evt_t cnt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_valid_q <= 1'b0;
+      cnt_valid_q <= 1'b0;
+    end else begin
+      seg_valid_q <= commit;
+      cnt_valid_q <= commit && dropped;
+    end
+  end
+
+  always_comb begin
+    tcprx_session_seg       = seg_q;
+    tcprx_session_seg.valid = seg_valid_q;
+    tcprx_csr_cnt           = cnt_q;
+    tcprx_csr_cnt.valid     = cnt_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      seg_q.valid        <= 1'b0;
+      cnt_q.valid        <= 1'b0;
+      seg_q.port         <= GY_PORT_W'(PORT);
+      seg_q.session      <= hdr_q.session;
+      seg_q.syn          <= hdr_q.syn;
+      seg_q.ack          <= hdr_q.ack;
+      seg_q.fin          <= hdr_q.fin;
+      seg_q.rst          <= hdr_q.rst;
+      seg_q.seq          <= hdr_q.seq;
+      seg_q.ack_num      <= hdr_q.ack_num;
+      seg_q.window       <= hdr_q.window;
+      seg_q.pay_len      <= hdr_q.pay_len;
+      seg_q.acc_len      <= deliver ? hdr_q.end_dist[GY_LEN_W-1:0] : '0;
+      seg_q.in_window    <= acceptable || synack;
+      seg_q.mss_valid    <= hdr_q.mss_valid;
+      seg_q.mss          <= hdr_q.mss;
+      seg_q.wscale_valid <= hdr_q.wscale_valid;
+      seg_q.wscale       <= hdr_q.wscale;
+      cnt_q.session      <= hdr_q.session;
+      cnt_q.counter      <= GY_CNT_DROP;
+    end
+  end
+
+endmodule
