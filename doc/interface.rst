@@ -472,4 +472,26 @@ Offset  Name                 Type Fields
 +0x18   RX_HOST_DROP         RO   Host frames dropped on a full queue
 +0x1C   TX_FRAMES            RO   Frames sent with a good FCS
 +0x20   TX_KILLED            RO   Frames ended with an error character
++0x24   TX_HOST_DROP         RO   Host transmit frames dropped: over 256 bytes,
+                                  TKEEP not all ones before TLAST or not a run
+                                  from lane 0 on TLAST, or a port not in the
+                                  build (counted on port 0)
 ======= ==================== ==== =============================================
+
+The host transmit queue holds four frames of up to 256 bytes per port and
+raises its request only when a whole frame is stored. The host receive
+queue holds 2 KiB per port and at most 16 frames, without the FCS, with
+Ethernet byte 0 in lane 0. A frame that does not fit is dropped whole and
+counted in RX_HOST_DROP.
+
+6.6 Access rules
+----------------
+
+RW registers take the strobed bytes of a write. W1C and write-only
+registers treat unstrobed bytes as zero, and write-only registers read as
+zero. While a shadow commit is pending, AWREADY is low for addresses 0x0040
+to 0x0067 and high for the others. In the small build, SHADOW_COMMIT and
+SESSION_CMD naming a session of 8 or above do nothing and answer OKAY, and
+status and counter reads of such a session return zero. SHADOW_COMMIT reads
+back the pending bit and the last session written. IRQ_STATUS[0] is set by
+any session event and stays set until cleared.

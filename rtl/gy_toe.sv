@@ -493,7 +493,8 @@ module gy_toe
 
   gy_csr #(
     .PORTS    (PORTS),
-    .SESSIONS (SESSIONS)
+    .SESSIONS (SESSIONS),
+    .ORDERS   (ORDERS)
   ) u_csr (
     .clk                       (clk),
     .rst_n                     (rst_sync_n),
