@@ -22,8 +22,10 @@ module gy_ram_1r1w_chk #(
 
   // A read of the word being written returns the old word. Only an instance
   // that declares it takes the old word, or forwards the new one, may do so.
-  a_collision :
-  assert property (@(posedge clk) !ALLOW_COLLISION |-> !(re && we && (raddr == waddr)));
+  if (!ALLOW_COLLISION) begin : g_no_collision
+    a_collision :
+    assert property (@(posedge clk) !(re && we && (raddr == waddr)));
+  end
 
 endmodule
 

@@ -1,0 +1,162 @@
+// =============================================================================
+// gy_rtx_chk.sv : bound assertions for gy_rtx
+// =============================================================================
+
+module gy_rtx_chk
+  import gy_pkg::*;
+#(
+    parameter  int unsigned PORTS       = GY_LARGE_PORTS,
+    parameter  int unsigned SESSIONS    = GY_LARGE_SESSIONS,
+    parameter  int unsigned QUEUE_DEPTH = 8,
+    localparam int unsigned SESS_IDX_W  = (SESSIONS > 1) ? $clog2(SESSIONS) : 1,
+    localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH) + 1
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input gy_rtx_append_t [   PORTS-1:0]              txspec_rtx_append,
+    input gy_tx_commit_t  [   PORTS-1:0]              txspec_commit,
+    input gy_sess_hot_t   [SESSIONS-1:0]              session_hot,
+    input gy_rtx_cmd_t                                session_rtx_cmd,
+    input logic                                       rtx_session_cmd_ready,
+    input gy_rtx_free_t                               session_rtx_free,
+    input gy_rtx_stage_t  [   PORTS-1:0]              rtx_txsched_stage,
+    input logic           [   PORTS-1:0]              txsched_rtx_grant,
+    input logic           [   PORTS-1:0]              txsched_rtx_discard,
+    input logic                                       rtx_init_done,
+    input logic           [   PORTS-1:0][COUNT_W-1:0] merge_queue_count,
+    input logic           [   PORTS-1:0][        1:0] merge_queue_push,
+    input logic           [   PORTS-1:0]              stage_held,
+    input logic           [   PORTS-1:0]              merge_arb_refill,
+    input logic           [   PORTS-1:0]              arb_merge_grant
+);
+
+  // ---- Start-up --------------------------------------------------------------
+  a_init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) rtx_init_done |=> rtx_init_done);
+
+  // ---- Commands --------------------------------------------------------------
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (session_rtx_cmd.valid && !rtx_session_cmd_ready) |=>
+      (session_rtx_cmd.valid && $stable(
+      session_rtx_cmd
+  )));
+
+  a_cmd_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_rtx_cmd.valid |->
+      ((session_rtx_cmd.stop - session_rtx_cmd.start) <= gy_seq_t'(GY_RING_LIMIT)));
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    gy_rtx_append_t beat;
+    gy_seq_t        beat_start;
+    gy_seq_t        beat_end;
+    gy_seq_t        run_end_q;
+    logic           in_append_q;
+    gy_sess_t       run_session_q;
+    gy_sess_t       beat_session;
+    gy_sess_hot_t   beat_hot;
+    gy_rtx_stage_t  stage;
+
+    assign beat         = txspec_rtx_append[p];
+    assign stage        = rtx_txsched_stage[p];
+    assign beat_session = beat.first ? beat.session : run_session_q;
+    assign beat_hot     = session_hot[beat_session[SESS_IDX_W-1:0]];
+    assign beat_start   = beat.first ? beat.seq : run_end_q;
+    assign beat_end     = beat_start + gy_seq_t'(beat.bytes);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_append_q   <= 1'b0;
+        run_end_q     <= '0;
+        run_session_q <= '0;
+      end else if (beat.valid) begin
+        in_append_q   <= !beat.last;
+        run_end_q     <= beat_end;
+        run_session_q <= beat_session;
+      end
+    end
+
+    // ---- Append beats --------------------------------------------------------
+    a_append_bytes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      beat.valid |-> ((beat.bytes >= 4'd1) && (beat.bytes <= 4'd8)));
+
+    a_append_full_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (beat.valid && !beat.last) |-> (beat.bytes == 4'd8));
+
+    a_append_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      beat.valid |-> (beat.first == !in_append_q));
+
+    a_append_no_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) in_append_q |-> beat.valid);
+
+    a_append_own_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (beat.valid && (PORTS > 1)) |-> (int'(beat_hot.port) == p));
+
+    // The send limit keeps the appended end within GY_RING_LIMIT of SND.UNA
+    a_ring_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) beat.valid |-> ($signed(
+        beat_end - beat_hot.snd_una
+    ) <= $signed(
+        GY_RING_LIMIT
+    )));
+
+    // Append bytes are never dropped: the write queue always has room
+    a_no_lost_append :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(merge_queue_count[p]) + 32'(merge_queue_push[p])) <= QUEUE_DEPTH);
+
+    // The merged word is written in the cycle its ring word returns
+    a_refill_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      merge_arb_refill[p] |-> arb_merge_grant[p]);
+
+    // ---- Staging handshake ---------------------------------------------------
+    a_stage_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (stage.valid && !txsched_rtx_grant[p] && !txsched_rtx_discard[p]) |=>
+        (rtx_txsched_stage[p].valid && $stable(
+        rtx_txsched_stage[p]
+    )));
+
+    a_grant_needs_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) txsched_rtx_grant[p] |-> stage.valid);
+
+    a_discard_needs_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) txsched_rtx_discard[p] |-> stage.valid);
+
+    a_grant_or_discard :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(txsched_rtx_grant[p] && txsched_rtx_discard[p]));
+
+    a_stage_len :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage.valid |-> ((stage.len != '0) && (stage.len <= gy_len_t'(GY_RTX_PAY_TAGGED))));
+
+    a_rtx_commit_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (txspec_commit[p].valid && (txspec_commit[p].kind == GY_TXK_RTX)) |-> stage_held[p]);
+
+    a_held_stage_low :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_held[p] |-> !stage.valid);
+
+    logic unused_port;
+    assign unused_port = ^{beat.data, beat_hot, stage};
+  end : g_port
+
+  logic unused_chk;
+  assign unused_chk = ^{session_rtx_free, txspec_commit};
+
+endmodule
+
+`ifndef SYNTHESIS
+bind gy_rtx gy_rtx_chk #(
+    .PORTS      (PORTS),
+    .SESSIONS   (SESSIONS),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_rtx_chk (.*);
+`endif
