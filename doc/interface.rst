@@ -108,7 +108,7 @@ dec_tvalid   out   P        Transfer valid
 dec_tdata    out   P x 64   Payload bytes in their wire lanes
 dec_tkeep    out   P x 8    Lanes holding delivered payload bytes
 dec_tlast    out   P        Last transfer of a delivered segment
-dec_tuser    out   P x 136  See section 4.3
+dec_tuser    out   P x 145  See section 4.3
 ============ ===== ======== ====================================================
 
 2.5 Host queues
