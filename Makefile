@@ -35,6 +35,7 @@ TEST_TARGETS :=
 RUN_TEST     := scripts/run_test.sh
 
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
+include dv/mutants/mutants.mk
 
 .PHONY: all lint elab test model synth pnr clean $(TEST_TARGETS)
 
