@@ -30,7 +30,6 @@ package gy_pkg;
   localparam int unsigned GY_RTX_PAY_UNTAGGED = 198;
   localparam int unsigned GY_RTX_PAY_TAGGED   = 194;
   localparam int unsigned GY_MSG_MAX          = 512;
-  localparam int unsigned GY_MSG_MIN          = 3;
   localparam int unsigned GY_THROTTLE_N_MAX   = 16;
   localparam int unsigned GY_MSG_TEMPLATES    = 16;
 
@@ -39,7 +38,6 @@ package gy_pkg;
   localparam int unsigned GY_SESS_W   = 6;
   localparam int unsigned GY_PORT_W   = 1;
   localparam int unsigned GY_SEQ_W    = 32;
-  localparam int unsigned GY_WIN_W    = 16;
   localparam int unsigned GY_WSCALE_W = 4;
   localparam int unsigned GY_LEN_W    = 11;
   localparam int unsigned GY_TPL_W    = 4;
@@ -51,7 +49,6 @@ package gy_pkg;
   localparam int unsigned GY_NS_W     = 30;
   localparam int unsigned GY_FRAC_W   = 16;
   localparam int unsigned GY_CYC_W    = 48;
-  localparam int unsigned GY_OTIDX_W  = 12;
   localparam int unsigned GY_CNT_W    = 32;
 
   typedef logic [GY_SESS_W-1:0]  gy_sess_t;
