@@ -170,3 +170,906 @@ A message template holds a whole message as sent, length prefix and type
 included, with byte ``4k`` in bits [31:24] of word ``k``. The engine
 overwrites the client order ID, the original ID and the late fields at the
 offsets of the template's type.
+
+3 Receive path
+==============
+
+Each port has a gy_mac receiver, a parse lane in gy_rxparse, an acceptance lane
+in gy_tcprx and a gy_frame deframer. A beat moves through them one register
+stage per cycle. Nothing in the path stalls or shifts lanes, so every payload
+byte keeps its wire lane from ``xgmii_rx`` to ``dec_tdata``. The session CAM,
+RCV.NXT and the ACK requests are shared by the ports.
+
+3.1 MAC receive
+---------------
+
+gy_mac_rx takes a start character in lane 0 or lane 4, also in the beat that
+holds the terminate of the frame before, and registers every beat of the frame
+unshifted on ``mac_rxparse_beat``. In the ``sof`` beat of a lane-4 frame the
+lower four lanes hold preamble and SFD and are not kept. Any control character
+other than error ends the frame. The CRC-32 is updated over the kept lanes,
+eight bytes per cycle. A lane-4 frame folds the preset into its first four
+bytes and the last beat is zero-padded, so a good frame leaves one of eight
+residues selected by the terminate lane. At the ``eof`` beat one drop cause is
+chosen in the order error character (also a bad preamble or an end without
+terminate), runt, oversize and bad FCS. A frame whose start character arrives
+while ``top_ready`` is low is discarded whole.
+
+3.2 Header parse and session lookup
+-----------------------------------
+
+A parse lane numbers the beats from ``sof`` and keeps beats 1 to 5 in a header
+store. Each field is taken at a fixed beat through a three-way select on the
+shift, which counts one step of four bytes for a lane-4 start and one for a
+VLAN tag. The Ethertype and IP header fields are taken in beat 3. The IP
+addresses and TCP ports are taken in beat 4 and the sequence, acknowledgment
+and flags in beat 5, each one beat later when the shift is not zero.
+
+The CAM holds one entry per session in flops (enable, receiving port, both
+addresses, both TCP ports). In the key beat every entry is compared and the
+match vector is registered. In the header beat a priority tree picks the lowest
+matching session and the host class is decided, in the order non-IPv4 (ARP or
+other), bad version or IHL, fragment, IP options, ICMP, other protocol and no
+match. A frame too short for the TCP flags is classed as other.
+
+The IP and TCP checksums are accumulated in carry-save form with the carry out
+of bit 15 wrapped into bit 0, so no carry ripples through the loop and the
+final test is a compare. The IP sum is complete in the header beat, and a frame
+with a bad IP checksum, a host class or a bad TCP length marks no payload lane.
+The TCP sum is known at the frame end. gy_rxparse_opt walks the TCP options one
+beat late with the next beat as lookahead, following per-lane option links, and
+captures MSS and window scale (clamped to 14).
+
+The header pulse on ``rxparse_tcprx_hdr`` is registered as the header beat
+leaves, one cycle before the first payload beat of an untagged lane-0 frame.
+The verdict at t + 3 is good when the MAC found no fault, the IP total length
+fits the frame, the frame has no host class, the CAM hit and both checksums are
+good.
+
+3.3 Acceptance lanes
+--------------------
+
+On the header pulse an acceptance lane reads RCV.NXT, the TCP state and the
+receive window scale of the session from flops, and the record room of its
+deframer, and registers the distances of SEG.SEQ and of the segment end from
+RCV.NXT. The class is combinational from these registers, so it is ready for a
+payload beat in the cycle after the pulse. Comparisons use the sign of a 32-bit
+difference and hold across wraparound. The classes are given below.
+
+.. table:: Acceptance classes
+
+   ========== ====================================== ============================
+   Class      Condition                              Action
+   ========== ====================================== ============================
+   In order   SEG.SEQ <= RCV.NXT < segment end in    Delivered, RCV.NXT - SEG.SEQ
+              ESTABLISHED, FIN-WAIT-1 or FIN-WAIT-2, leading bytes masked
+              no SYN or RST, room for its records
+   SYN-ACK    SYN and ACK without RST in SYN-SENT    RCV.NXT = SEG.SEQ + 1,
+                                                     deframer cleared, immediate
+                                                     ACK
+   FIN        FIN with SEG.SEQ <= RCV.NXT <= segment RCV.NXT past the FIN,
+              end in a data state                    immediate ACK
+   Dropped    Duplicate, ahead of RCV.NXT, outside   Immediate ACK
+              the window, no room, SYN after the
+              open, data in another state
+   ========== ====================================== ============================
+
+New data is taken only when every record its payload can make fits the
+deframer's commit FIFOs, counting ceil(len / 12) application and up to four
+session records, and when no deframer clear of the session is still pending.
+The room that gy_frame reports is reduced by one application and three session
+records for each beat sent in the last four cycles, whose records may not be
+written yet. Data refused for room is dropped and acknowledged, so the venue
+sends it again. The trim counter carries across beats, so an overlap can span
+several beats. Accepted lanes go to ``tcprx_frame_beat`` with the session and
+the ``first`` and ``last`` flags. A good verdict commits the frame in cycle
+t + 3, where RCV.NXT is loaded and the ACK policy sees the event, and the
+segment descriptor follows on ``tcprx_session_seg`` in t + 4. Undelivered
+payload is counted as a drop, and a kill changes nothing. A session reset from
+gy_session clears RCV.NXT and the ACK request, cancels an open frame of that
+session and clears its deframer state in the next cycle.
+
+The out-of-order store is not built. A segment above RCV.NXT is dropped and
+acknowledged at once, and its bytes arrive again with the venue's
+retransmission.
+
+3.4 ACK policy and receive window
+---------------------------------
+
+Each session has one ACK request level toward gy_txsched. It is set by an
+immediate-ACK event, by a second full-size segment (payload of at least the
+configured MSS, 536 until configured) while one is pending, and by the
+delayed-ACK timer, which in-order data arms for two epochs of a shared 20 us
+counter, so the ACK comes 20 to 40 us after the data. It is cleared one cycle
+after the commit broadcast of a sent frame of the session, other than a host
+frame or a SYN, that carried the current RCV.NXT, and a set in the same cycle
+wins. The window field is always 65,535. The in-window test uses 65,535 shifted
+by the receive window scale, which is taken from a configuration commit in
+CLOSED, held to 14, and applied once the SYN-ACK has carried the window-scale
+option.
+
+3.5 Deframer
+------------
+
+gy_frame has a precompute stage, a deframe stage that closes the carry loop and
+a record stage. The per-session state (header phase, first length byte, length,
+type, remaining count, inbound venue sequence and error flag) is a 71-bit word
+in a 1R1W state RAM, and message bytes 3 to 26, which hold every record field,
+are kept in a 192-bit field RAM. The state RAM is read with the first accepted
+beat of a segment and the field RAM one cycle later. Inside a segment the state
+circulates in a register. A clear from gy_tcprx (SYN-ACK or session reset)
+marks the session idle in a flag, so a clear never waits for the RAM. A clear
+that meets the session's open segment before its verdict kills the segment, and
+a later one drops its write-back.
+
+For every lane i the precompute stage takes the message whose length bytes are
+in lanes i and i + 1 and whose type is in lane i + 2. It gives the lane of the
+next start, whether that start lies in the beat, the remaining count at the
+beat end, and whether the length is invalid or does not match the type. It does
+the same for a carried first length byte, for both of its values. The deframe
+stage takes the first start from the carried message and follows the
+precomputed links to the second and third start, which is the most a beat can
+hold with 3-byte messages. It sets the start and end marks, lists the ending
+types in lane order and forms the next carried state in one cycle.
+
+A length field of zero or over 510 is a framing error at its second byte, and a
+type that is unknown or does not match the length is one at the type byte. The
+first fault on the chain counts, and nothing is delivered from its lane on. The
+error flag stays in the state, and the session's later segments produce no
+transfers, records or marks until a clear.
+
+Application messages are at least 12 bytes long, so each ends as the carried
+message and at most one ends per beat. Session messages (LOGIN_ACCEPT,
+LOGIN_REJECT, LOGOUT) can end three to a beat, and a segment may make four
+session records, a fifth being a framing error at its last byte. Heartbeats and
+BULLETIN make no record. Every sequenced message advances the inbound count,
+and each record carries its inbound sequence number. The application commit
+FIFO holds 128 records for gy_ordtab, one 1460-byte segment of 12-byte
+messages, and the session FIFO eight records for gy_session. Both mark their
+write pointer at the first beat of a segment. Their free entries, counting
+every record written, are registered on ``frame_tcprx_room``. A record that
+still finds no room marks the segment unfit, and an unfit segment is killed at
+its close.
+
+The commit or kill mark rides the last data transfer when the segment closes in
+the cycle that deframes its last beat, and otherwise follows on a null transfer
+(TKEEP zero, TLAST high). ``ts`` is latched at the first beat and ``drained``
+is always zero. One segment per port is in flight. It closes once its last beat
+is deframed and the verdict is known, and a committed segment of a live session
+sends ``frame_session_commit`` with its count of sequenced messages, an
+activity flag and the framing error.
+
+3.6 Receive timing
+------------------
+
+The register stages of the receive path are listed below. Cycle c is the cycle
+in which a beat is on ``xgmii_rx``, and each row gives the work of that cycle
+and the register loaded at its end.
+
+.. table:: Receive stages
+
+   ====== ========== ========================================== ==================
+   Cycle  Unit       Work                                       Register loaded
+   ====== ========== ========================================== ==================
+   c      gy_mac_rx  Lane decode, start and end search, kept    mac_rxparse_beat
+                     lanes
+   c + 1  gy_mac_rx  CRC, length and tag of the beat            CRC state
+   c + 1  gy_rxparse Field select, CAM compare, checksums,      rxparse_tcprx_beat
+                     payload lanes
+   c + 2  gy_tcprx   Class from the header stage, trim mask     tcprx_frame_beat
+   c + 3  gy_frame   Message ends and remaining count of every  precompute
+                     lane
+   c + 4  gy_frame   Boundary chain, carried state, marks,      dec_t*, carry
+                     types
+   c + 5  gy_frame   Record fields from field buffer and beat   commit FIFOs
+   ====== ========== ========================================== ==================
+
+Commit and kill follow the terminate as listed below, with t the cycle in which
+the terminate character is on ``xgmii_rx``. The close of gy_frame falls in
+t + 3, or in t + 4 when the terminate beat itself holds payload.
+
+.. table:: Commit and kill
+
+   ============== ========== ===================================================
+   Cycle          Unit       Event
+   ============== ========== ===================================================
+   t + 1          gy_mac_rx  FCS residue, length and error of the eof beat
+   t + 2          gy_rxparse mac_rxparse_end, IP length and checksums final
+   t + 3          gy_tcprx   Verdict, commit or kill, RCV.NXT, ACK policy
+   t + 3 or t + 4 gy_frame   Close of the segment
+   t + 4          gy_tcprx   tcprx_session_seg, drop count, ACK request
+   close + 1      gy_frame   Mark on dec_t*, frame_session_commit
+   close + 2      gy_frame   FIFOs committed or rolled back, state written
+   ============== ========== ===================================================
+
+The next frame of a session reads its deframer state no earlier than t + 11,
+with its first payload beat, well after the write-back. Its header pulse reads
+RCV.NXT no earlier than t + 9. Neither read needs a forwarding path.
+
+4 Transmit path
+===============
+
+gy_txsched holds the order front end, the throttle and one arbiter per port.
+Each port has one gy_txspec assembler, which builds every frame of the port
+from templates and session state, decides orders and broadcasts the commit, and
+one gy_mac transmitter. A grant in cycle g puts the start character on
+``xgmii_tx`` in cycle s = g + 1.
+
+4.1 Port arbiters
+-----------------
+
+An arbiter grants one frame at a time while its assembler is idle and gy_mac
+offers a start, and a granted frame runs to its end. A session with a frame
+granted and not yet committed or aborted is skipped by every class. The classes
+are taken in the order below. Every class but the order also needs the port
+unreserved, and the port is reserved from an arm handshake for it until its
+order is granted or refused.
+
+.. table:: Grant priority
+
+   ================ ==========================================================
+   Class            Eligible when
+   ================ ==========================================================
+   Order            The port's waiting order is present
+   Retransmission   The staged segment passed its range check and SND.UNA is
+                    unchanged
+   Pure ACK         The round-robin candidate still has its ACK request
+   Session message  The candidate's request is unchanged and passed its check
+   Host frame       A whole host frame waits for the port
+   ================ ==========================================================
+
+ACK and message candidates are picked one cycle ahead, round robin among the
+sessions of the port. A message candidate is checked in the cycle after its
+pick. Login, logout and heartbeat must fit SND.NXT plus their length under the
+send limit, and SYN, FIN, RST, keepalive and zero-window probe are exempt. New
+data also waits while a commit of the session that moved SND.NXT is not yet
+shown on ``session_hot``, which a four-entry table of recent commits tracks. A
+failing candidate gives up its turn, and a granted kind is not granted again
+for the session until its request drops or changes kind. A staged
+retransmission is checked over three cycles (capture, offsets from SND.UNA,
+compare) against the span SND.NXT - SND.UNA. A segment inside [SND.UNA,
+SND.NXT] with a nonzero length is granted (``txsched_rtx_grant``) and any other
+is discarded (``txsched_rtx_discard``). This check covers the range only. The
+window bound of a retransmission comes from the range that gy_session computes
+when it issues the command (section 5.4).
+
+4.2 Arm pipeline
+----------------
+
+An arm passes the stages below. Cycle 0 is the cycle of the handshake, and
+``ord_arm_ready`` equals ``top_ready``.
+
+.. table:: Arm pipeline
+
+   ====== ====================================================================
+   Cycle  Work
+   ====== ====================================================================
+   0      Handshake, port of the session looked up and reserved
+   1      Arm registered, template checks, order-table key reads issued,
+          throttle state read, session_hot read
+   2      Order-table answer, throttle compare, cause chosen. An accepted arm
+          takes its way and throttle slot, fills the port's wait slot and sets
+          the session's undecided flag
+   3      ord_refuse, or the grant of the waiting order on an idle port
+   4      Start character in lane 0 on an idle port
+   s + 1  ord_start with the transmit timestamp
+   ====== ====================================================================
+
+The causes are checked in the order SESSION (``arm_ok`` clear), TEMPLATE,
+PORT_BUSY, UNDECIDED, SEND_LIMIT, THROTTLE and the order-table cause.
+gy_txsched follows the template writes and takes a template as usable when its
+type is new order, cancel or replace, its length lies between that of its type
+and 230 bytes, and its words up to that length were written in ascending order
+after word 0. PORT_BUSY is raised by a waiting order or an order granted on the
+port in the previous cycle. SEND_LIMIT compares SND.NXT plus the template
+length with the send limit. A commit broadcast in cycle 2 already clears the
+undecided flag. The way and the throttle slot are taken only by an accepted
+arm, and the port reservation of a refused arm ends after cycle 2.
+
+Late fields and go or abort are registered for one cycle and sent to the port
+of the session's undecided order, and the assembler holds an arrival for an
+order not yet granted. ``ord_start`` follows the start pulse of gy_mac by one
+cycle and ``ord_status`` the commit broadcast by one cycle. When both ports
+report in one cycle, port 1 waits one cycle in a holding register. The
+``lane4`` and ``vlan`` fields of ``ord_start`` read as zero, because the start
+lane and the tag are held in the assembler.
+
+4.3 Throttle
+------------
+
+The throttle admits at most N arms of a session in any W cycles of ``clk``. N
+(up to 16, zero disables) and W (32 bits) come with a configuration commit, and
+a change of N clears the session's ring. Each session keeps its admission
+count, next ring slot and oldest admission time in flops, with times from the
+48-bit cycle counter. Cycle 1 registers the age of the oldest admission, and
+cycle 2 refuses the arm when the count equals N and that age is under W. An
+accepted arm is admitted with its cycle-1 time, so exactly N arms pass in any W
+cycles. The time is written to the ring RAM one cycle later, and a full ring
+reads the next-oldest slot into the flops a cycle after that. An abort restores
+the slot pointer and the count or the previous oldest time, carried with the
+order, and writes no RAM.
+
+4.4 Frame assembly
+------------------
+
+The assembler counts steps from the grant. The header template of a session is
+read as rows of two 32-bit words, one row per cycle, and the tag, TCI, TOS and
+TTL are also copied into flops, because beat 1 needs them before a row read
+could return. Beats 0 and 1 are driven straight from the rows read in steps 0
+and 1, and every later beat k is formed in step k and registered. Beat k is on
+the wire in cycle s + 1 + k for a lane-0 start. The steps are listed below,
+with N the frame length without the FCS.
+
+.. table:: Assembly steps
+
+   ============== ============== ===============================================
+   Step           Cycle          Work
+   ============== ============== ===============================================
+   0              g              Grant, start to gy_mac, header row 0 read
+   1              s              Beat 0 out, frame shape and decision step
+   2              s + 1          Beat 1 out, timestamp taken, sums started
+   3              s + 2          Beat 3 formed with the IP checksum, session
+                                 state read
+   4              s + 3          Sequence number formed, RCV.NXT requested
+   5              s + 4          RCV.NXT taken, last late-field step
+   6              s + 5          Beat 6 formed with the TCP checksum
+   6 + m          s + 5 + m      Payload word m used, read one step earlier
+   1 + floor(N/8) s + floor(N/8) Decision of an order, kill to gy_mac
+   8              s + 7          Commit of a frame other than an order or host
+                                 frame
+   ============== ============== ===============================================
+
+SND.UNA, SND.NXT and the venue sequences are read in step 3, after the start
+character and after any earlier frame of the session has been decided. A commit
+of the port that ``session_hot`` does not show yet is taken from a four-entry
+forwarding table, which keeps the end sequence and next venue sequence of each
+recent commit until ``session_hot`` catches up. The sequence number is SND.NXT
+for new data, the staged sequence for a retransmission, SND.UNA for a SYN,
+SND.NXT - 1 for a repeated FIN or a keepalive, and SND.UNA - 1 for a
+zero-window probe. A SYN carries MSS and window scale from header template word
+10, and a login carries the user from words 8 and 9 and the inbound count plus
+one. The IP identification counts the frames of the port. Host frames pass
+through unchanged and commit with their last beat.
+
+4.5 Checksums
+-------------
+
+Sums are kept modulo 65,535 in carry-save trees, and only the last add of a
+tree propagates its end-around carry. The TCP sum starts in step 2 from the TCP
+length, protocol, flags word, the template's message sum and the sum of the
+client order IDs. Steps 3 to 5 add the addresses, ports, sequence,
+acknowledgment and window. The late fields, the login message or the SYN
+options are summed apart in step 5 and folded in step 6 as the checksum beat is
+formed, and fields at odd payload offsets enter byte-rotated. The message sum
+of a template is formed at write time over the bytes the engine does not
+overwrite. A retransmission uses the payload sum of its staging buffer. The TCP
+checksum is in beat 6 and the IP checksum in beat 3 of both tagged and untagged
+frames.
+
+4.6 Late fields, go and decision
+--------------------------------
+
+Late fields for the order on the wire are taken up to step 5, and go or abort
+up to the decision step 1 + floor(N/8), which is the cycle in which gy_mac
+forms the first FCS byte. For a lane-4 start with N mod 8 of 4 or more that
+byte waits one more cycle in the lane shifter, so the decision falls two cycles
+before F, the cycle of the first FCS byte on ``xgmii_tx`` as the specification
+defines it. Late fields and go reach the assembler one cycle after the order
+port, which gives the deadlines below.
+
+.. table:: Order deadlines
+
+   ========== ======= ======== =============== ================
+   Start lane N mod 8 Decision Last late field Last go or abort
+   ========== ======= ======== =============== ================
+   0          any     F - 1    s + 3           F - 2
+   4          0 to 3  F - 1    s + 3           F - 2
+   4          4 to 7  F - 2    s + 3           F - 3
+   ========== ======= ======== =============== ================
+
+The status is chosen in the order strategy abort, late fields missing (not for
+a cancel), go missing, session no longer ESTABLISHED and LIVE, and send limit
+failed, with the session state and send limit sampled in the cycle before the
+decision. The send-limit check uses the frame's own sequence number. The kill
+is combinational in the decision cycle, because gy_mac samples it in that
+cycle, and is held until the next grant.
+
+4.7 Commit broadcast and append
+-------------------------------
+
+Every granted frame ends with one ``txspec_commit`` pulse, taken by gy_session,
+gy_rtx, gy_ordtab, gy_txsched, gy_tcprx and gy_csr. An order commits in the
+cycle after its decision, other frames in step 8 and host frames with their
+last beat. The payload words of an order, login, logout or heartbeat are
+written to a 64-word buffer as they are used. An abort moves the write pointer
+back to the mark set at the grant, so an aborted frame never reaches the
+retransmit store. A commit starts the append stream on ``txspec_rtx_append`` in
+the next cycle, one 8-byte beat per cycle, and a commit that finds the stream
+busy waits in a four-entry job queue.
+
+4.8 MAC transmit
+----------------
+
+gy_mac_tx offers a start and its lane one cycle ahead. A start needs a gap of 9
+bytes plus the deficit since the last terminate, and the deficit becomes the
+nominal 12 bytes plus the old deficit less the gap used, held between 0 and 3,
+so the average gap is 12 bytes. Lane 0 is used when its gap suffices and lane 4
+otherwise, so an idle port always starts in lane 0. The frame is built lane-0
+aligned and moved through a four-lane hold register for a lane-4 start. The CRC
+advances by the body bytes of the beat, and frames are padded so that the FCS
+starts at byte 60 or later. The kill is sampled from the ``eof`` beat up to the
+cycle that loads the first FCS byte into the output register. A killed frame
+gets the complemented FCS and an error character for the terminate, and an
+underrun kills the frame the same way.
+
+5 Session
+=========
+
+gy_session holds the state of every session. Fields that other units read in
+one cycle are flops published on ``session_hot``. Everything else is in a 1R1W
+context RAM updated by an eight-stage pipeline that retires one event per
+cycle, and the timers are deadlines in separate RAMs visited by a background
+sweep.
+
+5.1 Hot fields
+--------------
+
+The hot fields and their readers are listed below. gy_csr reads all of them for
+the status registers. They are written in stage 7 of the pipeline.
+
+.. table:: Hot fields
+
+   ========== =================================== ==============================
+   Field      Content                             Readers
+   ========== =================================== ==============================
+   tcp_state  TCP state                           gy_txspec, gy_tcprx, gy_rtx
+   ven_state  Venue state                         gy_txspec
+   port       Port of the session                 gy_txsched, gy_rtx
+   arm_ok     ESTABLISHED, LIVE, no RTO recovery  gy_txsched
+   snd_una    SND.UNA                             gy_txsched, gy_txspec, gy_rtx
+   snd_nxt    SND.NXT                             gy_txsched, gy_txspec, gy_rtx
+   send_limit SND.UNA + min(cwnd, SND.WND, 4064)  gy_txsched, gy_txspec
+   out_vseq   Next outbound venue sequence        gy_txspec
+   in_vseq    Inbound sequenced messages          gy_txspec
+   ========== =================================== ==============================
+
+The pending frame requests of a session are flops beside them, and the highest
+one is offered to gy_txsched in the order RST, SYN, FIN, logout, login,
+heartbeat, zero-window probe and keepalive. A request is cleared by the commit
+of a frame of its kind. The undecided-order flag is kept in gy_txsched.
+
+5.2 Events
+----------
+
+Events enter from the queues below. The fast queues of both ports are served
+round robin in every cycle in which one of them holds an event, and venue
+records and the flag candidate share the free cycles round robin. A full fast
+queue drops a new entry, which the bound checker reports.
+
+.. table:: Event sources
+
+   ===================== =========== ===========================================
+   Source                Queue       Event
+   ===================== =========== ===========================================
+   tcprx_session_seg     4 per port  Segment descriptor
+   txspec_commit         4 per port  Commit of an order or session message
+   frame_session_commit  8 per port  Inbound count, activity, error
+   frame_session_rec     2 per port  Login accept or reject, logout
+   Flags                 1           Command, configuration, sweep done, timer,
+                                     retry
+   ===================== =========== ===========================================
+
+A flagged session is picked round robin through a log-depth search, and its
+highest flag is loaded into the candidate register in the next cycle.
+
+5.3 Context pipeline
+--------------------
+
+The context word holds four groups, each computed in its home stage, as listed
+below.
+
+.. table:: Session pipeline
+
+   ====== ========== ===========================================================
+   Stage  Group      Work
+   ====== ========== ===========================================================
+   Issue             Event granted, context RAM read address
+   1                 RAM data, hot and request flops read, forwarding
+   2      Control    Compares on both context copies, TCP and venue states,
+                     SND.UNA, SND.NXT, window, requests
+   3      SRTT       SRTT, loss threshold, millisecond deadlines
+   4      Congestion cwnd, ssthresh, byte count, RTTVAR
+   5                 Raw RTO, send limit, retransmit limit
+   6      Timeout    RTO clamp and backoff, retransmit range, arm_ok
+   7                 Context RAM, hot flops and deadlines written, pulses out
+   8                 Copy of the stage-7 write, for forwarding only
+   ====== ========== ===========================================================
+
+A group is final in every stage after its home stage. In stage 1 each group
+comes from the youngest older event of the same session that has passed the
+group's home stage, or else from the RAM and the flops. The stage 8 copy
+replaces a RAM read that meets the write of the same word, which returns the
+old word. An event directly behind another of the same session takes each group
+from the stage ahead in the group's home stage, and while events advance, a
+group not yet final takes the copy of an older event of the session that has
+just passed its home stage. The pipeline never stalls.
+
+5.4 TCP layer
+-------------
+
+The open command sends a SYN from the ISS with MSS and window scale. A SYN-ACK
+in SYN-SENT that acknowledges SND.NXT moves the session to ESTABLISHED, sets
+the SMSS to the peer MSS (536 when absent) capped at 230 bytes, takes the peer
+window scale (at most 14), sets cwnd to four SMSS and requests the login.
+SND.WND is taken from an acceptable ACK in [SND.UNA, SND.NXT] that is newer by
+the WL1 and WL2 rule, scaled and capped at 65,535 bytes. A cumulative ACK
+advances SND.UNA, frees the ring to it and restarts the retransmission timer.
+
+Slow start adds at most one SMSS per ACK and congestion avoidance one SMSS per
+window acknowledged, counted in bytes, so no divider is needed. Three duplicate
+ACKs set ssthresh to max(flight / 2, 2 SMSS), inflate cwnd by 3 SMSS and one
+SMSS per further duplicate, and retransmit one SMSS from SND.UNA. A new ACK
+deflates cwnd to ssthresh. SRTT and RTTVAR are kept scaled by 8 and 4 with
+shift gains, and the RTO is SRTT + 4 RTTVAR clamped between the configured
+minimum (at least 1 ms) and 60 s. A timeout doubles the RTO, sets cwnd to one
+SMSS, sets the recovery point to SND.NXT and retransmits from SND.UNA, and arms
+are refused until SND.UNA passes the recovery point. One segment at a time is
+timed, none after a retransmission, and at the retry limit a timeout closes the
+session.
+
+A retransmission range runs from the larger of SND.UNA and the resume point to
+the smaller of the data end and SND.UNA + min(cwnd, SND.WND, 4064), or SND.UNA
+plus one SMSS in fast retransmit when that is smaller. It goes to gy_rtx on
+``session_rtx_cmd``, and a command that finds gy_rtx busy sets a retry flag
+that recomputes it from SND.UNA. With nothing outstanding and a zero window in
+ESTABLISHED or CLOSE-WAIT, the retransmission timer runs as a persist timer
+that requests zero-window probes and backs off.
+
+Close follows RFC 793, with TIME-WAIT and FIN-WAIT-2 held 1 s, and an RST
+inside the window closes the session. Any close requests an RST where one is
+due, sets SND.UNA to SND.NXT, frees the ring, resets the receive state and
+leaves the order-table entries. The CSR reset command closes with an RST. A
+frame granted before the close still commits and its sequence space is passed
+over. A keepalive is sent in ESTABLISHED after twice the heartbeat interval
+without a received segment, and the retry limit of keepalives resets the
+session.
+
+5.5 Venue layer
+---------------
+
+The venue state runs inside ESTABLISHED through IDLE, LOGIN_SENT, SWEEP, LIVE
+and LOGOUT_SENT. The login is requested on entry to ESTABLISHED and its commit
+moves to LOGIN_SENT. LOGIN_ACCEPT loads the next outbound venue sequence with
+the venue's figure, moves to SWEEP and starts the lost-order sweep in
+gy_ordtab, whose done pulse moves the session to LIVE. LOGIN_REJECT resets the
+session. A venue LOGOUT returns to IDLE and requests a FIN.
+
+The heartbeat timer is armed by every new-data commit and by the login accept,
+and it requests a heartbeat in SWEEP or LIVE. The silence timer is armed by the
+login commit, by every committed segment with a message end and by a logout,
+and it logs out and then sends a FIN. A framing error logs out and then resets
+with RST. The CSR close logs out and then sends a FIN, or sends the FIN at once
+when not logged in. A logout still unsent when the silence timer expires again
+is given up. A zero interval disables its timer.
+
+5.6 Timers
+----------
+
+The four timers of a session are listed below. A deadline is written with its
+arm or disarm in stage 7 and carries a 4-bit epoch kept in the context.
+
+.. table:: Session timers
+
+   ========== =========== ============================== ========================
+   Timer      Unit        Armed by                       Expiry
+   ========== =========== ============================== ========================
+   Retransmit us, 27 bit  Data outstanding, new ACK,     Retransmit, probe, reset
+                          persist
+   Heartbeat  ms, 18 bit  New-data commit, login accept  Heartbeat request
+   Silence    ms, 18 bit  Login, message end, logout     Logout, FIN or RST
+   State      ms, 18 bit  Keepalive, TIME-WAIT,          Keepalive or close
+                          FIN-WAIT-2
+   ========== =========== ============================== ========================
+
+The sweep reads the deadlines of one session per cycle, so each session is
+visited every 64 cycles (8 in the small build). An expired, armed deadline sets
+the session's timer flag with its epoch, and stage 2 drops an expiry whose
+epoch no longer matches. Deadlines compare by the sign of the difference, so a
+deadline must lie within half the wrap of its counter.
+
+6 Retransmit store and order table
+==================================
+
+6.1 Rings and merge
+-------------------
+
+gy_rtx keeps each session's sent byte stream at ring offset SEQ mod 4096 in one
+single-port RAM of 256-bit words, addressed by the session and SEQ[11:5]. The
+ring is written only by appends, which follow commits, and it is never cleared,
+because a retransmission reads only bytes in [SND.UNA, SND.NXT), all of them
+appended since the open. The send limit keeps SND.NXT - SND.UNA at or below
+4,064 bytes, so the tail word of an append never shares a RAM word with
+SND.UNA.
+
+Each port has a merge unit with one open word in flops. Append beats fill the
+open word, and a word is queued for writing when it is full and at the last
+beat of an append, so the tail word is written whole with stale lanes above
+SND.NXT. A queued word that lacks its low bytes, because its append did not
+continue the open word, is read back and merged before it is written. Each
+merge unit queues eight words. The RAM takes one access per cycle. The write of
+a read-back merge, which follows its read in the next cycle, goes first, then
+the merge queue holding more words, ties round robin, and staging reads take
+the remaining cycles.
+
+6.2 Staging and discard
+-----------------------
+
+A command from gy_session names a session and a range [start, stop). It is
+queued four deep at the session's port and served by the port's staging
+sequencer one segment at a time. The sequencer waits while its port has words
+queued or the session has an append or commit in progress. It then clips the
+range to [max(resume point, SND.UNA), min(stop, SND.NXT)], cuts a segment of at
+most 194 bytes, reads its ring words, aligns them into a 25-beat staging buffer
+of flops and forms the ones-complement payload sum. The segment is offered on
+``rtx_txsched_stage``.
+
+A grant holds the buffer until the frame commits, while the assembler reads it
+one beat per cycle. The commit moves the resume point to the segment end and
+the next segment is cut. A discard frees the buffer and the sequencer restages
+from the larger of the segment start and the current SND.UNA. A cumulative ACK
+moves the resume point up. An empty range, a range over 4,064 bytes or a
+session in a state that sends no data ends the command.
+
+6.3 Order table
+---------------
+
+gy_ordtab is four-way set associative with ORDERS / 4 sets, 1,024 in the large
+build and 128 in the small build, indexed by the XOR fold of the 64-bit client
+order ID. An entry has a key (valid, session, client order ID) and data (live
+flag, leaves, outbound venue sequence and a link to the original of a replace).
+Each way has three 1R1W RAMs: key copy A for new-ID lookups, key copy B for
+original-ID lookups and the data. Every write goes to all three, and the update
+pipeline reads the key copy the arm leaves free.
+
+In cycle 1 of an arm the key reads of the new ID's set (new order, replace) and
+the original's set (cancel, replace) are issued. In cycle 2 the four ways of
+each set are combined with the reservations, the reservation being taken and a
+four-entry commit buffer. A present new ID is DUP_ID, a set with no free way is
+SET_FULL, and an original not found for the same session is UNKNOWN_ORIG. An
+accepted new order or replace reserves the lowest free way, a replace also
+records where its original is, and a cancel reserves nothing. A session holds
+at most one reservation, in flops. The commit broadcast of a sent order moves
+its reservation into the commit buffer and an abort drops it. A buffer entry
+stays visible to lookups until one cycle after its table write, because a read
+in the write cycle returns the old word.
+
+The update pipeline issues one operation per cycle, in the priority start-up
+clear, commit insert, replace retire, lost-order sweep and venue record, with
+records of both ports taken round robin. Its stages are listed below.
+
+.. table:: Order-table pipeline
+
+   ====== ====================================================================
+   Stage  Work
+   ====== ====================================================================
+   Issue  Operation chosen, set address to the free key copy and data
+   P1     RAM data with the writes of P2 and P3 forwarded per way, hit,
+          overfill and lost tests, new way contents
+   P2     Changed ways written to all three copies, ord_evt registered
+   P3     Write kept for forwarding, commit buffer entry released
+   ====== ====================================================================
+
+The venue records change the table as listed below.
+
+.. table:: Record effects
+
+   =========== ============================================ ===================
+   Record      Entry                                        Event
+   =========== ============================================ ===================
+   ACK         Set live with leaves, the original of a      ACK
+               replace retired
+   FILL        Leaves updated, freed at zero leaves         FILL or OVERFILL
+   REJECT      Freed, unless the reason is 0x80 or above    REJECT
+   CANCEL_ACK  Freed                                        CANCEL_ACK
+   No match    None                                         UNKNOWN_ID
+   =========== ============================================ ===================
+
+An overfill is a fill above the leaves of a live entry. A retire makes a second
+pass and frees the linked way, with a REPLACED event, only if it still holds an
+older order of the same session. Records wait while a retire is queued. A
+lost-order sweep visits every set for one session, one set every two cycles,
+and frees with a LOST event each entry of the session whose outbound sequence
+is at or above the venue's figure. A new request for the session under way
+restarts the sweep.
+
+7 Time, configuration and host
+==============================
+
+7.1 Time
+--------
+
+gy_time takes ``time_in`` every cycle. A receive stamp is the time of the cycle
+of the start character, plus 1.28 ns for a lane-4 start and the port's receive
+offset, with the nanoseconds wrapped into seconds. It is ready one cycle after
+the start pulse of gy_mac. A transmit stamp is formed the same way from the
+cycle in which the start character is on ``xgmii_tx``. Each offset is held in
+registers together with its lane-4 sum and its value less one second, so a
+stamp is one add per candidate and a select on the sign. The microsecond tick
+comes from an accumulator that gains 8 per cycle and wraps at 3,125, so ticks
+are 390 or 391 cycles apart and exactly 1 MHz on average. The millisecond tick
+counts 1,000 microsecond ticks, and the 48-bit cycle counter feeds the
+throttle.
+
+7.2 Registers and shadow set
+----------------------------
+
+gy_csr takes the AXI4-Lite write address and data in either order and answers
+once both are held. The registers are specified in the Gauley-TOE Interface
+Specification, section 6. Per-session configuration is written into one shadow
+set. A write to ``SHADOW_COMMIT`` sends the whole set in one pulse on
+``csr_session_cfg`` and sets the pending bit, which holds AWREADY low for the
+shadow range until gy_session reports the commit done. The throttle takes N and
+W in the cycle of the pulse. gy_session applies the rest as a configuration
+event in its pipeline. Port and ISS change only in CLOSED, and a commit to a
+CLOSED session with a frame request still pending is retried. gy_tcprx takes
+the MSS and the receive window scale of a commit to a CLOSED session. The SYN
+options and the login user that go on the wire come from header template words
+8 to 10, and the login user of the shadow set is used by no unit. Template and
+CAM writes are forwarded as single pulses, and a header template write reaches
+the template RAMs of every port.
+
+7.3 Counters
+------------
+
+The four counters of a session are one 128-bit word in a 1R1W RAM. Each port
+queues transmit outcomes, receive drops and checksum errors four deep. One
+event per cycle, or a register read in a free cycle, passes a three-stage read,
+increment and write pipeline that forwards its own writes. Port counters are
+flops.
+
+7.4 Host queues
+---------------
+
+Each port writes every received frame raw into a 2 KiB store with a 16-entry
+descriptor queue, three cycles late so that the verdict is known at the ``eof``
+beat, and rolls it back unless it has a host class and a good FCS. A frame that
+does not fit is dropped whole and counted. The output takes whole frames from
+the ports in turn, moves a lane-4 frame to lane 0 and leaves out the FCS. The
+host transmit queue holds four frames of up to 256 bytes per port and requests
+the port only when a whole frame is stored.
+
+8 Reset
+=======
+
+``rst_n`` resets every control flop asynchronously through gy_rst_sync, which
+releases on the second rising edge of ``clk`` after ``rst_n`` rises. Datapath
+registers are loaded with valid data and are not reset, and RAM contents are
+not reset. After release the units that need clean RAM contents run the sweeps
+below, and ``top_ready`` rises one cycle after all of them are done.
+
+.. table:: Start-up sweeps
+
+   =========== ============================================== ================
+   Unit        Sweep                                          Cycles
+   =========== ============================================== ================
+   gy_frame    State and field RAMs of every session to idle  SESSIONS
+   gy_session  Context RAM to defaults, deadline RAMs         SESSIONS
+               disarmed
+   gy_ordtab   Every way of every set invalid, through the    SETS + 2
+               pipeline
+   gy_csr      Session counter RAM to zero                    SESSIONS + 1
+   gy_tcprx    None, RCV.NXT and ACK state are flops          1
+   gy_rtx      None, see section 6.1                          1
+   =========== ============================================== ================
+
+The order-table sweep is the longest, so ``top_ready`` is first high in cycle
+SETS + 3, counting from 0 in the first cycle after the synchronized reset
+releases. That is cycle 1,027 in the large build and cycle 131 in the small
+build. The ports behave as listed below until then and from that cycle on.
+
+.. table:: Ports around start-up
+
+   ============== ============================== =============================
+   Port           Before top_ready               First acceptance
+   ============== ============================== =============================
+   ord_arm        ord_arm_ready low              First cycle of top_ready
+   AXI4-Lite      AWREADY, WREADY and ARREADY    First cycle of top_ready
+                  low
+   host_tx        TREADY low                     First cycle of top_ready
+   xgmii_rx       Frames discarded whole, no     A start character in a cycle
+                  timestamps                     of top_ready
+   xgmii_tx       Idles, no grants               Grant in the second cycle of
+                                                 top_ready
+   ============== ============================== =============================
+
+A session reset through ``SESSION_CMD`` acts on that session alone, as section
+5.4 describes.
+
+9 Memories
+==========
+
+Every array sits behind ``gy_ram_1r1w`` or ``gy_ram_1p``. An array of up to
+4,096 bits is built from flops. A larger one is tiled from the ASAP7
+fakeregfile (1R1W) or fakeram (single-port) macros, choosing the tiling with
+the least outline including the placement halo, with at most 128 tiles and at
+least half of their bits used. Macros are written in whole words. A FIFO over
+4,096 bits uses a 1R1W RAM with a two-word output buffer. The arrays of both
+builds are listed below with their depth and mapping, where RF is a fakeregfile
+tile and SP a fakeram7 macro. The count gives the instances in a build, and
+port means one per port.
+
+.. table:: RAM instances
+
+   ========== ================== ===== ==== ===================== ===================== ======
+   Unit       Array              Type  Bits Large build           Small build           Count
+   ========== ================== ===== ==== ===================== ===================== ======
+   gy_frame   Deframer state     1R1W  71   64, 2 x RF 64x64      8, flops              port
+   gy_frame   Field buffer       1R1W  192  64, 3 x RF 64x64      8, flops              port
+   gy_frame   Application FIFO   1R1W  241  128, 4 x RF 128x64    128, 4 x RF 128x64    port
+   gy_frame   Session FIFO       flops 49   8, flops              8, flops              port
+   gy_session Context            1R1W  474  64, 8 x RF 64x64      8, flops              1
+   gy_session RTO deadlines      1R1W  32   64, flops             8, flops              1
+   gy_session ms deadlines       1R1W  23   64, flops             8, flops              3
+   gy_txsched Throttle ring      1R1W  48   1024, 8 x RF 128x64   128, 1 x RF 128x64    1
+   gy_txspec  Header template    1R1W  32   512, 4 x RF 128x64    64, flops             2/port
+   gy_txspec  Message template   1R1W  32   512, 4 x RF 128x64    512, 4 x RF 128x64    2/port
+   gy_txspec  Append buffer      1R1W  64   64, flops             64, flops             port
+   gy_rtx     Ring               1P    256  8192, 32 x SP 256x256 1024, 4 x SP 256x256  1
+   gy_rtx     Staging buffer     flops 64   25, flops             25, flops             port
+   gy_ordtab  Key copies A, B    1R1W  71   1024, 16 x RF 128x64  128, 2 x RF 128x64    8
+   gy_ordtab  Entry data         1R1W  78   1024, 16 x RF 128x64  128, 2 x RF 128x64    4
+   gy_csr     Session counters   1R1W  128  64, 2 x RF 64x64      8, flops              1
+   gy_csr     Host receive store 1R1W  64   256, 2 x RF 128x64    256, 2 x RF 128x64    port
+   gy_csr     Host transmit      1R1W  64   128, 1 x RF 128x64    128, 1 x RF 128x64    port
+   gy_rxcam   CAM entries        flops 98   64, flops             8, flops              1
+   ========== ================== ===== ==== ===================== ===================== ======
+
+The large build uses 266 fakeregfile tiles and 32 fakeram macros, 192 of the
+tiles in the order table. The small build uses 40 fakeregfile tiles and 4
+fakeram macros. RCV.NXT, the throttle state, the reservations and the small
+queues are flops.
+
+10 Protocol models
+==================
+
+Two Murphi models, described in the Gauley-TOE Protocol Models document, check
+the rules that the RTL of the send side and of the session pipeline relies on.
+Each is run at the smallest size at which requests collide, and each has switch
+variants that must reproduce a known counterexample on every run. ``make
+model`` runs them outside CI.
+
+The sequence model holds one session with orders of one or two bytes, a 4-byte
+ring of 2-byte words, sequence numbers modulo 16 starting at 13 so that every
+run wraps, and a lossy, reordering and duplicating channel in each direction.
+It checks that the ring holds every unacknowledged byte, that no segment leaves
+outside [SND.UNA, SND.UNA + min(cwnd, SND.WND)), that the venue gets committed
+bytes only and in order, and that the stream is delivered. Fast retransmit,
+congestion avoidance, the RTT estimate, the throttle, the order table and the
+close are left out. The pipeline model holds two sessions, four sources and a
+three-stage read-modify-write pipeline over a 1R1W RAM, and checks that no
+update is lost or doubled. It does not model the eight-stage pipeline of
+gy_session.
+
+The runs, their results and the rule each counterexample led to are listed
+below.
+
+.. table:: Model runs
+
+   ========================= ========= ============ ============================
+   Run                       States    Result       Rule
+   ========================= ========= ============ ============================
+   tcp_seq                   4,619,878 Pass
+   tcp_seq_ring_full         2,511     Ring fault   Ring term of the send limit
+                                                    4,064 bytes (6.1)
+   tcp_seq_grant_range       90,063    Window fault Window checked at the grant
+                                                    of a retransmission (4.1)
+   tcp_seq_probe_outstanding 9,448     Deadlock     Probe also with nothing
+                                                    outstanding (5.4)
+   session_pipe              104,976   Pass
+   session_pipe_back_to_back 6,753     Lost update  Forward the write of the
+                                                    previous cycle (5.3)
+   ========================= ========= ============ ============================
+
+The largest run takes about 135 s. The window of the second rule is applied
+when gy_session computes a retransmission range (section 5.4). The scheduler
+checks only the range of a staged segment at its grant (section 4.1).
