@@ -1,0 +1,260 @@
+// =============================================================================
+// gy_session_chk.sv : bound assertions for gy_session
+// =============================================================================
+
+module gy_session_chk
+  import gy_pkg::*;
+#(
+    parameter  int unsigned PORTS    = GY_LARGE_PORTS,
+    parameter  int unsigned SESSIONS = GY_LARGE_SESSIONS,
+    localparam int unsigned INDEX_W  = (SESSIONS > 1) ? $clog2(SESSIONS) : 1
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input gy_sess_cfg_wr_t                 csr_session_cfg,
+    input gy_sess_cmd_t                    csr_session_cmd,
+    input logic                            session_csr_cfg_done,
+    input logic                            session_csr_event_valid,
+    input gy_sess_t                        session_csr_event_session,
+    input gy_sess_hot_t     [SESSIONS-1:0] session_hot,
+    input gy_rx_seg_t       [   PORTS-1:0] tcprx_session_seg,
+    input gy_frame_commit_t [   PORTS-1:0] frame_session_commit,
+    input logic             [   PORTS-1:0] frame_session_rec_valid,
+    input gy_vrec_t         [   PORTS-1:0] frame_session_rec,
+    input logic             [   PORTS-1:0] session_frame_rec_ready,
+    input gy_tx_commit_t    [   PORTS-1:0] txspec_commit,
+    input logic             [SESSIONS-1:0] session_txsched_req_valid,
+    input gy_txk_e          [SESSIONS-1:0] session_txsched_req_kind,
+    input logic                            session_tcprx_reset_valid,
+    input gy_sess_t                        session_tcprx_reset_session,
+    input gy_rtx_cmd_t                     session_rtx_cmd,
+    input logic                            rtx_session_cmd_ready,
+    input gy_rtx_free_t                    session_rtx_free,
+    input gy_ot_sweep_t                    session_ordtab_sweep,
+    input logic                            ordtab_session_sweep_done_valid,
+    input gy_sess_t                        ordtab_session_sweep_done_session,
+    input logic                            session_init_done,
+    input logic             [   PORTS-1:0] seg_overflow,
+    input logic             [   PORTS-1:0] txc_overflow,
+    input logic             [   PORTS-1:0] frc_overflow
+);
+
+  localparam gy_seq_t RingLimit = gy_seq_t'(GY_RING_LIMIT);
+
+  function automatic logic in_range(input gy_sess_t session);
+    return 32'(session) < SESSIONS;
+  endfunction
+
+  // ---- Start-up --------------------------------------------------------------
+  a_init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) session_init_done |=> session_init_done);
+
+  // ---- Inputs ----------------------------------------------------------------
+  a_cmd_session :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_session_cmd.valid |-> in_range(
+      csr_session_cmd.session
+  ));
+
+  a_cfg_session :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_session_cfg.valid |-> in_range(
+      csr_session_cfg.session
+  ));
+
+  a_sweep_done_session :
+  assert property (@(posedge clk) disable iff (!rst_n) ordtab_session_sweep_done_valid |-> in_range(
+      ordtab_session_sweep_done_session
+  ));
+
+  // gy_csr holds the next commit off until the previous one is done
+  logic cfg_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_pending_q <= 1'b0;
+    end else if (csr_session_cfg.valid) begin
+      cfg_pending_q <= 1'b1;
+    end else if (session_csr_cfg_done) begin
+      cfg_pending_q <= 1'b0;
+    end
+  end
+
+  a_cfg_one_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_session_cfg.valid |-> !cfg_pending_q);
+
+  a_cfg_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) session_csr_cfg_done |-> cfg_pending_q);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_seg_session :
+    assert property (@(posedge clk) disable iff (!rst_n) tcprx_session_seg[p].valid |-> in_range(
+        tcprx_session_seg[p].session
+    ));
+
+    a_commit_session :
+    assert property (@(posedge clk) disable iff (!rst_n) txspec_commit[p].valid |-> in_range(
+        txspec_commit[p].session
+    ));
+
+    a_frame_session :
+    assert property (@(posedge clk) disable iff (!rst_n) frame_session_commit[p].valid |-> in_range(
+        frame_session_commit[p].session
+    ));
+
+    a_rec_session :
+    assert property (@(posedge clk) disable iff (!rst_n) frame_session_rec_valid[p] |-> in_range(
+        frame_session_rec[p].session
+    ));
+
+    // Every source is idle until the context is cleared
+    a_quiet_in_init :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !session_init_done |-> !(tcprx_session_seg[p].valid || txspec_commit[p].valid
+                              || frame_session_commit[p].valid || frame_session_rec_valid[p]));
+
+    // The queue depths cover the worst-case rates
+    a_seg_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) !seg_overflow[p]);
+
+    a_commit_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) !txc_overflow[p]);
+
+    a_frame_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) !frc_overflow[p]);
+
+    a_rec_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (frame_session_rec_valid[p] && !session_frame_rec_ready[p]) |=>
+        (frame_session_rec_valid[p] && $stable(
+        frame_session_rec[p]
+    )));
+  end : g_port
+
+  // ---- Retransmit command ----------------------------------------------------
+  a_rtx_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (session_rtx_cmd.valid && !rtx_session_cmd_ready) |=>
+      (session_rtx_cmd.valid && $stable(
+      session_rtx_cmd
+  )));
+
+  a_rtx_cmd_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_rtx_cmd.valid |->
+      (((session_rtx_cmd.stop - session_rtx_cmd.start) != '0)
+       && ((session_rtx_cmd.stop - session_rtx_cmd.start) <= RingLimit)));
+
+  // ---- Pulses agree with the hot fields written in the same edge -------------
+  a_free_una :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_rtx_free.valid |->
+      (session_rtx_free.snd_una == session_hot[INDEX_W'(session_rtx_free.session)].snd_una));
+
+  a_tcprx_reset_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_tcprx_reset_valid |->
+      (session_hot[INDEX_W'(session_tcprx_reset_session)].tcp_state == GY_TCP_CLOSED));
+
+  a_sweep_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_ordtab_sweep.valid |->
+      ((session_hot[INDEX_W'(session_ordtab_sweep.session)].ven_state == GY_VEN_SWEEP)
+       && (session_hot[INDEX_W'(session_ordtab_sweep.session)].out_vseq
+           == session_ordtab_sweep.vseq)));
+
+  a_event_session :
+  assert property (@(posedge clk) disable iff (!rst_n) session_csr_event_valid |-> in_range(
+      session_csr_event_session
+  ));
+
+  // ---- Per-session invariants --------------------------------------------------
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_session
+    gy_sess_hot_t hot;
+    gy_seq_t      flight;
+    gy_seq_t      room;
+
+    logic         unused_hot;
+
+    assign hot    = session_hot[s];
+    assign unused_hot = ^{hot.port, hot.out_vseq, hot.in_vseq};
+    assign flight = hot.snd_nxt - hot.snd_una;
+    assign room   = hot.send_limit - hot.snd_una;
+
+    a_arm_ok:
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hot.arm_ok |-> ((hot.tcp_state == GY_TCP_ESTABLISHED) && (hot.ven_state == GY_VEN_LIVE)));
+
+    a_closed_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (hot.tcp_state == GY_TCP_CLOSED) |->
+        ((hot.ven_state == GY_VEN_IDLE) && (hot.snd_una == hot.snd_nxt)));
+
+    a_state_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (hot.tcp_state <= GY_TCP_LAST_ACK) && (hot.ven_state <= GY_VEN_LOGOUT_SENT));
+
+    // One byte over the ring limit is the SYN or FIN
+    a_una_below_nxt :
+    assert property (@(posedge clk) disable iff (!rst_n) flight <= (RingLimit + 1'b1));
+
+    a_limit_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) room <= RingLimit);
+
+    // Both move forward only, except when an open loads the ISS
+    gy_seq_t       nxt_q;
+    gy_seq_t       una_q;
+    gy_tcp_state_e state_q;
+    logic          opened;
+
+    always_ff @(posedge clk) begin
+      nxt_q   <= hot.snd_nxt;
+      una_q   <= hot.snd_una;
+      state_q <= hot.tcp_state;
+    end
+
+    assign opened = (hot.tcp_state == GY_TCP_SYN_SENT) && (state_q == GY_TCP_CLOSED);
+
+    a_nxt_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((hot.snd_nxt != nxt_q) && !opened) |-> ($signed(
+        hot.snd_nxt - nxt_q
+    ) > 0));
+
+    a_una_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((hot.snd_una != una_q) && !opened) |-> ($signed(
+        hot.snd_una - una_q
+    ) > 0));
+
+    a_req_rst_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (session_txsched_req_valid[s] && (session_txsched_req_kind[s] == GY_TXK_RST)) |->
+        (hot.tcp_state == GY_TCP_CLOSED));
+
+    a_req_syn_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (session_txsched_req_valid[s] && (session_txsched_req_kind[s] == GY_TXK_SYN)) |->
+        (hot.tcp_state == GY_TCP_SYN_SENT));
+
+    a_req_login_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (session_txsched_req_valid[s] && (session_txsched_req_kind[s] == GY_TXK_LOGIN)) |->
+        ((hot.tcp_state == GY_TCP_ESTABLISHED) && (hot.ven_state == GY_VEN_IDLE)));
+
+    a_req_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      session_txsched_req_valid[s] |->
+        !(session_txsched_req_kind[s] inside {GY_TXK_ORDER, GY_TXK_RTX, GY_TXK_ACK, GY_TXK_HOST}));
+  end : g_session
+
+  logic unused_chk;
+  assign unused_chk = ^{frame_session_commit, txspec_commit, csr_session_cmd.cmd, csr_session_cfg,
+                        session_tcprx_reset_session, session_hot};
+
+endmodule
+
+`ifndef SYNTHESIS
+bind gy_session gy_session_chk #(
+    .PORTS   (PORTS),
+    .SESSIONS(SESSIONS)
+) u_session_chk (.*);
+`endif

@@ -1,0 +1,359 @@
+// =============================================================================
+// gy_session_pkg.sv : Session events, context groups and stage records
+// =============================================================================
+
+package gy_session_pkg;
+
+  import gy_pkg::*;
+
+  // ---- Sizes and constants ---------------------------------------------------
+
+  localparam int unsigned GY_SS_US_W = 27;
+  localparam int unsigned GY_SS_MS_W = 18;
+  localparam int unsigned GY_SS_RTO_W = 26;
+  localparam int unsigned GY_SS_SRTT_W = 30;
+  localparam int unsigned GY_SS_RTTVAR_W = 29;
+  localparam int unsigned GY_SS_RAW_W = 31;
+  localparam int unsigned GY_SS_CWND_W = 16;
+  localparam int unsigned GY_SS_SMSS_W = 8;
+  localparam int unsigned GY_SS_EPOCH_W = 4;
+  localparam int unsigned GY_SS_TIMERS = 4;
+  localparam int unsigned GY_SS_REQS = 8;
+
+  localparam logic [GY_SS_RTO_W-1:0] GY_SS_RTO_MAX_US = 26'd60_000_000;
+  localparam logic [GY_SS_RTO_W-1:0] GY_SS_RTO_FLOOR_US = 26'd1_000;
+  localparam logic [GY_SS_CWND_W-1:0] GY_SS_RING_LIMIT = GY_SS_CWND_W'(GY_RING_LIMIT);
+  localparam logic [GY_SS_CWND_W-1:0] GY_SS_SSTHRESH_MAX = '1;
+
+  // The largest new-data segment is one order message, so that is the SMSS.
+  // With an SMSS below 1095 bytes the initial window is four segments.
+  localparam logic [15:0] GY_SS_MSS_DEFAULT = 16'd536;
+  localparam logic [GY_SS_SMSS_W-1:0] GY_SS_SMSS_MAX = GY_SS_SMSS_W'(GY_ORDER_MSG_MAX);
+
+  // Proposed for gy_pkg: TIME-WAIT and FIN-WAIT-2 hold times
+  localparam logic [GY_SS_MS_W-1:0] GY_SS_TIME_WAIT_MS = 18'd1_000;
+  localparam logic [GY_SS_MS_W-1:0] GY_SS_FIN_WAIT_2_MS = 18'd1_000;
+
+  localparam logic [3:0] GY_SS_WSCALE_MAX = 4'd14;
+  localparam logic [3:0] GY_SS_RETRY_DEFAULT = 4'd15;
+
+  typedef logic [GY_SS_US_W-1:0] gy_ss_us_t;
+  typedef logic [GY_SS_MS_W-1:0] gy_ss_ms_t;
+  typedef logic [GY_SS_RTO_W-1:0] gy_ss_rto_t;
+  typedef logic [GY_SS_CWND_W-1:0] gy_ss_cwnd_t;
+  typedef logic [GY_SS_SMSS_W-1:0] gy_ss_smss_t;
+  typedef logic [GY_SS_EPOCH_W-1:0] gy_ss_epoch_t;
+  typedef logic [GY_SS_REQS-1:0] gy_ss_req_t;
+
+  // ---- Enumerations ----------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    GY_SS_EV_NONE,
+    GY_SS_EV_SEG,
+    GY_SS_EV_TXC,
+    GY_SS_EV_FRC,
+    GY_SS_EV_REC,
+    GY_SS_EV_CMD,
+    GY_SS_EV_CFG,
+    GY_SS_EV_SWD,
+    GY_SS_EV_TMR,
+    GY_SS_EV_RTX
+  } gy_ss_ev_e;
+
+  typedef enum logic [1:0] {
+    GY_SS_TMR_RTO,
+    GY_SS_TMR_HB,
+    GY_SS_TMR_SIL,
+    GY_SS_TMR_ST
+  } gy_ss_tmr_e;
+
+  typedef enum logic [1:0] {
+    GY_SS_TOP_KEEP,
+    GY_SS_TOP_ARM,
+    GY_SS_TOP_DISARM
+  } gy_ss_top_e;
+
+  // State timer use by TCP state
+  typedef enum logic [1:0] {
+    GY_SS_ST_KEEPALIVE,
+    GY_SS_ST_TIME_WAIT,
+    GY_SS_ST_FIN_WAIT_2
+  } gy_ss_st_e;
+
+  // What follows a committed logout
+  typedef enum logic [1:0] {
+    GY_SS_AFTER_NONE,
+    GY_SS_AFTER_FIN,
+    GY_SS_AFTER_RST
+  } gy_ss_after_e;
+
+  // Request bits, lowest index wins
+  typedef enum logic [2:0] {
+    GY_SS_REQ_RST,
+    GY_SS_REQ_SYN,
+    GY_SS_REQ_FIN,
+    GY_SS_REQ_LOGOUT,
+    GY_SS_REQ_LOGIN,
+    GY_SS_REQ_HEARTBEAT,
+    GY_SS_REQ_ZWP,
+    GY_SS_REQ_KEEPALIVE
+  } gy_ss_reqbit_e;
+
+  // ---- Events ----------------------------------------------------------------
+
+  typedef struct packed {
+    gy_port_t    port;
+    gy_seq_t     iss;
+    logic [15:0] hb_ms;
+    logic [15:0] sil_ms;
+    logic [15:0] rto_min_ms;
+    logic [3:0]  retry_limit;
+  } gy_ss_cfg_t;
+
+  typedef struct packed {
+    gy_sess_t session;
+    gy_txk_e  txk;
+    gy_seq_t  end_seq;
+    logic     new_data;
+    logic     sequenced;
+  } gy_ss_txc_t;
+
+  typedef struct packed {
+    gy_sess_t   session;
+    logic [7:0] seq_count;
+    logic       activity;
+    logic       frame_err;
+  } gy_ss_frc_t;
+
+  typedef struct packed {
+    gy_ss_ev_e    kind;
+    gy_sess_t     session;
+    gy_rx_seg_t   seg;
+    gy_ss_txc_t   txc;
+    gy_ss_frc_t   frc;
+    gy_vrec_e     vrec;
+    gy_vseq_t     vseq;
+    gy_scmd_e     cmd;
+    gy_ss_cfg_t   cfg;
+    gy_ss_tmr_e   timer;
+    gy_ss_epoch_t epoch;
+  } gy_ss_ev_t;
+
+  // ---- Context groups --------------------------------------------------------
+
+  // Hot part of the control group, held in flops
+  typedef struct packed {
+    gy_tcp_state_e tcp_state;
+    gy_ven_state_e ven_state;
+    gy_port_t      port;
+    gy_seq_t       una;
+    gy_seq_t       nxt;
+    gy_vseq_t      out_vseq;
+    gy_vseq_t      in_vseq;
+    gy_ss_req_t    req;
+  } gy_ss_hot_t;
+
+  // Cold part of the control group, held in the context RAM
+  typedef struct packed {
+    gy_seq_t                         iss;
+    logic [15:0]                     hb_ms;
+    logic [15:0]                     sil_ms;
+    gy_ss_rto_t                      rto_min_us;
+    logic [3:0]                      retry_limit;
+    logic [3:0]                      peer_wscale;
+    gy_ss_smss_t                     smss;
+    logic [15:0]                     wnd;
+    gy_seq_t                         wl1;
+    gy_seq_t                         wl2;
+    logic [1:0]                      dupacks;
+    logic                            fast_rec;
+    logic                            rto_rec;
+    gy_seq_t                         recover;
+    logic                            rtt_active;
+    gy_seq_t                         rtt_seq;
+    gy_ss_us_t                       rtt_start;
+    logic                            have_sample;
+    logic [3:0]                      retries;
+    logic [3:0]                      ka_count;
+    gy_ss_after_e                    after;
+    gy_ss_epoch_t [GY_SS_TIMERS-1:0] epoch;
+  } gy_ss_cold_t;
+
+  // Control group, read and written in stage 2
+  typedef struct packed {
+    gy_ss_hot_t  hot;
+    gy_ss_cold_t cold;
+  } gy_ss_ctl_t;
+
+  // Congestion group, read and written in stage 4
+  typedef struct packed {
+    gy_ss_cwnd_t               cwnd;
+    gy_ss_cwnd_t               ssthresh;
+    gy_ss_cwnd_t               bytes_acked;
+    logic [GY_SS_RTTVAR_W-1:0] rttvar4;
+  } gy_ss_cong_t;
+
+  // Timeout group, read and written in stage 6
+  typedef struct packed {
+    gy_ss_rto_t rto_us;
+    gy_seq_t    rtx_nxt;
+  } gy_ss_rto_grp_t;
+
+  typedef logic [GY_SS_SRTT_W-1:0] gy_ss_srtt_t;
+
+  typedef struct packed {
+    gy_ss_cold_t    cold;
+    gy_ss_srtt_t    srtt8;
+    gy_ss_cong_t    cong;
+    gy_ss_rto_grp_t rto;
+  } gy_ss_ram_t;
+
+  // ---- Stage 2 compares ------------------------------------------------------
+
+  typedef struct packed {
+    logic      ack_eq_una;
+    logic      ack_eq_nxt;
+    logic      ack_new;
+    logic      ack_ok;
+    logic      ack_past_recover;
+    logic      ack_past_timed;
+    logic      window_fresh;
+    logic      commit_adv;
+    logic      outstanding;
+    gy_seq_t   ack_una_diff;
+    gy_ss_us_t rtt_value;
+    gy_vseq_t  in_vseq_sum;
+    gy_vseq_t  out_vseq_inc;
+  } gy_ss_cmp_t;
+
+  // ---- Stage 2 decisions -----------------------------------------------------
+
+  typedef struct packed {
+    logic sample;
+    logic                          first_sample;
+    gy_ss_us_t                     rtt;
+    logic [15:0]                   acked;
+    logic                          cc_reset;
+    logic                          cc_synack;
+    logic                          cc_loss;
+    logic                          cc_fast_enter;
+    logic                          cc_fast_inflate;
+    logic                          cc_fast_exit;
+    logic                          cc_newack;
+    logic                          rto_init;
+    logic                          rto_backoff;
+    logic                          rto_restore;
+    logic                          rtx_eval;
+    logic                          rtx_from_una;
+    logic                          rtx_fast;
+    logic                          fin_out;
+    gy_ss_top_e [GY_SS_TIMERS-1:0] tmr_op;
+    gy_ss_st_e                     st_mode;
+    logic                          free;
+    logic                          sweep;
+    logic                          tcprx_reset;
+    logic                          csr_event;
+    logic                          cfg_done;
+    logic                          cfg_retry;
+    logic                          cmd_retry;
+    gy_scmd_e                      cmd;
+  } gy_ss_dec_t;
+
+  // ---- Values computed in stages 3 to 6 --------------------------------------
+
+  typedef struct packed {
+    gy_ss_cwnd_t               loss_ssthresh;
+    gy_ss_cwnd_t               three_smss;
+    logic [GY_SS_RTTVAR_W-1:0] abs_delta;
+    gy_ss_ms_t                 dl_hb;
+    gy_ss_ms_t                 dl_sil;
+    gy_ss_ms_t                 dl_st;
+    logic [GY_SS_RAW_W-1:0]    rto_raw;
+    gy_ss_cwnd_t               win;
+    gy_seq_t                   rtx_lim;
+    gy_seq_t                   data_end;
+    gy_seq_t                   send_limit;
+    logic                      arm_ok;
+    logic                      rtx_valid;
+    gy_seq_t                   rtx_start;
+    gy_seq_t                   rtx_stop;
+  } gy_ss_calc_t;
+
+  // ---- Pipeline record -------------------------------------------------------
+
+  typedef struct packed {
+    gy_sess_t       session;
+    logic           adj;
+    gy_ss_ev_t      ev;
+    gy_ss_ctl_t     ctl;
+    gy_ss_srtt_t    srtt8;
+    gy_ss_cong_t    cong;
+    gy_ss_rto_grp_t rto;
+    gy_ss_dec_t     dec;
+    gy_ss_calc_t    calc;
+  } gy_ss_stage_t;
+
+  // ---- Helpers ---------------------------------------------------------------
+
+  function automatic gy_ss_reqbit_e gy_ss_req_bit(input gy_txk_e kind);
+    case (kind)
+      GY_TXK_RST:       return GY_SS_REQ_RST;
+      GY_TXK_SYN:       return GY_SS_REQ_SYN;
+      GY_TXK_FIN:       return GY_SS_REQ_FIN;
+      GY_TXK_LOGOUT:    return GY_SS_REQ_LOGOUT;
+      GY_TXK_LOGIN:     return GY_SS_REQ_LOGIN;
+      GY_TXK_HEARTBEAT: return GY_SS_REQ_HEARTBEAT;
+      GY_TXK_ZWP:       return GY_SS_REQ_ZWP;
+      default:          return GY_SS_REQ_KEEPALIVE;
+    endcase
+  endfunction
+
+  function automatic gy_txk_e gy_ss_req_kind(input gy_ss_reqbit_e bit_index);
+    case (bit_index)
+      GY_SS_REQ_RST:       return GY_TXK_RST;
+      GY_SS_REQ_SYN:       return GY_TXK_SYN;
+      GY_SS_REQ_FIN:       return GY_TXK_FIN;
+      GY_SS_REQ_LOGOUT:    return GY_TXK_LOGOUT;
+      GY_SS_REQ_LOGIN:     return GY_TXK_LOGIN;
+      GY_SS_REQ_HEARTBEAT: return GY_TXK_HEARTBEAT;
+      GY_SS_REQ_ZWP:       return GY_TXK_ZWP;
+      default:             return GY_TXK_KEEPALIVE;
+    endcase
+  endfunction
+
+  // Kinds that a session requests and whose commit clears the request
+  function automatic logic gy_ss_is_request(input gy_txk_e kind);
+    case (kind)
+      GY_TXK_RST, GY_TXK_SYN, GY_TXK_FIN, GY_TXK_LOGOUT, GY_TXK_LOGIN,
+      GY_TXK_HEARTBEAT, GY_TXK_ZWP, GY_TXK_KEEPALIVE:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Kinds whose commit carries new data into the retransmit ring
+  function automatic logic gy_ss_is_new_data(input gy_txk_e kind);
+    case (kind)
+      GY_TXK_ORDER, GY_TXK_LOGIN, GY_TXK_LOGOUT, GY_TXK_HEARTBEAT: return 1'b1;
+      default:                                                     return 1'b0;
+    endcase
+  endfunction
+
+  // Highest-priority pending request
+  function automatic gy_txk_e gy_ss_req_pick(input gy_ss_req_t req);
+    gy_txk_e kind;
+    kind = GY_TXK_KEEPALIVE;
+    for (int i = GY_SS_REQS - 1; i >= 0; i--) begin
+      if (req[i]) begin
+        kind = gy_ss_req_kind(gy_ss_reqbit_e'(i));
+      end
+    end
+    return kind;
+  endfunction
+
+  function automatic logic gy_ss_arm_ok(input gy_ss_ctl_t ctl);
+    return (ctl.hot.tcp_state == GY_TCP_ESTABLISHED) && (ctl.hot.ven_state == GY_VEN_LIVE)
+        && !ctl.cold.rto_rec;
+  endfunction
+
+endpackage
