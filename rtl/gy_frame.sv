@@ -18,6 +18,9 @@ module gy_frame
     input gy_sess_t       tcprx_frame_clear_session,
     input gy_ts_t         time_frame_rx_ts,
 
+    // ---- Record room to the acceptance lane -----------------------------------
+    output gy_room_t frame_tcprx_room,
+
     // ---- Decoded-message stream ------------------------------------------------
     output logic                dec_tvalid,
     output logic         [63:0] dec_tdata,
@@ -126,6 +129,32 @@ module gy_frame
     end
   end
 
+  // ---- Deframer clear --------------------------------------------------------
+  // A clear marks the session idle in a flag, which a write-back of the
+  // session removes, so a clear never waits for the state RAM. A clear that
+  // meets the session's open segment no later than its verdict kills it,
+  // because gy_tcprx cancels the frame for the session reset behind it. A
+  // later clear lets the segment commit and drops its write-back.
+
+  logic [SESSIONS-1:0] cleared_q;
+  logic                cleared_rd_q;
+  logic                clear_open;
+  logic                clear_hit;
+  logic                cancel_q;
+  logic                cancel;
+
+  assign clear_open = tcprx_frame_clear_valid && (tcprx_frame_clear_session == seg_session_q);
+  assign clear_hit  = clear_open && seg_open_q && !verdict_valid_q;
+  assign cancel     = cancel_q || clear_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+    end else if (close || clear_hit) begin
+      cancel_q <= !close;
+    end
+  end
+
   // ---- State RAMs ------------------------------------------------------------
   // The header state is read with the first beat at the precompute stage and
   // the field buffer one cycle later, each in time for the stage that uses it.
@@ -135,6 +164,7 @@ module gy_frame
   gy_fr_carry_t             state_wdata;
   gy_fr_field_t             field_wdata;
   gy_fr_carry_t             state_rdata;
+  gy_fr_carry_t             state_cur;
   gy_fr_field_t             field_rdata;
   logic                     field_re;
 
@@ -166,27 +196,44 @@ module gy_frame
       .wdata(field_wdata)
   );
 
+  // A cleared session reads as idle. Its stale field bytes are never used,
+  // because no message is in progress in the idle state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_rd_q <= 1'b0;
+    end else if (beat_first) begin
+      cleared_rd_q <= cleared_q[SessW'(tcprx_frame_beat.session)];
+    end
+  end
+
+  assign state_cur = cleared_rd_q ? '0 : state_rdata;
+
   // ---- Deframe stage ---------------------------------------------------------
 
-  gy_fr_carry_t             carry_q;
-  gy_fr_carry_t             carry_in;
-  gy_fr_carry_t             carry_out;
-  logic          [7:0]      chain_keep;
-  logic          [7:0]      chain_start;
-  logic          [7:0]      chain_end;
-  logic          [2:0][7:0] chain_end_type;
-  logic                     chain_err;
-  logic                     chain_seq_end;
-  logic                     chain_any_end;
-  logic                     chain_app_rec;
-  logic          [1:0]      chain_ses_count;
-  gy_fr_rec_in_t            chain_rec;
+  gy_fr_carry_t                             carry_q;
+  gy_fr_carry_t                             carry_in;
+  gy_fr_carry_t                             carry_out;
+  logic          [GY_FR_SES_SEG_W-1:0]      ses_seen_q;
+  logic          [GY_FR_SES_SEG_W-1:0]      ses_seen;
+  logic          [GY_FR_SES_SEG_W-1:0]      ses_left;
+  logic          [                7:0]      chain_keep;
+  logic          [                7:0]      chain_start;
+  logic          [                7:0]      chain_end;
+  logic          [                2:0][7:0] chain_end_type;
+  logic                                     chain_err;
+  logic                                     chain_seq_end;
+  logic                                     chain_any_end;
+  logic                                     chain_app_rec;
+  logic          [                1:0]      chain_ses_count;
+  gy_fr_rec_in_t                            chain_rec;
 
-  assign carry_in = pre_q.first ? state_rdata : carry_q;
+  assign carry_in = pre_q.first ? state_cur : carry_q;
+  assign ses_left = GY_FR_SES_SEG_W'(GY_FR_SES_SEG) - (pre_q.first ? '0 : ses_seen_q);
 
   gy_frame_chain u_chain (
       .pre      (pre_q),
       .carry_in (carry_in),
+      .ses_left (ses_left),
       .carry_out(carry_out),
       .keep     (chain_keep),
       .msg_start(chain_start),
@@ -224,15 +271,14 @@ module gy_frame
   logic [7:0] seq_count;
   logic       emitted;
   logic       app_room;
-  logic       ses_room;
+  logic [3:0] ses_free;
   logic       app_push;
   logic       ses_push;
   logic       no_room;
 
-  // Records that find no room kill their segment, so the venue retransmits
-  assign no_room  = (chain_app_rec && !app_room)
-                 || ((chain_ses_count != 2'd0) && !ses_room)
-                 || (chain_ses_count > 2'd2);
+  // Backstop: records that find no room kill their segment. The room rule of
+  // gy_tcprx keeps this from happening, which the checker asserts.
+  assign no_room = (chain_app_rec && !app_room) || (4'(chain_ses_count) > ses_free);
 
   always_comb begin
     dead      = dead_q;
@@ -240,20 +286,23 @@ module gy_frame
     frame_err = frame_err_q;
     activity  = activity_q;
     seq_count = seq_count_q;
+    ses_seen  = ses_seen_q;
     emitted   = emitted_q;
     if (pre_q.valid) begin
       if (pre_q.first) begin
-        dead      = state_rdata.err;
+        dead      = state_cur.err;
         nofit     = 1'b0;
         frame_err = 1'b0;
         activity  = 1'b0;
         seq_count = '0;
+        ses_seen  = '0;
         emitted   = 1'b0;
       end
       nofit     = nofit || no_room;
       frame_err = frame_err || chain_err;
       activity  = activity || chain_any_end;
       seq_count = seq_count + 8'(chain_seq_end);
+      ses_seen  = ses_seen + GY_FR_SES_SEG_W'(chain_ses_count);
     end
   end
 
@@ -267,12 +316,14 @@ module gy_frame
       frame_err_q <= 1'b0;
       activity_q  <= 1'b0;
       seq_count_q <= '0;
+      ses_seen_q  <= '0;
     end else if (pre_q.valid) begin
       dead_q      <= dead;
       nofit_q     <= nofit;
       frame_err_q <= frame_err;
       activity_q  <= activity;
       seq_count_q <= seq_count;
+      ses_seen_q  <= ses_seen;
     end
   end
 
@@ -281,7 +332,7 @@ module gy_frame
   logic commit;
   logic report;
 
-  assign commit = verdict_good && !nofit;
+  assign commit = verdict_good && !nofit && !cancel;
   assign report = close && !dead;
 
   // ---- Stream output ---------------------------------------------------------
@@ -348,7 +399,8 @@ module gy_frame
   // ---- Close pipeline --------------------------------------------------------
   // The last records are written one cycle after the last deframe cycle, so
   // the FIFOs are committed or rolled back and the state written back two
-  // cycles after the close.
+  // cycles after the close. A clear of the session in those cycles drops the
+  // write-back.
 
   logic close_q1;
   logic close_q2;
@@ -356,6 +408,8 @@ module gy_frame
   logic commit_q2;
   logic live_q1;
   logic live_q2;
+  logic drop_q1;
+  logic drop_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,6 +419,8 @@ module gy_frame
       commit_q2 <= 1'b0;
       live_q1   <= 1'b0;
       live_q2   <= 1'b0;
+      drop_q1   <= 1'b0;
+      drop_q2   <= 1'b0;
     end else begin
       close_q1  <= close;
       close_q2  <= close_q1;
@@ -372,6 +428,8 @@ module gy_frame
       commit_q2 <= commit_q1;
       live_q1   <= report;
       live_q2   <= live_q1;
+      drop_q1   <= close && clear_open;
+      drop_q2   <= close_q1 && (drop_q1 || clear_open);
     end
   end
 
@@ -381,11 +439,25 @@ module gy_frame
 
   assign fifo_commit   = close_q2 && commit_q2;
   assign fifo_rollback = close_q2 && !commit_q2;
-  assign writeback     = close_q2 && commit_q2 && live_q2;
+  assign writeback     = close_q2 && commit_q2 && live_q2 && !drop_q2 && !clear_open;
 
   // ---- Record stage ----------------------------------------------------------
 
-  gy_fr_field_t field_q;
+  localparam int unsigned SesPtrW = $clog2(GY_FR_SES_DEPTH) + 1;
+
+  gy_fr_field_t               field_q;
+  logic         [SesPtrW-1:0] ses_count;
+  logic         [SesPtrW-1:0] ses_committed;
+  logic         [SesPtrW-1:0] ses_wr_ptr_q;
+  logic         [SesPtrW-1:0] ses_commit_ptr_q;
+  logic         [SesPtrW-1:0] ses_mark_ptr_q;
+  logic         [SesPtrW-1:0] ses_pop_ptr_q;
+  logic         [        1:0] ses_push_count;
+
+  // Session FIFO pointers are watched by the bound checker
+  logic                       unused_ses_ptr;
+  assign unused_ses_ptr = ^{ses_count, ses_committed, ses_wr_ptr_q, ses_commit_ptr_q,
+                            ses_mark_ptr_q, ses_pop_ptr_q, ses_push_count};
 
   gy_frame_rec u_rec (
       .clk                    (clk),
@@ -394,11 +466,19 @@ module gy_frame
       .app_push_d             (app_push),
       .ses_push_d             (ses_push),
       .app_room               (app_room),
-      .ses_room               (ses_room),
+      .ses_free               (ses_free),
       .field_rdata            (field_rdata),
       .field_q                (field_q),
       .fifo_commit            (fifo_commit),
       .fifo_rollback          (fifo_rollback),
+      .frame_tcprx_room       (frame_tcprx_room),
+      .ses_count              (ses_count),
+      .ses_committed          (ses_committed),
+      .ses_wr_ptr_q           (ses_wr_ptr_q),
+      .ses_commit_ptr_q       (ses_commit_ptr_q),
+      .ses_mark_ptr_q         (ses_mark_ptr_q),
+      .ses_pop_ptr_q          (ses_pop_ptr_q),
+      .ses_push_count         (ses_push_count),
       .frame_session_rec_valid(frame_session_rec_valid),
       .frame_session_rec      (frame_session_rec),
       .session_frame_rec_ready(session_frame_rec_ready),
@@ -408,44 +488,11 @@ module gy_frame
   );
 
   // ---- State writes ----------------------------------------------------------
-  // Write-back of a committed segment has the port first. Clears wait in a
-  // short queue, and the RAMs are swept to the idle state after reset.
+  // The RAMs are swept to the idle state after reset, then written only by the
+  // write-back of a committed segment.
 
-  logic                 init_q;
-  logic     [SessW-1:0] init_addr_q;
-  logic                 clear_pop;
-  logic                 clear_empty;
-  logic                 clear_full;
-  logic     [      1:0] clear_count;
-  logic     [      1:0] clear_committed;
-  gy_sess_t             clear_session;
-
-  gy_fifo #(
-      .WIDTH (GY_SESS_W),
-      .DEPTH (2),
-      .COMMIT(1'b0)
-  ) u_clear_fifo (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push           (tcprx_frame_clear_valid && !init_q),
-      .push_data      (tcprx_frame_clear_session),
-      .full           (clear_full),
-      .pop            (clear_pop),
-      .pop_data       (clear_session),
-      .empty          (clear_empty),
-      .count          (clear_count),
-      .committed_count(clear_committed),
-      .mark           (1'b0),
-      .rollback       (1'b0),
-      .commit         (1'b0)
-  );
-
-  assign clear_pop = !clear_empty && !writeback && !init_q;
-
-  // One clear per cycle and a write-back at most every eight keep the queue
-  // from filling, which the checker asserts
-  logic unused_clear;
-  assign unused_clear = ^{clear_full, clear_count, clear_committed, clear_session};
+  logic             init_q;
+  logic [SessW-1:0] init_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,9 +519,23 @@ module gy_frame
       state_waddr = SessW'(seg_session_q);
       state_wdata = carry_q;
       field_wdata = field_q;
-    end else if (clear_pop) begin
-      state_we    = 1'b1;
-      state_waddr = SessW'(clear_session);
+    end
+  end
+
+  // A clear wins over a write-back of the same session in the same cycle
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_cleared
+    logic clear_this;
+
+    assign clear_this = tcprx_frame_clear_valid && (SessW'(tcprx_frame_clear_session) == SessW'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cleared_q[s] <= 1'b0;
+      end else if (clear_this) begin
+        cleared_q[s] <= 1'b1;
+      end else if (writeback && (state_waddr == SessW'(s))) begin
+        cleared_q[s] <= 1'b0;
+      end
     end
   end
 

@@ -6,19 +6,20 @@ module gy_frame_chain
   import gy_pkg::*;
   import gy_frame_pkg::*;
 (
-    input  gy_fr_pre_t               pre,
-    input  gy_fr_carry_t             carry_in,
-    output gy_fr_carry_t             carry_out,
-    output logic          [7:0]      keep,
-    output logic          [7:0]      msg_start,
-    output logic          [7:0]      msg_end,
-    output logic          [2:0][7:0] end_type,
-    output logic                     err_found,
-    output logic                     seq_end,
-    output logic                     any_end,
-    output logic                     app_rec,
-    output logic          [1:0]      ses_count,
-    output gy_fr_rec_in_t            rec
+    input  gy_fr_pre_t                               pre,
+    input  gy_fr_carry_t                             carry_in,
+    input  logic          [GY_FR_SES_SEG_W-1:0]      ses_left,
+    output gy_fr_carry_t                             carry_out,
+    output logic          [                7:0]      keep,
+    output logic          [                7:0]      msg_start,
+    output logic          [                7:0]      msg_end,
+    output logic          [                2:0][7:0] end_type,
+    output logic                                     err_found,
+    output logic                                     seq_end,
+    output logic                                     any_end,
+    output logic                                     app_rec,
+    output logic          [                1:0]      ses_count,
+    output gy_fr_rec_in_t                            rec
 );
 
   localparam int unsigned Lanes = GY_FR_LANES;
@@ -45,19 +46,21 @@ module gy_frame_chain
 
   logic                         l0_sel;
   logic                         l0_bad_hi;
+  logic                         l0_len_err;
   logic                         rem_in;
   logic                         rem_le;
   logic         [          2:0] rem_lane;
   gy_fr_rem_t                   rem_out;
   logic         [GY_FR_REM_W:0] body_off;
 
-  assign l0_sel    = carry_in.len_hi[0];
-  assign l0_bad_hi = (carry_in.len_hi[7:1] != 7'd0);
-  assign rem_in    = (carry_in.rem < GY_FR_REM_W'(pre.nbytes));
-  assign rem_le    = (carry_in.rem <= GY_FR_REM_W'(pre.nbytes));
-  assign rem_lane  = pre.lo + carry_in.rem[2:0];
-  assign rem_out   = carry_in.rem - GY_FR_REM_W'(pre.nbytes);
-  assign body_off  = {2'b00, carry_in.len} + (GY_FR_REM_W + 1)'(2) - {1'b0, carry_in.rem};
+  assign l0_sel     = carry_in.len_hi[0];
+  assign l0_bad_hi  = (carry_in.len_hi[7:1] != 7'd0);
+  assign l0_len_err = l0_bad_hi || pre.l0_len_bad[l0_sel];
+  assign rem_in     = (carry_in.rem < GY_FR_REM_W'(pre.nbytes));
+  assign rem_le     = (carry_in.rem <= GY_FR_REM_W'(pre.nbytes));
+  assign rem_lane   = pre.lo + carry_in.rem[2:0];
+  assign rem_out    = carry_in.rem - GY_FR_REM_W'(pre.nbytes);
+  assign body_off   = {2'b00, carry_in.len} + (GY_FR_REM_W + 1)'(2) - {1'b0, carry_in.rem};
 
   always_comb begin
     carried          = 1'b0;
@@ -81,8 +84,8 @@ module gy_frame_chain
         carried_in           = pre.l0_next_in[l0_sel] && !l0_bad_hi;
         carried_le           = pre.l0_next_le[l0_sel] && !l0_bad_hi;
         carried_bad          = l0_bad_hi || pre.l0_bad[l0_sel];
-        carried_err          = carried_bad && pre.l0_type_in;
-        carried_err_lane     = pre.lo + 3'd1;
+        carried_err          = l0_len_err || (carried_bad && pre.l0_type_in);
+        carried_err_lane     = l0_len_err ? pre.lo : pre.lo + 3'd1;
         carried_type         = pre.l0_type;
         b1                   = pre.l0_next_lane[l0_sel];
         carried_off          = gy_fr_off_t'(1);
@@ -163,27 +166,66 @@ module gy_frame_chain
   assign end2_lane   = b3 - 3'd1;
 
   // ---- Framing errors --------------------------------------------------------
-  // A fault is found at the type byte of the first bad message on the chain,
-  // and nothing is delivered from that lane on.
+  // A length of 0 or above GY_FR_LEN_MAX is a fault at its second byte, and a
+  // type that is unknown or does not match the length a fault at the type
+  // byte. A session-layer message that would be the segment's
+  // (GY_FR_SES_SEG + 1)th session record is a fault at its last byte. Nothing
+  // is delivered from the first fault lane on.
 
   logic [2:0] err_lane;
   logic [7:0] lane_ok;
+  logic       form_err;
+  logic [2:0] form_err_lane;
+  logic       r0;
+  logic       r1;
+  logic       r2;
+  logic [1:0] upto1;
+  logic [1:0] upto2;
+  logic       over0;
+  logic       over1;
+  logic       over2;
+  logic       limit_err;
+  logic [2:0] limit_lane;
+  logic       ses0;
+  logic       ses1;
+  logic       ses2;
 
   always_comb begin
-    err_found = 1'b0;
-    err_lane  = '0;
+    form_err      = 1'b0;
+    form_err_lane = '0;
     if (carried_err) begin
+      form_err      = 1'b1;
+      form_err_lane = carried_err_lane;
+    end else if (s1 && pre.bad[b1] && (pre.len_bad[b1] || pre.type_in[b1])) begin
+      form_err      = 1'b1;
+      form_err_lane = b1 + (pre.len_bad[b1] ? 3'd1 : 3'd2);
+    end else if (s2 && pre.bad[b2] && (pre.len_bad[b2] || pre.type_in[b2])) begin
+      form_err      = 1'b1;
+      form_err_lane = b2 + (pre.len_bad[b2] ? 3'd1 : 3'd2);
+    end else if (s3 && pre.bad[b3] && (pre.len_bad[b3] || pre.type_in[b3])) begin
+      form_err      = 1'b1;
+      form_err_lane = b3 + (pre.len_bad[b3] ? 3'd1 : 3'd2);
+    end
+  end
+
+  // Session-layer ends before masking, in lane order
+  assign r0         = carried_end && ses0;
+  assign r1         = e1 && ses1;
+  assign r2         = e2 && ses2;
+  assign upto1      = 2'(r0) + 2'(r1);
+  assign upto2      = upto1 + 2'(r2);
+  assign over0      = r0 && (ses_left == '0);
+  assign over1      = r1 && (GY_FR_SES_SEG_W'(upto1) > ses_left);
+  assign over2      = r2 && (GY_FR_SES_SEG_W'(upto2) > ses_left);
+  assign limit_err  = over0 || over1 || over2;
+  assign limit_lane = over0 ? end0_lane : (over1 ? end1_lane : end2_lane);
+
+  always_comb begin
+    err_found = form_err;
+    err_lane  = form_err_lane;
+    if (limit_err && (!form_err || (limit_lane < form_err_lane))) begin
       err_found = 1'b1;
-      err_lane  = carried_err_lane;
-    end else if (s1 && pre.bad[b1] && pre.type_in[b1]) begin
-      err_found = 1'b1;
-      err_lane  = b1 + 3'd2;
-    end else if (s2 && pre.bad[b2] && pre.type_in[b2]) begin
-      err_found = 1'b1;
-      err_lane  = b2 + 3'd2;
-    end else if (s3 && pre.bad[b3] && pre.type_in[b3]) begin
-      err_found = 1'b1;
-      err_lane  = b3 + 3'd2;
+      err_lane  = limit_lane;
     end
     err_found = err_found && live;
   end
@@ -213,6 +255,9 @@ module gy_frame_chain
   assign info0 = gy_fr_type(carried_type);
   assign info1 = gy_fr_type(type1);
   assign info2 = gy_fr_type(type2);
+  assign ses0  = info0.ses;
+  assign ses1  = info1.ses;
+  assign ses2  = info2.ses;
 
   // Lengths were checked in the precompute stage
   logic unused_info;

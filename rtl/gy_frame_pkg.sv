@@ -13,15 +13,25 @@ package gy_frame_pkg;
   localparam int unsigned GY_FR_LEN_W = 9;
   localparam int unsigned GY_FR_OFF_W = 6;
 
+  // Largest length field: the 512-byte message less its two length bytes
+  localparam int unsigned GY_FR_LEN_MAX = GY_MSG_MAX - 2;
+
   // Captured message bytes, offsets 3 to 26: every record field that is kept
   localparam int unsigned GY_FR_FIELD_FIRST = 3;
   localparam int unsigned GY_FR_FIELD_BYTES = 24;
   localparam int unsigned GY_FR_FIELD_LAST = GY_FR_FIELD_FIRST + GY_FR_FIELD_BYTES - 1;
 
-  // Application records of one 1460-byte segment of 12-byte messages: 122
-  localparam int unsigned GY_FR_APP_DEPTH = 128;
-  // Session records, two per entry
-  localparam int unsigned GY_FR_SES_DEPTH = 4;
+  // Commit FIFO depths. The application FIFO holds the records of one
+  // 1460-byte segment of 12-byte messages (122), the session FIFO those of
+  // two segments.
+  localparam int unsigned GY_FR_APP_DEPTH = GY_FRAME_APP_RECS;
+  localparam int unsigned GY_FR_SES_DEPTH = GY_FRAME_SES_RECS;
+
+  // Session records one segment may make. The next one is a framing error,
+  // which bounds what gy_tcprx must find room for.
+  // To move to gy_pkg as GY_FRAME_SES_SEG, shared with gy_tcprx_pkg.
+  localparam int unsigned GY_FR_SES_SEG = GY_FRAME_SES_RECS / 2;
+  localparam int unsigned GY_FR_SES_SEG_W = $clog2(GY_FR_SES_SEG + 1);
 
   typedef logic [GY_FR_REM_W-1:0] gy_fr_rem_t;
   typedef logic [GY_FR_LEN_W-1:0] gy_fr_len_t;
@@ -121,9 +131,8 @@ package gy_frame_pkg;
   } gy_fr_ses_rec_t;
 
   typedef struct packed {
-    gy_sess_t             session;
-    logic                 pair;
-    gy_fr_ses_rec_t [1:0] rec;
+    gy_sess_t       session;
+    gy_fr_ses_rec_t rec;
   } gy_fr_ses_entry_t;
 
   // ---- Type table ------------------------------------------------------------

@@ -74,16 +74,16 @@ module gy_frame_pre
       pre_d.split[i] = (3'(i) == hi);
 
       if (i < Lanes - 1) begin
-        len                = {lane_byte[i][0], lane_byte[i+1]};
-        len_bad            = (lane_byte[i][7:1] != 7'd0) || (len == '0);
-        next               = GY_FR_REM_W'(i + 2) + GY_FR_REM_W'(len);
+        len = {lane_byte[i][0], lane_byte[i+1]};
+        len_bad = (lane_byte[i][7:1] != 7'd0) || (len == '0) || (len > GY_FR_LEN_W'(GY_FR_LEN_MAX));
+        next = GY_FR_REM_W'(i + 2) + GY_FR_REM_W'(len);
 
-        pre_d.len[i]       = len;
-        pre_d.len_bad[i]   = len_bad;
+        pre_d.len[i] = len;
+        pre_d.len_bad[i] = len_bad;
         pre_d.next_lane[i] = next[2:0];
-        pre_d.next_in[i]   = !len_bad && (3'(i) < hi) && (next <= GY_FR_REM_W'(hi));
-        pre_d.next_le[i]   = !len_bad && (3'(i) < hi) && (next <= GY_FR_REM_W'(hi_next));
-        pre_d.rout[i]      = len_bad ? GY_FR_REM_W'(1) : next - GY_FR_REM_W'(hi_next);
+        pre_d.next_in[i] = !len_bad && (3'(i) < hi) && (next <= GY_FR_REM_W'(hi));
+        pre_d.next_le[i] = !len_bad && (3'(i) < hi) && (next <= GY_FR_REM_W'(hi_next));
+        pre_d.rout[i] = len_bad ? GY_FR_REM_W'(1) : next - GY_FR_REM_W'(hi_next);
       end
 
       if (i < Lanes - 2) begin
@@ -109,7 +109,7 @@ module gy_frame_pre
       logic [GY_FR_REM_W-1:0] next;
 
       len                   = {1'(x), lo_byte};
-      len_bad               = (len == '0);
+      len_bad               = (len == '0) || (len > GY_FR_LEN_W'(GY_FR_LEN_MAX));
       next                  = GY_FR_REM_W'(lo) + GY_FR_REM_W'(1) + GY_FR_REM_W'(len);
 
       pre_d.l0_len_bad[x]   = len_bad;

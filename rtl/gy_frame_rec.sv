@@ -10,11 +10,11 @@ module gy_frame_rec
     input logic rst_n,
 
     // deframe stage
-    input  gy_fr_rec_in_t rec_d,
-    input  logic          app_push_d,
-    input  logic          ses_push_d,
-    output logic          app_room,
-    output logic          ses_room,
+    input  gy_fr_rec_in_t       rec_d,
+    input  logic                app_push_d,
+    input  logic                ses_push_d,
+    output logic                app_room,
+    output logic          [3:0] ses_free,
 
     // field buffer state
     input  gy_fr_field_t field_rdata,
@@ -23,6 +23,16 @@ module gy_frame_rec
     // segment outcome
     input logic fifo_commit,
     input logic fifo_rollback,
+
+    // FIFO room and session FIFO pointers for the checker
+    output gy_room_t                             frame_tcprx_room,
+    output logic     [$clog2(GY_FR_SES_DEPTH):0] ses_count,
+    output logic     [$clog2(GY_FR_SES_DEPTH):0] ses_committed,
+    output logic     [$clog2(GY_FR_SES_DEPTH):0] ses_wr_ptr_q,
+    output logic     [$clog2(GY_FR_SES_DEPTH):0] ses_commit_ptr_q,
+    output logic     [$clog2(GY_FR_SES_DEPTH):0] ses_mark_ptr_q,
+    output logic     [$clog2(GY_FR_SES_DEPTH):0] ses_pop_ptr_q,
+    output logic     [                      1:0] ses_push_count,
 
     // records
     output logic     frame_session_rec_valid,
@@ -36,6 +46,7 @@ module gy_frame_rec
   localparam int unsigned Lanes = GY_FR_LANES;
   localparam int unsigned AppPtrW = $clog2(GY_FR_APP_DEPTH) + 1;
   localparam int unsigned SesPtrW = $clog2(GY_FR_SES_DEPTH) + 1;
+  localparam int unsigned SesIdxW = SesPtrW - 1;
   localparam int unsigned FieldFirst = GY_FR_FIELD_FIRST;
 
   // ---- Stage register --------------------------------------------------------
@@ -123,6 +134,9 @@ module gy_frame_rec
     return value;
   endfunction
 
+  // gy_ordtab relies on two fields that differ from their names: a CANCEL_ACK
+  // carries its cancelled quantity in fill_qty, and an ACK its flags byte in
+  // reason.
   gy_vrec_t app_rec;
 
   always_comb begin
@@ -177,10 +191,9 @@ module gy_frame_rec
     return r;
   endfunction
 
-  gy_fr_ses_rec_t   carried_ses;
-  gy_fr_ses_rec_t   inner0_ses;
-  gy_fr_ses_rec_t   inner1_ses;
-  gy_fr_ses_entry_t ses_entry;
+  gy_fr_ses_rec_t carried_ses;
+  gy_fr_ses_rec_t inner0_ses;
+  gy_fr_ses_rec_t inner1_ses;
 
   always_comb begin
     carried_ses      = '0;
@@ -196,48 +209,35 @@ module gy_frame_rec
   assign inner0_ses = inner_rec(lane_byte, rec_q.inner_lane[0], rec_q.inner_kind[0]);
   assign inner1_ses = inner_rec(lane_byte, rec_q.inner_lane[1], rec_q.inner_kind[1]);
 
-  // Lane order: carried message, then the inner messages
+  // Records of one beat in lane order: carried message, then the inner ones
+  gy_fr_ses_entry_t [2:0] ses_slot;
+
   always_comb begin
-    ses_entry         = '0;
-    ses_entry.session = rec_q.session;
-    if (rec_q.carry_ses) begin
-      ses_entry.rec[0] = carried_ses;
-      ses_entry.rec[1] = rec_q.inner_ses[0] ? inner0_ses : inner1_ses;
-      ses_entry.pair   = rec_q.inner_ses[0] || rec_q.inner_ses[1];
-    end else if (rec_q.inner_ses[0]) begin
-      ses_entry.rec[0] = inner0_ses;
-      ses_entry.rec[1] = inner1_ses;
-      ses_entry.pair   = rec_q.inner_ses[1];
-    end else begin
-      ses_entry.rec[0] = inner1_ses;
-    end
+    gy_fr_ses_rec_t rec0;
+    gy_fr_ses_rec_t rec1;
+    rec0 = rec_q.carry_ses ? carried_ses : (rec_q.inner_ses[0] ? inner0_ses : inner1_ses);
+    rec1 = (rec_q.carry_ses && rec_q.inner_ses[0]) ? inner0_ses : inner1_ses;
+    ses_slot[0] = '{session: rec_q.session, rec: rec0};
+    ses_slot[1] = '{session: rec_q.session, rec: rec1};
+    ses_slot[2] = '{session: rec_q.session, rec: inner1_ses};
   end
 
-  // ---- Commit FIFOs ----------------------------------------------------------
+  // ---- Application commit FIFO -----------------------------------------------
 
-  logic                           mark;
-  logic                           app_push;
-  logic                           app_full;
-  logic                           app_empty;
-  logic                           app_pop;
-  logic             [AppPtrW-1:0] app_count;
-  logic             [AppPtrW-1:0] app_committed;
-  logic                           ses_push;
-  logic                           ses_full;
-  logic                           ses_empty;
-  logic                           ses_pop;
-  logic             [SesPtrW-1:0] ses_count;
-  logic             [SesPtrW-1:0] ses_committed;
-  gy_fr_ses_entry_t               ses_head;
-  logic                           ses_half_q;
+  logic               mark;
+  logic               app_push;
+  logic               app_full;
+  logic               app_empty;
+  logic               app_pop;
+  logic [AppPtrW-1:0] app_count;
+  logic [AppPtrW-1:0] app_committed;
 
   assign mark = rec_valid_q && rec_q.first;
 
   // Room is judged from the counts, and full is asserted in the FIFO checker
   logic unused_fifo;
-  assign unused_fifo = ^{app_full, app_committed, ses_full, ses_committed};
+  assign unused_fifo = ^{app_full, app_committed};
   assign app_push = rec_valid_q && app_push_q;
-  assign ses_push = rec_valid_q && ses_push_q;
 
   gy_fifo #(
       .WIDTH ($bits(gy_vrec_t)),
@@ -259,53 +259,105 @@ module gy_frame_rec
       .commit         (fifo_commit)
   );
 
-  gy_fifo #(
-      .WIDTH ($bits(gy_fr_ses_entry_t)),
-      .DEPTH (GY_FR_SES_DEPTH),
-      .COMMIT(1'b1)
-  ) u_ses_fifo (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push           (ses_push),
-      .push_data      (ses_entry),
-      .full           (ses_full),
-      .pop            (ses_pop),
-      .pop_data       (ses_head),
-      .empty          (ses_empty),
-      .count          (ses_count),
-      .committed_count(ses_committed),
-      .mark           (mark),
-      .rollback       (fifo_rollback),
-      .commit         (fifo_commit)
-  );
+  // ---- Session commit FIFO ---------------------------------------------------
+  // One record per entry and up to three writes per cycle. Mark, rollback
+  // and commit act before the writes of the same cycle, as in gy_fifo.
 
-  // A record decoded now is written next cycle, behind the one in this stage
-  assign app_room = ({1'b0, app_count} + (AppPtrW + 1)'(app_push)) < (AppPtrW + 1)'(GY_FR_APP_DEPTH);
-  assign ses_room = ({1'b0, ses_count} + (SesPtrW + 1)'(ses_push)) < (SesPtrW + 1)'(GY_FR_SES_DEPTH);
+  logic                           ses_pop;
+  logic                           ses_empty;
+  logic             [SesPtrW-1:0] ses_wr_base;
+  gy_fr_ses_entry_t               ses_mem_q   [GY_FR_SES_DEPTH];
+  gy_fr_ses_entry_t               ses_head;
 
-  // ---- Record outputs --------------------------------------------------------
-
-  assign frame_ordtab_rec_valid = !app_empty;
-  assign app_pop = frame_ordtab_rec_valid && ordtab_frame_rec_ready;
+  assign ses_push_count = ses_push_q ? (2'(rec_q.carry_ses) + 2'(rec_q.inner_ses[0])
+                                        + 2'(rec_q.inner_ses[1])) : 2'd0;
+  assign ses_wr_base = fifo_rollback ? ses_mark_ptr_q : ses_wr_ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ses_half_q <= 1'b0;
-    end else if (frame_session_rec_valid && session_frame_rec_ready) begin
-      ses_half_q <= ses_head.pair && !ses_half_q;
+      ses_wr_ptr_q <= '0;
+    end else if ((ses_push_count != 2'd0) || fifo_rollback) begin
+      ses_wr_ptr_q <= ses_wr_base + SesPtrW'(ses_push_count);
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ses_commit_ptr_q <= '0;
+    end else if (fifo_commit) begin
+      ses_commit_ptr_q <= ses_wr_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ses_mark_ptr_q <= '0;
+    end else if (mark || fifo_commit) begin
+      ses_mark_ptr_q <= mark ? ses_wr_base : ses_wr_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ses_pop_ptr_q <= '0;
+    end else if (ses_pop) begin
+      ses_pop_ptr_q <= ses_pop_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 3; i++) begin
+      logic [SesIdxW-1:0] slot;
+      slot = ses_wr_base[SesIdxW-1:0] + SesIdxW'(i);
+      if (2'(i) < ses_push_count) begin
+        ses_mem_q[slot] <= ses_slot[i];
+      end
+    end
+  end
+
+  assign ses_count     = ses_wr_ptr_q - ses_pop_ptr_q;
+  assign ses_committed = ses_commit_ptr_q - ses_pop_ptr_q;
+  assign ses_empty     = (ses_committed == '0);
+  assign ses_head      = ses_mem_q[ses_pop_ptr_q[SesIdxW-1:0]];
+
+  // ---- Room ------------------------------------------------------------------
+  // Records decided now are written next cycle, behind those in this stage,
+  // which the overflow backstop counts. gy_tcprx sees the registered free
+  // entries after every record written, committed or not.
+
+  logic [AppPtrW:0] app_used;
+  logic [SesPtrW:0] ses_used;
+
+  assign app_used = {1'b0, app_count} + (AppPtrW + 1)'(app_push);
+  assign ses_used = {1'b0, ses_count} + (SesPtrW + 1)'(ses_push_count);
+  assign app_room = app_used < (AppPtrW + 1)'(GY_FR_APP_DEPTH);
+  assign ses_free = (ses_used >= (SesPtrW + 1)'(GY_FR_SES_DEPTH)) ? 4'd0
+                  : 4'((SesPtrW + 1)'(GY_FR_SES_DEPTH) - ses_used);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_tcprx_room.app <= 8'(GY_FR_APP_DEPTH);
+      frame_tcprx_room.ses <= 4'(GY_FR_SES_DEPTH);
+    end else begin
+      frame_tcprx_room.app <= 8'(GY_FR_APP_DEPTH - app_count);
+      frame_tcprx_room.ses <= 4'(GY_FR_SES_DEPTH - ses_count);
+    end
+  end
+
+  // ---- Record outputs --------------------------------------------------------
+
+  assign frame_ordtab_rec_valid  = !app_empty;
+  assign app_pop                 = frame_ordtab_rec_valid && ordtab_frame_rec_ready;
+
   assign frame_session_rec_valid = !ses_empty;
-  assign ses_pop                 = frame_session_rec_valid && session_frame_rec_ready
-                                 && (ses_half_q || !ses_head.pair);
+  assign ses_pop                 = frame_session_rec_valid && session_frame_rec_ready;
 
   always_comb begin
     frame_session_rec         = '0;
     frame_session_rec.session = ses_head.session;
-    frame_session_rec.kind    = ses_head.rec[ses_half_q].kind;
-    frame_session_rec.vseq    = ses_head.rec[ses_half_q].vseq;
-    frame_session_rec.reason  = ses_head.rec[ses_half_q].reason;
+    frame_session_rec.kind    = ses_head.rec.kind;
+    frame_session_rec.vseq    = ses_head.rec.vseq;
+    frame_session_rec.reason  = ses_head.rec.reason;
   end
 
 endmodule

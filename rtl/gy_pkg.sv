@@ -353,7 +353,8 @@ package gy_pkg;
     logic [63:0] data;
   } gy_acc_beat_t;
 
-  // gy_tcprx segment descriptor to gy_session, one per committed frame
+  // gy_tcprx segment descriptor to gy_session, one per committed frame. fin
+  // is set only for a FIN taken in order, with RCV.NXT advanced over it.
   typedef struct packed {
     logic        valid;
     gy_port_t    port;

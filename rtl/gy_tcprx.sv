@@ -14,16 +14,18 @@ module gy_tcprx
     input logic rst_n,
 
     // ---- Receive path ----------------------------------------------------------
-    input  gy_rxp_beat_t   [   PORTS-1:0] rxparse_tcprx_beat,
-    input  gy_rx_hdr_t     [   PORTS-1:0] rxparse_tcprx_hdr,
-    input  gy_rx_verdict_t [   PORTS-1:0] rxparse_verdict,
-    input  gy_sess_hot_t   [SESSIONS-1:0] session_hot,
-    input  logic                          session_tcprx_reset_valid,
-    input  gy_sess_t                      session_tcprx_reset_session,
-    output gy_acc_beat_t   [   PORTS-1:0] tcprx_frame_beat,
-    output logic                          tcprx_frame_clear_valid,
-    output gy_sess_t                      tcprx_frame_clear_session,
-    output gy_rx_seg_t     [   PORTS-1:0] tcprx_session_seg,
+    input  gy_rxp_beat_t    [   PORTS-1:0] rxparse_tcprx_beat,
+    input  gy_rx_hdr_t      [   PORTS-1:0] rxparse_tcprx_hdr,
+    input  gy_rx_verdict_t  [   PORTS-1:0] rxparse_verdict,
+    input  gy_sess_hot_t    [SESSIONS-1:0] session_hot,
+    input  gy_sess_cfg_wr_t                csr_session_cfg,
+    input  gy_room_t        [   PORTS-1:0] frame_tcprx_room,
+    input  logic                           session_tcprx_reset_valid,
+    input  gy_sess_t                       session_tcprx_reset_session,
+    output gy_acc_beat_t    [   PORTS-1:0] tcprx_frame_beat,
+    output logic                           tcprx_frame_clear_valid,
+    output gy_sess_t                       tcprx_frame_clear_session,
+    output gy_rx_seg_t      [   PORTS-1:0] tcprx_session_seg,
 
     // ---- Transmit side ---------------------------------------------------------
     input  gy_sess_t      [   PORTS-1:0] txspec_tcprx_rcv_session,
@@ -59,11 +61,76 @@ module gy_tcprx
   logic unused_hot;
   assign unused_hot = ^session_hot;
 
+  // ---- Receive configuration -------------------------------------------------
+  // MSS and receive window scale are taken from a configuration commit while
+  // the session is CLOSED, as gy_txspec takes the SYN options from the header
+  // template written with the same values. The scale applies once a SYN-ACK
+  // has carried the window-scale option.
+
+  logic        [SESSIONS-1:0][GY_WSCALE_W-1:0] cfg_scale_q;
+  logic        [SESSIONS-1:0][           15:0] cfg_mss_q;
+  logic        [SESSIONS-1:0]                  scale_on_q;
+  logic        [SESSIONS-1:0][GY_WSCALE_W-1:0] rcv_scale;
+
+  gy_trx_evt_t [   PORTS-1:0]                  evt;
+
+  // Configuration fields other than the MSS and the scale belong to gy_session
+  logic                                        unused_cfg;
+  assign unused_cfg = ^{csr_session_cfg.cfg.port, csr_session_cfg.cfg.iss,
+                        csr_session_cfg.cfg.login_user, csr_session_cfg.cfg.hb_interval_ms,
+                        csr_session_cfg.cfg.silence_ms, csr_session_cfg.cfg.throttle_n,
+                        csr_session_cfg.cfg.throttle_w, csr_session_cfg.cfg.rto_min_ms,
+                        csr_session_cfg.cfg.retry_limit};
+
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_cfg
+    logic cfg_take;
+    logic reset_hit;
+    logic synack_hit;
+    logic synack_on;
+
+    assign cfg_take  = csr_session_cfg.valid && (csr_session_cfg.session == GY_SESS_W'(s))
+                    && (tcp_state[s] == GY_TCP_CLOSED);
+    assign reset_hit = session_tcprx_reset_valid && (session_tcprx_reset_session == GY_SESS_W'(s));
+
+    always_comb begin
+      synack_hit = 1'b0;
+      synack_on  = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (evt[p].valid && evt[p].clear && (evt[p].session == GY_SESS_W'(s))) begin
+          synack_hit = 1'b1;
+          synack_on  = evt[p].wscale_on;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cfg_scale_q[s] <= '0;
+        cfg_mss_q[s]   <= 16'(GY_TRX_MSS_DEFAULT);
+      end else if (cfg_take) begin
+        cfg_scale_q[s] <= csr_session_cfg.cfg.rcv_wscale;
+        cfg_mss_q[s]   <= csr_session_cfg.cfg.mss;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scale_on_q[s] <= 1'b0;
+      end else if (reset_hit || synack_hit) begin
+        scale_on_q[s] <= !reset_hit && synack_on;
+      end
+    end
+
+    assign rcv_scale[s] = !scale_on_q[s] ? '0
+                        : (cfg_scale_q[s] > GY_WSCALE_W'(GY_TRX_WSCALE_MAX))
+                        ? GY_WSCALE_W'(GY_TRX_WSCALE_MAX) : cfg_scale_q[s];
+  end
+
   // ---- Acceptance lanes ------------------------------------------------------
 
-  gy_trx_evt_t [PORTS-1:0] evt;
-  logic        [PORTS-1:0] seg_open;
-  gy_sess_t    [PORTS-1:0] seg_session;
+  logic     [   PORTS-1:0] seg_open;
+  gy_sess_t [   PORTS-1:0] seg_session;
+  logic     [SESSIONS-1:0] clear_wait;
 
   // Open segments are watched by the bound checker
   logic                    unused_seg;
@@ -81,8 +148,12 @@ module gy_tcprx
         .rxparse_verdict   (rxparse_verdict[p]),
         .rcv_nxt           (rcv_nxt_q),
         .tcp_state         (tcp_state),
+        .rcv_scale         (rcv_scale),
+        .rcv_mss           (cfg_mss_q),
+        .clear_wait        (clear_wait),
         .reset_valid       (session_tcprx_reset_valid),
         .reset_session     (session_tcprx_reset_session),
+        .frame_tcprx_room  (frame_tcprx_room[p]),
         .tcprx_frame_beat  (tcprx_frame_beat[p]),
         .tcprx_session_seg (tcprx_session_seg[p]),
         .tcprx_csr_cnt     (tcprx_csr_cnt[p]),
@@ -138,8 +209,10 @@ module gy_tcprx
   end
 
   // ---- Deframer clear --------------------------------------------------------
-  // A SYN-ACK in SYN-SENT clears the session's deframer state in every port.
-  // Clears of two ports in one cycle leave one cycle apart.
+  // A session reset clears the session's deframer state in the next cycle,
+  // which also kills a segment of that session still open in gy_frame. A
+  // SYN-ACK in SYN-SENT clears it in a later cycle without a reset, and the
+  // lanes refuse new data of the session until that clear has gone out.
 
   logic     [PORTS-1:0] clear_pend_q;
   gy_sess_t [PORTS-1:0] clear_session_q;
@@ -148,8 +221,17 @@ module gy_tcprx
   always_comb begin
     clear_grant = '0;
     for (int p = 0; p < PORTS; p++) begin
-      if (clear_pend_q[p] && (clear_grant == '0)) begin
+      if (clear_pend_q[p] && (clear_grant == '0) && !session_tcprx_reset_valid) begin
         clear_grant[p] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    clear_wait = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (clear_pend_q[p]) begin
+        clear_wait[SessW'(clear_session_q[p])] = 1'b1;
       end
     end
   end
@@ -175,10 +257,14 @@ module gy_tcprx
       tcprx_frame_clear_valid   <= 1'b0;
       tcprx_frame_clear_session <= '0;
     end else begin
-      tcprx_frame_clear_valid <= (clear_grant != '0);
-      for (int p = 0; p < PORTS; p++) begin
-        if (clear_grant[p]) begin
-          tcprx_frame_clear_session <= clear_session_q[p];
+      tcprx_frame_clear_valid <= session_tcprx_reset_valid || (clear_grant != '0);
+      if (session_tcprx_reset_valid) begin
+        tcprx_frame_clear_session <= session_tcprx_reset_session;
+      end else begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (clear_grant[p]) begin
+            tcprx_frame_clear_session <= clear_session_q[p];
+          end
         end
       end
     end

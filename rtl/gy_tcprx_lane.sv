@@ -17,10 +17,16 @@ module gy_tcprx_lane
     input gy_rx_verdict_t rxparse_verdict,
 
     // per-session state
-    input gy_seq_t       [SESSIONS-1:0] rcv_nxt,
-    input gy_tcp_state_e [SESSIONS-1:0] tcp_state,
-    input logic                         reset_valid,
-    input gy_sess_t                     reset_session,
+    input gy_seq_t       [SESSIONS-1:0]                  rcv_nxt,
+    input gy_tcp_state_e [SESSIONS-1:0]                  tcp_state,
+    input logic          [SESSIONS-1:0][GY_WSCALE_W-1:0] rcv_scale,
+    input logic          [SESSIONS-1:0][           15:0] rcv_mss,
+    input logic          [SESSIONS-1:0]                  clear_wait,
+    input logic                                          reset_valid,
+    input gy_sess_t                                      reset_session,
+
+    // record room of this port's deframer
+    input gy_room_t frame_tcprx_room,
 
     output gy_acc_beat_t tcprx_frame_beat,
     output gy_rx_seg_t   tcprx_session_seg,
@@ -31,43 +37,53 @@ module gy_tcprx_lane
 );
 
   localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+  localparam int unsigned LagW = $clog2(GY_TRX_ROOM_LAG + 1);
 
   // ---- Header stage ----------------------------------------------------------
-  // RCV.NXT is read from flops in the cycle of the header pulse, and the
-  // differences are registered for the classification that follows.
+  // RCV.NXT, the window scale and the record room are read in the cycle of
+  // the header pulse, and the differences are registered for the
+  // classification that follows.
 
   typedef struct packed {
-    gy_sess_t               session;
-    gy_tcp_state_e          state;
-    logic                   syn;
-    logic                   ack;
-    logic                   fin;
-    logic                   rst;
-    gy_seq_t                seq;
-    gy_seq_t                ack_num;
-    logic [15:0]            window;
-    gy_len_t                pay_len;
-    logic                   mss_valid;
-    logic [15:0]            mss;
-    logic                   wscale_valid;
-    logic [GY_WSCALE_W-1:0] wscale;
-    gy_seq_t                seq_dist;
-    gy_seq_t                end_dist;
-    gy_len_t                trim;
-    gy_seq_t                seg_end;
-    gy_seq_t                syn_next;
+    gy_sess_t      session;
+    gy_tcp_state_e state;
+    logic          syn;
+    logic          ack;
+    logic          fin;
+    logic          rst;
+    gy_seq_t       seq;
+    gy_seq_t       ack_num;
+    gy_len_t       pay_len;
+    gy_seq_t       seq_dist;
+    gy_seq_t       end_dist;
+    gy_len_t       trim;
+    gy_seq_t       seg_end;
+    gy_seq_t       syn_next;
+    gy_seq_t       rcv_wnd;
+    logic [15:0]   mss;
+    logic [7:0]    need_app;
+    logic [3:0]    need_ses;
+    logic [8:0]    avail_app;
+    logic [4:0]    avail_ses;
+    logic          clear_wait;
   } hdr_t;
 
-  hdr_t          hdr_q;
-  logic          hdr_valid_q;
-  logic          hdr_cancel_q;
-  gy_seq_t       hdr_rcv_nxt;
-  gy_tcp_state_e hdr_state;
-  logic          hdr_load;
+  hdr_t                            hdr_q;
+  logic                            hdr_valid_q;
+  logic                            hdr_cancel_q;
+  gy_seq_t                         hdr_rcv_nxt;
+  gy_tcp_state_e                   hdr_state;
+  logic          [GY_WSCALE_W-1:0] hdr_scale;
+  logic                            hdr_load;
+  logic                            hdr_reset;
+  logic                            open_reset;
 
   assign hdr_rcv_nxt = rcv_nxt[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_state   = tcp_state[SessW'(rxparse_tcprx_hdr.session)];
+  assign hdr_scale   = rcv_scale[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_load    = rxparse_tcprx_hdr.valid;
+  assign hdr_reset   = reset_valid && (reset_session == rxparse_tcprx_hdr.session);
+  assign open_reset  = reset_valid && hdr_valid_q && (reset_session == hdr_q.session);
 
   // Frame marks, tag, host class and verdict detail are checked by the bound
   // checker, not used here
@@ -80,19 +96,54 @@ module gy_tcprx_lane
   logic verdict_here;
   assign verdict_here = rxparse_verdict.valid && hdr_valid_q;
 
-  // A session reset while its frame is open cancels the frame's state update
+  // A session reset from the header pulse up to the cycle before the verdict
+  // cancels the frame. Its deframer clear then reaches gy_frame no later than
+  // the verdict, so both units drop the frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_valid_q  <= 1'b0;
       hdr_cancel_q <= 1'b0;
     end else if (hdr_load) begin
       hdr_valid_q  <= rxparse_tcprx_hdr.hit;
-      hdr_cancel_q <= 1'b0;
+      hdr_cancel_q <= hdr_reset;
     end else if (verdict_here) begin
       hdr_valid_q  <= 1'b0;
       hdr_cancel_q <= 1'b0;
-    end else if (reset_valid && hdr_valid_q && (reset_session == hdr_q.session)) begin
+    end else if (open_reset) begin
       hdr_cancel_q <= 1'b1;
+    end
+  end
+
+  // ---- Record room -----------------------------------------------------------
+  // The room counts every record written to the FIFOs. Records of beats sent
+  // in the last GY_TRX_ROOM_LAG cycles may not be written yet, so each such
+  // beat holds back the most one beat can make: one application record and
+  // three session records, at most one segment's worth of the latter.
+
+  logic [GY_TRX_ROOM_LAG-1:0] sent_hist_q;
+  logic [           LagW-1:0] lag_beats;
+  logic [                4:0] hold_ses;
+  logic [                8:0] avail_app;
+  logic [                4:0] avail_ses;
+  logic                       beat_sent;
+
+  always_comb begin
+    lag_beats = '0;
+    for (int i = 0; i < GY_TRX_ROOM_LAG; i++) begin
+      lag_beats = lag_beats + LagW'(sent_hist_q[i]);
+    end
+  end
+
+  assign hold_ses  = (5'(lag_beats) * 5'd3 > 5'(GY_TRX_SES_SEG)) ? 5'(GY_TRX_SES_SEG)
+                                                                   : 5'(lag_beats) * 5'd3;
+  assign avail_app = {1'b0, frame_tcprx_room.app} - 9'(lag_beats);
+  assign avail_ses = {1'b0, frame_tcprx_room.ses} - hold_ses;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_hist_q <= '0;
+    end else begin
+      sent_hist_q <= {sent_hist_q[GY_TRX_ROOM_LAG-2:0], beat_sent};
     end
   end
 
@@ -106,18 +157,20 @@ module gy_tcprx_lane
       hdr_q.rst <= rxparse_tcprx_hdr.rst;
       hdr_q.seq <= rxparse_tcprx_hdr.seq;
       hdr_q.ack_num <= rxparse_tcprx_hdr.ack_num;
-      hdr_q.window <= rxparse_tcprx_hdr.window;
       hdr_q.pay_len <= rxparse_tcprx_hdr.pay_len;
-      hdr_q.mss_valid <= rxparse_tcprx_hdr.mss_valid;
-      hdr_q.mss <= rxparse_tcprx_hdr.mss;
-      hdr_q.wscale_valid <= rxparse_tcprx_hdr.wscale_valid;
-      hdr_q.wscale <= rxparse_tcprx_hdr.wscale;
       hdr_q.seq_dist <= rxparse_tcprx_hdr.seq - hdr_rcv_nxt;
       hdr_q.end_dist <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(rxparse_tcprx_hdr.pay_len) - hdr_rcv_nxt;
       hdr_q.trim <= hdr_rcv_nxt[GY_LEN_W-1:0] - rxparse_tcprx_hdr.seq[GY_LEN_W-1:0];
       hdr_q.seg_end      <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(rxparse_tcprx_hdr.pay_len)
                           + GY_SEQ_W'(rxparse_tcprx_hdr.fin);
       hdr_q.syn_next <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(1);
+      hdr_q.rcv_wnd <= GY_SEQ_W'(GY_TRX_WINDOW) << hdr_scale;
+      hdr_q.mss <= rcv_mss[SessW'(rxparse_tcprx_hdr.session)];
+      hdr_q.need_app <= gy_trx_app_need(rxparse_tcprx_hdr.pay_len);
+      hdr_q.need_ses <= gy_trx_ses_need(rxparse_tcprx_hdr.pay_len);
+      hdr_q.avail_app <= avail_app;
+      hdr_q.avail_ses <= avail_ses;
+      hdr_q.clear_wait <= clear_wait[SessW'(rxparse_tcprx_hdr.session)];
     end
   end
 
@@ -141,6 +194,9 @@ module gy_tcprx_lane
   logic fin_accept;
   logic acceptable;
   logic ahead;
+  logic takes_data;
+  logic room_ok;
+  logic refused;
   logic deliver;
   logic ack_now;
   logic dropped;
@@ -150,7 +206,7 @@ module gy_tcprx_lane
   assign seq_le0 = seq_neg || seq_zero;
   assign end_neg = hdr_q.end_dist[GY_SEQ_W-1];
   assign end_pos = !end_neg && (hdr_q.end_dist != '0);
-  assign in_wnd = !seq_neg && (hdr_q.seq_dist < GY_TRX_RCV_WND);
+  assign in_wnd = !seq_neg && (hdr_q.seq_dist < hdr_q.rcv_wnd);
   assign has_pay = (hdr_q.pay_len != '0);
 
   assign synced = (hdr_q.state != GY_TCP_CLOSED) && (hdr_q.state != GY_TCP_SYN_SENT);
@@ -163,16 +219,25 @@ module gy_tcprx_lane
   assign acceptable = in_wnd || (seq_neg && end_pos) || fin_ok;
   assign ahead = !seq_le0 && (has_pay || hdr_q.fin);
 
+  // New data is taken only when every record its payload can make fits the
+  // deframer FIFOs and the session's deframer clear has gone out. Otherwise
+  // it is dropped and acknowledged, so the venue retransmits it.
+  assign room_ok = !hdr_q.avail_app[8] && (hdr_q.avail_app[7:0] >= hdr_q.need_app)
+                && !hdr_q.avail_ses[4] && (hdr_q.avail_ses[3:0] >= hdr_q.need_ses)
+                && !hdr_q.clear_wait;
+
   // Segments above RCV.NXT inside the window are where the out-of-order store
   // takes over. Until it is present they are dropped and acknowledged.
-  assign deliver = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && new_data;
-  assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && fin_ok;
+  assign takes_data = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && new_data;
+  assign deliver = takes_data && room_ok;
+  assign refused = takes_data && !room_ok;
+  assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && fin_ok && !refused;
 
   assign ack_now    = synack
                    || (synced && !hdr_q.rst
-                       && (hdr_q.syn || !acceptable || ahead || fin_accept
+                       && (hdr_q.syn || !acceptable || ahead || fin_accept || refused
                            || (new_data && !data_state) || (hdr_q.fin && !fin_accept)));
-  assign dropped = has_pay && !deliver;
+  assign dropped = has_pay && !(deliver && !hdr_cancel_q);
 
   // ---- Payload trim ----------------------------------------------------------
   // The first trim bytes of the payload were delivered before. They are
@@ -185,6 +250,11 @@ module gy_tcprx_lane
   logic    [7:0] keep;
   logic          sent_q;
   logic          pay_beat;
+  logic          block;
+
+  // A frame cancelled before its first beat is sent delivers nothing. Once a
+  // beat is out, the rest follows and gy_frame kills the segment.
+  assign block    = (hdr_cancel_q || open_reset) && !sent_q;
 
   assign pay_beat = rxparse_tcprx_beat.valid && (rxparse_tcprx_beat.pay_keep != '0);
   assign skip     = rxparse_tcprx_beat.pay_first ? (seq_neg ? hdr_q.trim : '0) : skip_q;
@@ -194,7 +264,7 @@ module gy_tcprx_lane
     prefix    = '0;
     pay_count = '0;
     for (int j = 0; j < 8; j++) begin
-      keep[j] = deliver && rxparse_tcprx_beat.valid && rxparse_tcprx_beat.pay_keep[j]
+      keep[j] = deliver && !block && rxparse_tcprx_beat.valid && rxparse_tcprx_beat.pay_keep[j]
              && (GY_LEN_W'(prefix) >= skip);
       prefix = prefix + 4'(rxparse_tcprx_beat.pay_keep[j]);
     end
@@ -202,6 +272,7 @@ module gy_tcprx_lane
   end
 
   assign skip_used = (skip > GY_LEN_W'(pay_count)) ? GY_LEN_W'(pay_count) : skip;
+  assign beat_sent = (keep != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +285,7 @@ module gy_tcprx_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_q <= 1'b0;
-    end else if (hdr_load || (keep != '0)) begin
+    end else if (hdr_load || beat_sent) begin
       sent_q <= !hdr_load;
     end
   end
@@ -230,7 +301,7 @@ module gy_tcprx_lane
   // without payload lanes. An empty last beat then closes the segment.
   assign empty_last = deliver && rxparse_tcprx_beat.valid && rxparse_tcprx_beat.pay_last
                    && (keep == '0) && sent_q;
-  assign beat_load = (keep != '0) || empty_last;
+  assign beat_load = beat_sent || empty_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,21 +328,24 @@ module gy_tcprx_lane
   end
 
   // ---- Verdict ---------------------------------------------------------------
+  // The options and the window are valid at the verdict and held until the
+  // next header pulse, so they are taken from the parser here.
 
   logic commit;
 
   assign commit = verdict_here && rxparse_verdict.good;
 
   always_comb begin
-    evt         = '0;
-    evt.valid   = commit && !hdr_cancel_q;
-    evt.session = hdr_q.session;
-    evt.advance = synack || deliver || fin_accept;
-    evt.rcv_nxt = synack ? hdr_q.syn_next : hdr_q.seg_end;
-    evt.ack_now = ack_now;
-    evt.data    = deliver;
-    evt.full    = (hdr_q.pay_len >= GY_LEN_W'(GY_TRX_FULL_SEG));
-    evt.clear   = synack;
+    evt           = '0;
+    evt.valid     = commit && !hdr_cancel_q;
+    evt.session   = hdr_q.session;
+    evt.advance   = synack || deliver || fin_accept;
+    evt.rcv_nxt   = synack ? hdr_q.syn_next : hdr_q.seg_end;
+    evt.ack_now   = ack_now;
+    evt.data      = deliver;
+    evt.full      = (16'(hdr_q.pay_len) >= hdr_q.mss);
+    evt.clear     = synack;
+    evt.wscale_on = rxparse_tcprx_hdr.wscale_valid;
   end
 
   assign seg_open    = hdr_valid_q;
@@ -309,18 +383,18 @@ module gy_tcprx_lane
       seg_q.session      <= hdr_q.session;
       seg_q.syn          <= hdr_q.syn;
       seg_q.ack          <= hdr_q.ack;
-      seg_q.fin          <= hdr_q.fin;
+      seg_q.fin          <= fin_accept && !hdr_cancel_q;
       seg_q.rst          <= hdr_q.rst;
       seg_q.seq          <= hdr_q.seq;
       seg_q.ack_num      <= hdr_q.ack_num;
-      seg_q.window       <= hdr_q.window;
+      seg_q.window       <= rxparse_tcprx_hdr.window;
       seg_q.pay_len      <= hdr_q.pay_len;
-      seg_q.acc_len      <= deliver ? hdr_q.end_dist[GY_LEN_W-1:0] : '0;
+      seg_q.acc_len      <= (deliver && !hdr_cancel_q) ? hdr_q.end_dist[GY_LEN_W-1:0] : '0;
       seg_q.in_window    <= acceptable || synack;
-      seg_q.mss_valid    <= hdr_q.mss_valid;
-      seg_q.mss          <= hdr_q.mss;
-      seg_q.wscale_valid <= hdr_q.wscale_valid;
-      seg_q.wscale       <= hdr_q.wscale;
+      seg_q.mss_valid    <= rxparse_tcprx_hdr.mss_valid;
+      seg_q.mss          <= rxparse_tcprx_hdr.mss;
+      seg_q.wscale_valid <= rxparse_tcprx_hdr.wscale_valid;
+      seg_q.wscale       <= rxparse_tcprx_hdr.wscale;
       cnt_q.session      <= hdr_q.session;
       cnt_q.counter      <= GY_CNT_DROP;
     end

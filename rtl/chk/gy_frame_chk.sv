@@ -9,42 +9,57 @@ module gy_frame_chk
     parameter int unsigned SESSIONS = GY_MAX_SESSIONS,
     localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input gy_acc_beat_t                 tcprx_frame_beat,
-    input gy_rx_verdict_t               rxparse_verdict,
-    input logic                         tcprx_frame_clear_valid,
-    input gy_sess_t                     tcprx_frame_clear_session,
-    input gy_ts_t                       time_frame_rx_ts,
-    input logic                         dec_tvalid,
-    input logic             [     63:0] dec_tdata,
-    input logic             [      7:0] dec_tkeep,
-    input logic                         dec_tlast,
-    input gy_dec_user_t                 dec_tuser,
-    input gy_frame_commit_t             frame_session_commit,
-    input logic                         frame_session_rec_valid,
-    input gy_vrec_t                     frame_session_rec,
-    input logic                         session_frame_rec_ready,
-    input logic                         frame_ordtab_rec_valid,
-    input gy_vrec_t                     frame_ordtab_rec,
-    input logic                         ordtab_frame_rec_ready,
-    input logic                         frame_init_done,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input gy_acc_beat_t                                 tcprx_frame_beat,
+    input gy_rx_verdict_t                               rxparse_verdict,
+    input logic                                         tcprx_frame_clear_valid,
+    input gy_sess_t                                     tcprx_frame_clear_session,
+    input gy_ts_t                                       time_frame_rx_ts,
+    input gy_room_t                                     frame_tcprx_room,
+    input logic                                         dec_tvalid,
+    input logic             [                     63:0] dec_tdata,
+    input logic             [                      7:0] dec_tkeep,
+    input logic                                         dec_tlast,
+    input gy_dec_user_t                                 dec_tuser,
+    input gy_frame_commit_t                             frame_session_commit,
+    input logic                                         frame_session_rec_valid,
+    input gy_vrec_t                                     frame_session_rec,
+    input logic                                         session_frame_rec_ready,
+    input logic                                         frame_ordtab_rec_valid,
+    input gy_vrec_t                                     frame_ordtab_rec,
+    input logic                                         ordtab_frame_rec_ready,
+    input logic                                         frame_init_done,
     // internal
-    input logic                         beat_first,
-    input logic                         seg_open_q,
-    input gy_sess_t                     seg_session_q,
-    input logic                         close,
-    input logic                         close_q1,
-    input logic                         close_q2,
-    input logic                         state_we,
-    input logic             [SessW-1:0] state_waddr,
-    input logic                         clear_full,
-    input logic                         writeback
+    input logic                                         beat_first,
+    input logic                                         seg_open_q,
+    input gy_sess_t                                     seg_session_q,
+    input logic                                         close,
+    input logic                                         close_q1,
+    input logic                                         close_q2,
+    input logic                                         state_we,
+    input logic             [                SessW-1:0] state_waddr,
+    input logic                                         writeback,
+    input logic                                         init_q,
+    input gy_fr_pre_t                                   pre_q,
+    input logic                                         no_room,
+    input logic             [      GY_FR_SES_SEG_W-1:0] ses_seen,
+    input logic             [$clog2(GY_FR_SES_DEPTH):0] ses_count,
+    input logic             [$clog2(GY_FR_SES_DEPTH):0] ses_committed,
+    input logic             [$clog2(GY_FR_SES_DEPTH):0] ses_wr_ptr_q,
+    input logic             [$clog2(GY_FR_SES_DEPTH):0] ses_commit_ptr_q,
+    input logic             [$clog2(GY_FR_SES_DEPTH):0] ses_mark_ptr_q,
+    input logic             [$clog2(GY_FR_SES_DEPTH):0] ses_pop_ptr_q,
+    input logic             [                      1:0] ses_push_count,
+    input logic                                         fifo_commit,
+    input logic                                         fifo_rollback
 );
 
+  localparam int unsigned SesPtrW = $clog2(GY_FR_SES_DEPTH) + 1;
+
   logic unused_chk;
-  assign unused_chk = ^{time_frame_rx_ts, dec_tdata, close_q2, writeback, tcprx_frame_beat,
-                        rxparse_verdict, dec_tuser, frame_session_commit};
+  assign unused_chk = ^{time_frame_rx_ts, dec_tdata, tcprx_frame_beat, rxparse_verdict,
+                        dec_tuser, frame_session_commit, pre_q, ses_committed};
 
   function automatic logic contiguous(input logic [7:0] lanes);
     logic [7:0] low;
@@ -106,22 +121,81 @@ module gy_frame_chk
       |-> (rxparse_verdict.hit && (rxparse_verdict.session == tcprx_frame_beat.session)));
 
   // The state is read without forwarding: the previous segment of the same
-  // session must have been written back before its next first beat
+  // session must have been written back, two cycles after its close, before
+  // its next first beat
   a_no_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (beat_first && (close || close_q1))
+    (beat_first && (close || close_q1 || close_q2))
       |-> (tcprx_frame_beat.session != seg_session_q));
 
   a_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
     (beat_first && state_we) |-> (SessW'(tcprx_frame_beat.session) != state_waddr));
 
-  a_clear_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tcprx_frame_clear_valid |-> !clear_full);
+  // ---- Deframer clear --------------------------------------------------------
+  // The segment is followed here from the input beats and the verdict alone.
+  // A clear of its session that arrives no later than its verdict kills it,
+  // and no state is written back for a session in the cycle of its clear or
+  // the two after it.
 
-  a_clear_idle :
+  logic     chk_open_q;
+  gy_sess_t chk_session_q;
+  logic     chk_verdict_q;
+  logic     chk_kill_q;
+  logic     chk_clear_now;
+
+  assign chk_clear_now = tcprx_frame_clear_valid && chk_open_q
+                      && (tcprx_frame_clear_session == chk_session_q) && !chk_verdict_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_open_q    <= 1'b0;
+      chk_session_q <= '0;
+      chk_verdict_q <= 1'b0;
+      chk_kill_q    <= 1'b0;
+    end else if (tcprx_frame_beat.valid && tcprx_frame_beat.first) begin
+      chk_open_q    <= 1'b1;
+      chk_session_q <= tcprx_frame_beat.session;
+      chk_verdict_q <= rxparse_verdict.valid;
+      chk_kill_q    <= 1'b0;
+    end else if (close) begin
+      chk_open_q    <= 1'b0;
+      chk_verdict_q <= 1'b0;
+      chk_kill_q    <= 1'b0;
+    end else if (chk_open_q) begin
+      chk_verdict_q <= chk_verdict_q || rxparse_verdict.valid;
+      chk_kill_q    <= chk_kill_q || chk_clear_now;
+    end
+  end
+
+  a_clear_kills :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tcprx_frame_clear_valid |-> !(seg_open_q && (tcprx_frame_clear_session == seg_session_q)));
+    (close && (chk_kill_q || chk_clear_now))
+      |=> (!frame_session_commit.valid && !(dec_tvalid && dec_tuser.commit)));
+
+  a_clear_kills_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (close && (chk_kill_q || chk_clear_now)) |=> ##1 !fifo_commit);
+
+  a_clear_no_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (writeback && !init_q)
+      |-> !((tcprx_frame_clear_valid && (SessW'(tcprx_frame_clear_session) == state_waddr))
+            || ($past(
+      tcprx_frame_clear_valid
+  ) && (SessW'($past(
+      tcprx_frame_clear_session
+  )) == state_waddr)) || ($past(
+      tcprx_frame_clear_valid, 2
+  ) && (SessW'($past(
+      tcprx_frame_clear_session, 2
+  )) == state_waddr))));
+
+  // gy_tcprx sends no beat of a session in the cycle its clear arrives
+  a_clear_not_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tcprx_frame_clear_valid && beat_first)
+      |-> (tcprx_frame_clear_session != tcprx_frame_beat.session));
 
   // ---- Decoded stream --------------------------------------------------------
 
@@ -207,6 +281,41 @@ module gy_frame_chk
   ) || $past(
       rxparse_verdict.valid, 2
   )));
+
+  // ---- Record room -----------------------------------------------------------
+  // The room rule of gy_tcprx leaves the overflow kill as a backstop only
+
+  a_no_overflow_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_q.valid |-> !no_room);
+
+  a_ses_per_segment :
+  assert property (@(posedge clk) disable iff (!rst_n) ses_seen <= GY_FR_SES_SEG_W'(GY_FR_SES_SEG));
+
+  a_room_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frame_tcprx_room.app <= 8'(GY_FR_APP_DEPTH)) && (frame_tcprx_room.ses <= 4'(GY_FR_SES_DEPTH)));
+
+  // ---- Session FIFO ------------------------------------------------------------
+
+  a_ses_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((SesPtrW + 1)'(ses_count) + (SesPtrW + 1)'(ses_push_count)
+     <= (SesPtrW + 1)'(GY_FR_SES_DEPTH)));
+
+  a_ses_pop_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frame_session_rec_valid && session_frame_rec_ready) |-> (ses_commit_ptr_q != ses_pop_ptr_q));
+
+  a_ses_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ses_commit_ptr_q - ses_pop_ptr_q) <= (ses_wr_ptr_q - ses_pop_ptr_q));
+
+  a_ses_rollback_above_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_rollback |-> ((ses_mark_ptr_q - ses_commit_ptr_q) <= (ses_wr_ptr_q - ses_commit_ptr_q)));
+
+  a_ses_outcome_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_rollback && fifo_commit));
 
   a_seq_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,38 +9,41 @@ module gy_tcprx_chk
     parameter int unsigned PORTS    = GY_MAX_PORTS,
     parameter int unsigned SESSIONS = GY_MAX_SESSIONS
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input gy_rxp_beat_t   [   PORTS-1:0] rxparse_tcprx_beat,
-    input gy_rx_hdr_t     [   PORTS-1:0] rxparse_tcprx_hdr,
-    input gy_rx_verdict_t [   PORTS-1:0] rxparse_verdict,
-    input gy_sess_hot_t   [SESSIONS-1:0] session_hot,
-    input logic                          session_tcprx_reset_valid,
-    input gy_sess_t                      session_tcprx_reset_session,
-    input gy_acc_beat_t   [   PORTS-1:0] tcprx_frame_beat,
-    input logic                          tcprx_frame_clear_valid,
-    input gy_sess_t                      tcprx_frame_clear_session,
-    input gy_rx_seg_t     [   PORTS-1:0] tcprx_session_seg,
-    input gy_sess_t       [   PORTS-1:0] txspec_tcprx_rcv_session,
-    input gy_rcv_rsp_t    [   PORTS-1:0] tcprx_txspec_rcv,
-    input logic           [SESSIONS-1:0] tcprx_txsched_ack_req,
-    input gy_tx_commit_t  [   PORTS-1:0] txspec_commit,
-    input logic                          time_us_tick,
-    input gy_cnt_evt_t    [   PORTS-1:0] tcprx_csr_cnt,
-    input logic                          tcprx_init_done,
+    input logic                           clk,
+    input logic                           rst_n,
+    input gy_rxp_beat_t    [   PORTS-1:0] rxparse_tcprx_beat,
+    input gy_rx_hdr_t      [   PORTS-1:0] rxparse_tcprx_hdr,
+    input gy_rx_verdict_t  [   PORTS-1:0] rxparse_verdict,
+    input gy_sess_hot_t    [SESSIONS-1:0] session_hot,
+    input gy_sess_cfg_wr_t                csr_session_cfg,
+    input gy_room_t        [   PORTS-1:0] frame_tcprx_room,
+    input logic                           session_tcprx_reset_valid,
+    input gy_sess_t                       session_tcprx_reset_session,
+    input gy_acc_beat_t    [   PORTS-1:0] tcprx_frame_beat,
+    input logic                           tcprx_frame_clear_valid,
+    input gy_sess_t                       tcprx_frame_clear_session,
+    input gy_rx_seg_t      [   PORTS-1:0] tcprx_session_seg,
+    input gy_sess_t        [   PORTS-1:0] txspec_tcprx_rcv_session,
+    input gy_rcv_rsp_t     [   PORTS-1:0] tcprx_txspec_rcv,
+    input logic            [SESSIONS-1:0] tcprx_txsched_ack_req,
+    input gy_tx_commit_t   [   PORTS-1:0] txspec_commit,
+    input logic                           time_us_tick,
+    input gy_cnt_evt_t     [   PORTS-1:0] tcprx_csr_cnt,
+    input logic                           tcprx_init_done,
     // internal
-    input gy_trx_evt_t    [   PORTS-1:0] evt,
-    input logic           [   PORTS-1:0] seg_open,
-    input gy_sess_t       [   PORTS-1:0] seg_session,
-    input gy_seq_t        [SESSIONS-1:0] rcv_nxt_q
+    input gy_trx_evt_t     [   PORTS-1:0] evt,
+    input logic            [   PORTS-1:0] seg_open,
+    input gy_sess_t        [   PORTS-1:0] seg_session,
+    input gy_seq_t         [SESSIONS-1:0] rcv_nxt_q,
+    input logic            [SESSIONS-1:0] scale_on_q
 );
+
+  localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
 
   // Inputs kept for the uniform port list are not all used
   logic unused_chk;
-  assign unused_chk = ^{session_hot, session_tcprx_reset_valid, session_tcprx_reset_session,
-                        tcprx_frame_clear_session, txspec_tcprx_rcv_session, tcprx_txspec_rcv,
-                        txspec_commit, time_us_tick, tcprx_csr_cnt, tcprx_init_done,
-                        rcv_nxt_q};
+  assign unused_chk = ^{session_hot, txspec_tcprx_rcv_session, tcprx_txspec_rcv, txspec_commit,
+                        time_us_tick, tcprx_csr_cnt, tcprx_init_done, csr_session_cfg};
 
   function automatic logic contiguous(input logic [7:0] lanes);
     logic [7:0] low;
@@ -144,7 +147,91 @@ module gy_tcprx_chk
     a_evt_at_verdict :
     assert property (@(posedge clk) disable iff (!rst_n)
       evt[p].valid |-> (rxparse_verdict[p].valid && rxparse_verdict[p].good));
+
+    // ---- Record room -----------------------------------------------------------
+    // Recomputed here with division: at the header pulse the room less what
+    // the beats of the last four cycles may still write must hold the most
+    // records the payload can make, or no beat of the segment is sent.
+
+    logic [2:0] sent_hist_q;
+    logic       room_fits_q;
+    int         lag;
+    int         need_app;
+    int         need_ses;
+    int         hold_ses;
+
+    always_comb begin
+      lag = int'(sent_hist_q[0]) + int'(sent_hist_q[1]) + int'(sent_hist_q[2])
+          + int'(tcprx_frame_beat[p].valid && (tcprx_frame_beat[p].keep != '0));
+      need_app = (int'(rxparse_tcprx_hdr[p].pay_len) + 11) / 12;
+      need_ses = (int'(rxparse_tcprx_hdr[p].pay_len) + 2) / 3;
+      if (need_ses > int'(GY_TRX_SES_SEG)) begin
+        need_ses = int'(GY_TRX_SES_SEG);
+      end
+      hold_ses = (3 * lag > int'(GY_TRX_SES_SEG)) ? int'(GY_TRX_SES_SEG) : 3 * lag;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sent_hist_q <= '0;
+        room_fits_q <= 1'b0;
+      end else begin
+        sent_hist_q <= {
+          sent_hist_q[1:0], tcprx_frame_beat[p].valid && (tcprx_frame_beat[p].keep != '0)
+        };
+        if (rxparse_tcprx_hdr[p].valid) begin
+          room_fits_q <= (int'(frame_tcprx_room[p].app) - lag >= need_app)
+                      && (int'(frame_tcprx_room[p].ses) - hold_ses >= need_ses);
+        end
+      end
+    end
+
+    a_room_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tcprx_frame_beat[p].valid && tcprx_frame_beat[p].first) |-> room_fits_q);
+
+    // ---- Session reset ---------------------------------------------------------
+
+    logic reset_in_frame_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reset_in_frame_q <= 1'b0;
+      end else if (rxparse_tcprx_hdr[p].valid) begin
+        reset_in_frame_q <= session_tcprx_reset_valid
+                         && (session_tcprx_reset_session == rxparse_tcprx_hdr[p].session);
+      end else if (rxparse_verdict[p].valid) begin
+        reset_in_frame_q <= 1'b0;
+      end else if (seg_open[p] && session_tcprx_reset_valid
+                   && (session_tcprx_reset_session == seg_session[p])) begin
+        reset_in_frame_q <= 1'b1;
+      end
+    end
+
+    a_reset_cancels :
+    assert property (@(posedge clk) disable iff (!rst_n) reset_in_frame_q |-> !evt[p].valid);
   end
+
+  // ---- Session reset and deframer clear --------------------------------------
+
+  a_reset_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_tcprx_reset_valid |=> (tcprx_frame_clear_valid
+                                   && (tcprx_frame_clear_session == $past(
+      session_tcprx_reset_session
+  ))));
+
+  a_reset_scale_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_tcprx_reset_valid |=> !scale_on_q[SessW'($past(
+      session_tcprx_reset_session
+  ))]);
+
+  a_reset_rcv_nxt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    session_tcprx_reset_valid |=> (rcv_nxt_q[SessW'($past(
+      session_tcprx_reset_session
+  ))] == '0));
 
   // ---- Deframer clear and ACK requests ---------------------------------------
 

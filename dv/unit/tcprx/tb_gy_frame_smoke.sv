@@ -9,7 +9,9 @@ module tb_gy_frame_smoke #(
   import gy_pkg::*;
 
   localparam int unsigned APP_DEPTH = 128;
-  localparam int unsigned SES_DEPTH = 4;
+  localparam int unsigned SES_DEPTH = 8;
+  // Session records one segment may make, from the specification
+  localparam int unsigned SES_SEG = 4;
 
   // ---- Clock and reset -------------------------------------------------------
 
@@ -28,6 +30,7 @@ module tb_gy_frame_smoke #(
   logic                    tcprx_frame_clear_valid;
   gy_sess_t                tcprx_frame_clear_session;
   gy_ts_t                  time_frame_rx_ts;
+  gy_room_t                frame_tcprx_room;
   logic                    dec_tvalid;
   logic             [63:0] dec_tdata;
   logic             [ 7:0] dec_tkeep;
@@ -52,6 +55,7 @@ module tb_gy_frame_smoke #(
       .tcprx_frame_clear_valid  (tcprx_frame_clear_valid),
       .tcprx_frame_clear_session(tcprx_frame_clear_session),
       .time_frame_rx_ts         (time_frame_rx_ts),
+      .frame_tcprx_room         (frame_tcprx_room),
       .dec_tvalid               (dec_tvalid),
       .dec_tdata                (dec_tdata),
       .dec_tkeep                (dec_tkeep),
@@ -262,36 +266,57 @@ module tb_gy_frame_smoke #(
     step(2);
   endtask
 
+  // Room rule of the acceptance lane: ceil(n/12) application records and
+  // min(SES_SEG, ceil(n/3)) session records must fit. Segments here are far
+  // enough apart that no earlier beat is still in flight.
+  function automatic bit room_fits(input int unsigned n);
+    int unsigned need_ses;
+    need_ses = (n + 2) / 3;
+    if (need_ses > SES_SEG) need_ses = SES_SEG;
+    return (int'(frame_tcprx_room.app) >= int'((n + 11) / 12))
+        && (int'(frame_tcprx_room.ses) >= int'(need_ses));
+  endfunction
+
   // One segment of the session's byte stream: bytes from lane0 of the first
   // beat, verdict vdelay cycles after the last beat. The reference decides
-  // what each lane carries and which records the commit releases.
+  // what each lane carries and which records the commit releases. clear_at
+  // >= 1 clears the session that many cycles after the first beat, and
+  // clear_rel that many cycles after the verdict. A clear kills the segment
+  // when it comes no later than the verdict.
   task automatic segment(input int unsigned session, input byte unsigned bytes[$],
                          input int unsigned lane0 = 6, input bit good = 1,
-                         input int unsigned vdelay = 1, input bit expect_nofit = 0,
-                         input bit empty_last = 0);
+                         input int unsigned vdelay = 1, input bit empty_last = 0,
+                         input int clear_at = -1, input int clear_rel = -99);
     mstate_t                   m;
     lane_exp_t                 lanes         [$];
     gy_vrec_t                  new_ses       [$];
     gy_vrec_t                  new_app       [$];
     int unsigned               beats;
+    int unsigned               nbeats;
     int unsigned               beat_cycle    [$];
     int unsigned               verdict_cycle;
+    int unsigned               verdict_at;
     int unsigned               nx;
     int unsigned               nc;
     int unsigned               seq_count;
+    int unsigned               ses_count;
     bit                        activity;
     bit                        seg_err;
     bit                        dead;
     bit                        commit;
-    bit                        nofit;
-    int unsigned               ses_beat      [int unsigned];
-    int unsigned               app_held;
+    bit                        cleared;
     logic        [GY_NS_W-1:0] first_ns;
+
+    if (!room_fits(bytes.size())) begin
+      fail($sformatf("driver: no room for a segment of %0d bytes", bytes.size()));
+      return;
+    end
 
     // reference
     m    = ms[session];
     dead = m.err;
     seq_count = 0;
+    ses_count = 0;
     activity  = 0;
     seg_err   = 0;
     for (int k = 0; k < bytes.size(); k++) begin
@@ -304,8 +329,13 @@ module tb_gy_frame_smoke #(
         if (m.pos == 0) begin
           m.l0 = b;
         end
+        // a length of 0 or above 510 fails at its second byte
         if (m.pos == 1) begin
           m.len = 32'({m.l0, b});
+          if (m.len == 0 || m.len > 510) begin
+            m.err   = 1;
+            seg_err = 1;
+          end
         end
         if (m.pos == 2) begin
           m.mtype = b;
@@ -313,6 +343,13 @@ module tb_gy_frame_smoke #(
             m.err   = 1;
             seg_err = 1;
           end
+        end
+        // the segment's fifth session-layer message fails at its last byte
+        if (!m.err && m.pos >= 2 && m.pos == m.len + 1 && is_ses(
+                m.mtype
+            ) && ses_count == SES_SEG) begin
+          m.err   = 1;
+          seg_err = 1;
         end
         if (!m.err) begin
           e.keep = 1;
@@ -332,11 +369,7 @@ module tb_gy_frame_smoke #(
             end
             if (is_ses(m.mtype)) begin
               new_ses.push_back(make_rec(session, m));
-              if (ses_beat.exists((lane0 + k) / 8)) begin
-                ses_beat[(lane0+k)/8]++;
-              end else begin
-                ses_beat[(lane0+k)/8] = 1;
-              end
+              ses_count++;
             end
             m.pos = 0;
           end else begin
@@ -348,50 +381,58 @@ module tb_gy_frame_smoke #(
       end
       lanes.push_back(e);
     end
-    // Session records of one beat share a FIFO entry, and three in one beat
-    // do not fit. Records committed earlier and not yet read take room.
-    app_held = exp_app.size() - got_app.size();
-    nofit    = expect_nofit || (new_app.size() + app_held > APP_DEPTH)
-            || (ses_beat.num() + (exp_ses.size() - got_ses.size()) > SES_DEPTH);
-    foreach (ses_beat[i]) begin
-      nofit |= (ses_beat[i] > 2);
+
+    // An empty last beat closes a segment whose payload ended early
+    beats      = (lane0 + bytes.size() + 7) / 8;
+    nbeats     = beats + (empty_last ? 1 : 0);
+    verdict_at = nbeats - 1 + vdelay;
+    if (clear_rel != -99) begin
+      clear_at = int'(verdict_at) + clear_rel;
     end
-    commit = good && !nofit;
+    cleared = (clear_at >= 1) && (clear_at <= int'(verdict_at));
+    commit  = good && !cleared;
     if (commit) begin
       ms[session] = m;
       foreach (new_ses[i]) exp_ses.push_back(new_ses[i]);
       foreach (new_app[i]) exp_app.push_back(new_app[i]);
     end
+    if (clear_at >= 1) begin
+      ms[session] = '{default: 0};
+    end
 
     nx = xfers.size();
     nc = commits.size();
 
-    // drive
-    // An empty last beat closes a segment whose payload ended early
-    beats = (lane0 + bytes.size() + 7) / 8;
-    for (int unsigned b = 0; b < beats + (empty_last ? 1 : 0); b++) begin
+    // drive, one cycle per offset from the first beat
+    for (int unsigned t = 0; t <= verdict_at + 12; t++) begin
       @(negedge clk);
-      time_frame_rx_ts.ns      = time_frame_rx_ts.ns + 30'd3;
-      rxparse_verdict          = '0;
-      tcprx_frame_beat         = '0;
-      tcprx_frame_beat.valid   = 1'b1;
-      tcprx_frame_beat.session = GY_SESS_W'(session);
-      tcprx_frame_beat.first   = (b == 0);
-      tcprx_frame_beat.last    = empty_last ? (b == beats) : (b == beats - 1);
-      for (int unsigned l = 0; l < 8; l++) begin
-        int signed k;
-        k = int'(b * 8 + l) - int'(lane0);
-        tcprx_frame_beat.data[8*l+:8] = 8'hA5;
-        if (k >= 0 && k < int'(bytes.size())) begin
-          tcprx_frame_beat.keep[l]      = 1'b1;
-          tcprx_frame_beat.data[8*l+:8] = bytes[k];
+      time_frame_rx_ts.ns     = time_frame_rx_ts.ns + 30'd3;
+      rxparse_verdict         = '0;
+      tcprx_frame_beat        = '0;
+      tcprx_frame_clear_valid = (int'(t) == clear_at);
+      if (int'(t) == clear_at) begin
+        tcprx_frame_clear_session = GY_SESS_W'(session);
+      end
+      if (t < nbeats) begin
+        tcprx_frame_beat.valid   = 1'b1;
+        tcprx_frame_beat.session = GY_SESS_W'(session);
+        tcprx_frame_beat.first   = (t == 0);
+        tcprx_frame_beat.last    = (t == nbeats - 1);
+        for (int unsigned l = 0; l < 8; l++) begin
+          int signed k;
+          k = int'(t * 8 + l) - int'(lane0);
+          tcprx_frame_beat.data[8*l+:8] = 8'hA5;
+          if (k >= 0 && k < int'(bytes.size())) begin
+            tcprx_frame_beat.keep[l]      = 1'b1;
+            tcprx_frame_beat.data[8*l+:8] = bytes[k];
+          end
         end
+        if (t == 0) begin
+          first_ns = time_frame_rx_ts.ns;
+        end
+        beat_cycle.push_back(cycle);
       end
-      if (b == 0) begin
-        first_ns = time_frame_rx_ts.ns;
-      end
-      beat_cycle.push_back(cycle);
-      if (b == beats - (empty_last ? 0 : 1) && vdelay == 0) begin
+      if (t == verdict_at) begin
         rxparse_verdict.valid   = 1'b1;
         rxparse_verdict.good    = good;
         rxparse_verdict.hit     = 1'b1;
@@ -399,15 +440,7 @@ module tb_gy_frame_smoke #(
         verdict_cycle           = cycle;
       end
     end
-    if (vdelay != 0) begin
-      step(vdelay);
-      rxparse_verdict.valid   = 1'b1;
-      rxparse_verdict.good    = good;
-      rxparse_verdict.hit     = 1'b1;
-      rxparse_verdict.session = GY_SESS_W'(session);
-      verdict_cycle           = cycle;
-    end
-    step(9);
+    step(1);
 
     // transfers: one per beat with delivered lanes, two cycles after the beat
     if (dead) begin
@@ -557,6 +590,27 @@ module tb_gy_frame_smoke #(
     end
   endtask
 
+  // Room output: free entries after every record held, read or not
+  task automatic check_room(input string what);
+    step(4);
+    if (int'(frame_tcprx_room.app) != APP_DEPTH - (exp_app.size() - got_app.size())) begin
+      fail($sformatf(
+           "%s: application room %0d want %0d",
+           what,
+           frame_tcprx_room.app,
+           APP_DEPTH - (exp_app.size() - got_app.size())
+           ));
+    end
+    if (int'(frame_tcprx_room.ses) != SES_DEPTH - (exp_ses.size() - got_ses.size())) begin
+      fail($sformatf(
+           "%s: session room %0d want %0d",
+           what,
+           frame_tcprx_room.ses,
+           SES_DEPTH - (exp_ses.size() - got_ses.size())
+           ));
+    end
+  endtask
+
   task automatic check_records(input string what);
     step(40);
     if (got_app.size() != exp_app.size()) begin
@@ -594,6 +648,7 @@ module tb_gy_frame_smoke #(
 
   task automatic end_test();
     check_records("end");
+    check_room("end");
     if (errors == 0) begin
       $display("PASS: %s", test_name);
     end else begin
@@ -814,6 +869,37 @@ module tb_gy_frame_smoke #(
       end_test();
     end
 
+    if (want("frame_smoke_error_length")) begin
+      begin_test("frame_smoke_error_length");
+      // lengths of 0, 511 and above 511, whole and split over segments
+      for (int v = 0; v < 3; v++) begin
+        for (int split = 0; split < 4; split++) begin
+          clear_session(7);
+          q = {};
+          add_msg(8'h4B, q);
+          q.push_back((v == 2) ? 8'h02 : ((v == 1) ? 8'h01 : 8'h00));
+          q.push_back((v == 1) ? 8'hFF : 8'h00);
+          add_msg(8'h55, q);
+          if (split == 0) begin
+            segment(7, q, 3);
+          end else if (split == 3) begin
+            // the second length byte alone in its segment
+            segment(7, q[0:16], 3);
+            segment(7, q[17:17], 5);
+            segment(7, q[18:$], 0);
+          end else begin
+            segment(7, q[0:15+split], 3);
+            segment(7, q[16+split:$], 1);
+          end
+          q = {};
+          add_msg(8'h4B, q);
+          segment(7, q, 0);
+        end
+      end
+      clear_session(7);
+      end_test();
+    end
+
     if (want("frame_smoke_unknown_type")) begin
       begin_test("frame_smoke_unknown_type");
       clear_session(3);
@@ -835,32 +921,184 @@ module tb_gy_frame_smoke #(
       add_msg(8'h4B, q);
       add_msg(8'h48, q);
       // each data part ends in lane 7, as the payload of a cut frame does
-      segment(4, q[0:17], 6, 1, 0, 0, 1);
-      segment(4, q[18:38], 3, 0, 1, 0, 1);
-      segment(4, q[18:38], 3, 1, 2, 0, 1);
-      segment(4, q[39:$], 1, 1, 1, 0, 1);
+      segment(4, q[0:17], 6, 1, 0, 1);
+      segment(4, q[18:38], 3, 0, 1, 1);
+      segment(4, q[18:38], 3, 1, 2, 1);
+      segment(4, q[39:$], 1, 1, 1, 1);
       end_test();
     end
 
     if (want("frame_smoke_fifo_full")) begin
       begin_test("frame_smoke_fifo_full");
-      // with the reader stopped, the segment whose records pass the FIFO
-      // depth is killed and its bytes are accepted once the reader drains
+      // With the readers stopped the room falls by one per record written.
+      // A segment whose records could pass the room is not sent, and it is
+      // accepted once the readers drain.
       clear_session(0);
       ordtab_frame_rec_ready = 1'b0;
+      session_frame_rec_ready = 1'b0;
       q = {};
       repeat (60) add_msg(8'h55, q);
       segment(0, q, 6);
+      check_room("60 records held");
       q = {};
       repeat (60) add_msg(8'h55, q);
+      segment(0, q, 6);
+      check_room("120 records held");
+      q = {};
+      repeat (10) add_msg(8'h55, q);
+      if (room_fits(q.size())) begin
+        fail("room for 10 records with 120 held");
+      end
+      q = {};
+      repeat (8) add_msg(8'h55, q);
+      segment(0, q, 6);
+      check_room("128 records held");
+      // four session records per segment, two segments fill the FIFO
+      q = {};
+      add_msg(8'h41, q);
+      add_msg(8'h4F, q);
+      add_msg(8'h4A, q);
+      add_msg(8'h4F, q);
+      if (room_fits(q.size())) begin
+        fail("room with the application FIFO full");
+      end
+      ordtab_frame_rec_ready = 1'b1;
+      step(140);
+      check_room("application FIFO drained");
+      segment(0, q, 3);
+      check_room("4 session records held");
+      q = {};
+      add_msg(8'h4F, q);
+      add_msg(8'h48, q);
+      add_msg(8'h4A, q);
+      add_msg(8'h41, q);
+      add_msg(8'h4F, q);
+      segment(0, q, 0);
+      check_room("8 session records held");
+      q = {};
+      add_msg(8'h48, q);
+      if (room_fits(1)) begin
+        fail("room for one byte with the session FIFO full");
+      end
+      session_frame_rec_ready = 1'b1;
+      step(20);
       segment(0, q, 6);
       q = {};
       repeat (10) add_msg(8'h55, q);
-      segment(0, q, 6, 1, 1, (60 + 60 + 10) > APP_DEPTH);
-      step(4);
-      ordtab_frame_rec_ready = 1'b1;
-      step(140);
       segment(0, q, 6);
+      check_room("drained");
+      end_test();
+    end
+
+    if (want("frame_smoke_ses_limit")) begin
+      begin_test("frame_smoke_ses_limit");
+      // four session records in a segment are taken, the fifth is a framing
+      // error at its last byte and the session stays dead until cleared
+      clear_session(5);
+      q = {};
+      repeat (4) add_msg(8'h4F, q);
+      add_msg(8'h4B, q);
+      segment(5, q, 2);
+      q = {};
+      add_msg(8'h4A, q);
+      add_msg(8'h48, q);
+      repeat (4) add_msg(8'h4F, q);
+      add_msg(8'h55, q);
+      segment(5, q, 5);
+      q = {};
+      add_msg(8'h4B, q);
+      segment(5, q, 0);
+      clear_session(5);
+      // a login accept carried in from the last segment is the first of five
+      q = {};
+      add_msg(8'h41, q);
+      segment(5, q[0:3], 4);
+      q = q[4:$];
+      repeat (4) add_msg(8'h4F, q);
+      segment(5, q, 1);
+      clear_session(5);
+      // three session ends in one beat across the limit
+      q = {};
+      add_msg(8'h4F, q);
+      add_msg(8'h4F, q);
+      add_msg(8'h4A, q);
+      segment(5, q, 0);
+      q = {};
+      add_msg(8'h4A, q);
+      add_msg(8'h4F, q);
+      add_msg(8'h4F, q);
+      add_msg(8'h4F, q);
+      add_msg(8'h4F, q);
+      segment(5, q, 6);
+      clear_session(5);
+      // killed: the error is forgotten and the retransmission is cut again
+      q = {};
+      repeat (6) add_msg(8'h4F, q);
+      segment(5, q, 1, 0);
+      segment(5, q, 1, 1);
+      clear_session(5);
+      // random session-heavy streams, each until its first error
+      for (int r = 0; r < 12; r++) begin
+        q = {};
+        repeat (40) begin
+          case (rnd(
+              6
+          ))
+            0: add_msg(8'h41, q);
+            1: add_msg(8'h4A, q);
+            2: add_msg(8'h4F, q);
+            3: add_msg(8'h48, q);
+            4: add_msg(8'h4B, q);
+            default: add_msg(8'h4F, q);
+          endcase
+        end
+        stream(5, q, 1 + rnd(40), 10);
+        clear_session(5);
+      end
+      end_test();
+    end
+
+    if (want("frame_smoke_clear")) begin
+      begin_test("frame_smoke_clear");
+      // a clear that reaches an open segment no later than its verdict kills
+      // it, a later one lets it commit, and either way the state is idle after
+      clear_session(6);
+      q = {};
+      add_msg(8'h46, q);
+      add_msg(8'h4B, q);
+      add_msg(8'h41, q);
+      add_msg(8'h55, q);
+      segment(6, q[0:30], 6);
+      segment(6, q[31:$], 2, 1, 1, 0, 1);
+      segment(6, q, 6);
+      q = {};
+      add_msg(8'h4B, q);
+      add_msg(8'h4F, q);
+      add_msg(8'h46, q);
+      segment(6, q[0:20], 6);
+      // verdict three cycles after the last beat, clear in the verdict cycle
+      segment(6, q[21:$], 3, 1, 3, 0, -1, 0);
+      // clear in the cycle after the verdict: the segment commits
+      segment(6, q, 3, 1, 1, 0, -1, 1);
+      segment(6, q, 3, 1, 2, 0, -1, 2);
+      // verdict with the last beat, clear when it closes a cycle later
+      segment(6, q[0:29], 0, 1, 0, 0, -1, 1);
+      segment(6, q, 0, 1, 0, 0, -1, 0);
+      segment(6, q, 0, 1, 0, 0, -1, 3);
+      segment(6, q, 5, 1, 0, 0, -1, 2);
+      // a clear revives a session stopped by a framing error
+      q = {};
+      add_msg(8'h4B, q);
+      q[2] = 8'h99;
+      segment(6, q, 0);
+      q = {};
+      add_msg(8'h4B, q);
+      segment(6, q, 0);
+      segment(6, q, 0, 1, 1, 0, 1);
+      segment(6, q, 0);
+      // a killed frame is cleared like a good one
+      segment(6, q[0:5], 1, 0, 1, 0, 1);
+      segment(6, q, 1);
       end_test();
     end
 

@@ -5,11 +5,18 @@
 module tb_gy_tcprx;
 
   import gy_pkg::*;
+  import gy_tcprx_pkg::gy_trx_app_need;
+  import gy_tcprx_pkg::gy_trx_ses_need;
 
   localparam int unsigned PORTS = 2;
   localparam int unsigned SESSIONS = 8;
-  localparam int unsigned WND = 65535;
   localparam int unsigned FULL_SEG = 536;
+  localparam int unsigned APP_RECS = GY_FRAME_APP_RECS;
+  localparam int unsigned SES_RECS = GY_FRAME_SES_RECS;
+  // Session records one segment may make, from the specification
+  localparam int unsigned SES_SEG = 4;
+  // Cycles from a beat leaving the lane to the room that counts its records
+  localparam int unsigned ROOM_LAG = 4;
 
   // ---- Clock and reset -------------------------------------------------------
 
@@ -23,23 +30,25 @@ module tb_gy_tcprx;
 
   // ---- Unit ------------------------------------------------------------------
 
-  gy_rxp_beat_t   [   PORTS-1:0] rxparse_tcprx_beat;
-  gy_rx_hdr_t     [   PORTS-1:0] rxparse_tcprx_hdr;
-  gy_rx_verdict_t [   PORTS-1:0] rxparse_verdict;
-  gy_sess_hot_t   [SESSIONS-1:0] session_hot;
-  logic                          session_tcprx_reset_valid;
-  gy_sess_t                      session_tcprx_reset_session;
-  gy_acc_beat_t   [   PORTS-1:0] tcprx_frame_beat;
-  logic                          tcprx_frame_clear_valid;
-  gy_sess_t                      tcprx_frame_clear_session;
-  gy_rx_seg_t     [   PORTS-1:0] tcprx_session_seg;
-  gy_sess_t       [   PORTS-1:0] txspec_tcprx_rcv_session;
-  gy_rcv_rsp_t    [   PORTS-1:0] tcprx_txspec_rcv;
-  logic           [SESSIONS-1:0] tcprx_txsched_ack_req;
-  gy_tx_commit_t  [   PORTS-1:0] txspec_commit;
-  logic                          time_us_tick;
-  gy_cnt_evt_t    [   PORTS-1:0] tcprx_csr_cnt;
-  logic                          tcprx_init_done;
+  gy_rxp_beat_t    [   PORTS-1:0] rxparse_tcprx_beat;
+  gy_rx_hdr_t      [   PORTS-1:0] rxparse_tcprx_hdr;
+  gy_rx_verdict_t  [   PORTS-1:0] rxparse_verdict;
+  gy_sess_hot_t    [SESSIONS-1:0] session_hot;
+  gy_sess_cfg_wr_t                csr_session_cfg;
+  gy_room_t        [   PORTS-1:0] frame_tcprx_room;
+  logic                           session_tcprx_reset_valid;
+  gy_sess_t                       session_tcprx_reset_session;
+  gy_acc_beat_t    [   PORTS-1:0] tcprx_frame_beat;
+  logic                           tcprx_frame_clear_valid;
+  gy_sess_t                       tcprx_frame_clear_session;
+  gy_rx_seg_t      [   PORTS-1:0] tcprx_session_seg;
+  gy_sess_t        [   PORTS-1:0] txspec_tcprx_rcv_session;
+  gy_rcv_rsp_t     [   PORTS-1:0] tcprx_txspec_rcv;
+  logic            [SESSIONS-1:0] tcprx_txsched_ack_req;
+  gy_tx_commit_t   [   PORTS-1:0] txspec_commit;
+  logic                           time_us_tick;
+  gy_cnt_evt_t     [   PORTS-1:0] tcprx_csr_cnt;
+  logic                           tcprx_init_done;
 
   gy_tcprx #(
       .PORTS    (PORTS),
@@ -52,6 +61,8 @@ module tb_gy_tcprx;
       .rxparse_tcprx_hdr          (rxparse_tcprx_hdr),
       .rxparse_verdict            (rxparse_verdict),
       .session_hot                (session_hot),
+      .csr_session_cfg            (csr_session_cfg),
+      .frame_tcprx_room           (frame_tcprx_room),
       .session_tcprx_reset_valid  (session_tcprx_reset_valid),
       .session_tcprx_reset_session(session_tcprx_reset_session),
       .tcprx_frame_beat           (tcprx_frame_beat),
@@ -118,8 +129,12 @@ module tb_gy_tcprx;
   // Written from the specification: modulo-2^32 distance from RCV.NXT, trim of
   // the bytes below it, drop and ACK of anything else.
 
-  logic [31:0] model_rcv[SESSIONS];
-  bit          model_ack[SESSIONS];
+  logic        [31:0] model_rcv      [SESSIONS];
+  bit                 model_ack      [SESSIONS];
+  // receive window scale in use and MSS, as configured
+  int unsigned        model_scale    [SESSIONS];
+  int unsigned        model_cfg_scale[SESSIONS];
+  int unsigned        model_mss      [SESSIONS];
 
   function automatic int signed seq_diff(input logic [31:0] a, input logic [31:0] b);
     return int'(a - b);
@@ -127,6 +142,7 @@ module tb_gy_tcprx;
 
   typedef struct {
     bit          deliver;
+    bit          refused;
     int unsigned trim;
     bit          advance;
     logic [31:0] rcv_next;
@@ -135,9 +151,26 @@ module tb_gy_tcprx;
     int unsigned acc_len;
   } expect_t;
 
+  // Room rule: the room less what beats sent in the last ROOM_LAG cycles
+  // can still write must hold ceil(len/12) application records and
+  // min(SES_SEG, ceil(len/3)) session records.
+  function automatic bit room_fits(input int unsigned room_app, input int unsigned room_ses,
+                                   input int unsigned lag_beats, input int unsigned len);
+    int need_app;
+    int need_ses;
+    int hold_ses;
+    need_app = (len + 11) / 12;
+    need_ses = (len + 2) / 3;
+    if (need_ses > SES_SEG) need_ses = SES_SEG;
+    hold_ses = (3 * lag_beats > SES_SEG) ? SES_SEG : 3 * lag_beats;
+    return (int'(room_app) - int'(lag_beats) >= need_app)
+        && (int'(room_ses) - hold_ses >= need_ses);
+  endfunction
+
   function automatic expect_t rules(input gy_tcp_state_e state, input logic [31:0] rcv,
                                     input logic [31:0] seq, input int unsigned len, input bit syn,
-                                    input bit ack, input bit fin, input bit rst);
+                                    input bit ack, input bit fin, input bit rst,
+                                    input longint unsigned wnd, input bit fits);
     expect_t   x;
     int signed d;
     int signed e;
@@ -162,22 +195,23 @@ module tb_gy_tcprx;
       return x;
     end
     fin_ok      = fin && (d <= 0) && (e >= 0);
-    acceptable  = ((d >= 0) && (d < int'(WND))) || ((d < 0) && (e > 0)) || fin_ok;
+    acceptable  = ((d >= 0) && (longint'(d) < longint'(wnd))) || ((d < 0) && (e > 0)) || fin_ok;
     x.in_window = acceptable;
     if (!synced || rst) begin
       return x;
     end
     if (!syn && data_ok && (d <= 0) && (e > 0)) begin
-      x.deliver = 1;
+      x.deliver = fits;
+      x.refused = !fits;
       x.trim    = -d;
       x.acc_len = e;
     end
-    if (!syn && data_ok && (x.deliver || fin_ok)) begin
+    if (!syn && data_ok && (x.deliver || (fin_ok && !x.refused))) begin
       x.advance  = 1;
       x.rcv_next = seq + len + (fin ? 1 : 0);
     end
     x.ack_now = syn || !acceptable || ((d > 0) && (len > 0 || fin)) || (fin && x.advance)
-             || (fin && !x.advance) || ((d <= 0) && (e > 0) && !data_ok);
+             || (fin && !x.advance) || ((d <= 0) && (e > 0) && !data_ok) || x.refused;
     return x;
   endfunction
 
@@ -196,20 +230,26 @@ module tb_gy_tcprx;
     rxparse_tcprx_hdr         = '0;
     rxparse_verdict           = '0;
     session_tcprx_reset_valid = 1'b0;
+    csr_session_cfg           = '0;
     txspec_commit             = '0;
     time_us_tick              = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      frame_tcprx_room[p].app = 8'(APP_RECS);
+      frame_tcprx_room[p].ses = 4'(SES_RECS);
+    end
   endtask
 
   task automatic step(input int unsigned n = 1);
     repeat (n) begin
       @(negedge clk);
       for (int p = 0; p < PORTS; p++) begin
-        rxparse_tcprx_beat[p] = '0;
-        rxparse_tcprx_hdr[p]  = '0;
-        rxparse_verdict[p]    = '0;
-        txspec_commit[p]      = '0;
+        rxparse_tcprx_beat[p]      = '0;
+        rxparse_tcprx_hdr[p].valid = 1'b0;
+        rxparse_verdict[p]         = '0;
+        txspec_commit[p]           = '0;
       end
       session_tcprx_reset_valid = 1'b0;
+      csr_session_cfg.valid     = 1'b0;
       time_us_tick              = 1'b0;
     end
   endtask
@@ -230,49 +270,74 @@ module tb_gy_tcprx;
 
   // One segment: header pulse, payload beats from lane0, then the verdict in
   // the cycle after the last beat. Checks every output against the rules.
+  // reset_at >= 0 pulses a reset of the session that many cycles after the
+  // header pulse, up to the verdict cycle. The header fields are held until
+  // the next pulse, as the parser holds them.
   task automatic segment(input int unsigned port, input int unsigned session,
                          input logic [31:0] seq, input int unsigned len, input bit syn = 0,
                          input bit ack = 1, input bit fin = 0, input bit rst = 0,
                          input bit good = 1, input int unsigned lane0 = 6,
-                         input int unsigned salt = 0, input bit trunc = 0);
-    expect_t            x;
-    int unsigned        beats;
-    int unsigned        beat_cycle    [$];
-    int unsigned        verdict_cycle;
-    int unsigned        nout;
-    int unsigned        nseg;
-    int unsigned        ndrop;
-    int unsigned        nclear;
-    logic        [31:0] rcv_now;
-    int unsigned        delivered;
-    bit                 seen_first;
+                         input int unsigned salt = 0, input bit trunc = 0, input bit opt_wscale = 0,
+                         input int reset_at = -1, input int unsigned gap = 6);
+    expect_t                x;
+    int unsigned            beats;
+    int unsigned            beat_cycle    [$];
+    int unsigned            hdr_cycle;
+    int unsigned            verdict_cycle;
+    int unsigned            nout;
+    int unsigned            nseg;
+    int unsigned            ndrop;
+    int unsigned            nclear;
+    logic            [31:0] rcv_now;
+    int unsigned            delivered;
+    bit                     seen_first;
+    int unsigned            lag_beats;
+    bit                     fits;
+    bit                     cancel;
+    bit                     reset_seen;
+    bit                     send_none;
+    int                     offset;
+    gy_tcp_state_e          state;
+    logic            [31:0] rcv_before;
+    longint unsigned        wnd;
 
-    x = rules(session_hot[session].tcp_state, model_rcv[session], seq, len, syn, ack, fin, rst);
-    nout = out_beats[port].size();
-    nseg = out_segs[port].size();
-    ndrop = drops[port];
-    nclear = clears.size();
+    state      = session_hot[session].tcp_state;
+    rcv_before = model_rcv[session];
+    nout       = out_beats[port].size();
+    nseg       = out_segs[port].size();
+    ndrop      = drops[port];
+    nclear     = clears.size();
+    beats      = (len == 0) ? 0 : (lane0 + len + 7) / 8;
+    offset     = 0;
 
     // header
     @(negedge clk);
-    rxparse_tcprx_hdr[port]         = '0;
-    rxparse_tcprx_hdr[port].valid   = 1'b1;
-    rxparse_tcprx_hdr[port].hit     = 1'b1;
-    rxparse_tcprx_hdr[port].session = GY_SESS_W'(session);
-    rxparse_tcprx_hdr[port].syn     = syn;
-    rxparse_tcprx_hdr[port].ack     = ack;
-    rxparse_tcprx_hdr[port].fin     = fin;
-    rxparse_tcprx_hdr[port].rst     = rst;
-    rxparse_tcprx_hdr[port].seq     = seq;
-    rxparse_tcprx_hdr[port].ack_num = 32'h1234_5678;
-    rxparse_tcprx_hdr[port].window  = 16'd4000;
-    rxparse_tcprx_hdr[port].pay_len = GY_LEN_W'(len);
+    rxparse_tcprx_hdr[port]              = '0;
+    rxparse_tcprx_hdr[port].valid        = 1'b1;
+    rxparse_tcprx_hdr[port].hit          = 1'b1;
+    rxparse_tcprx_hdr[port].session      = GY_SESS_W'(session);
+    rxparse_tcprx_hdr[port].syn          = syn;
+    rxparse_tcprx_hdr[port].ack          = ack;
+    rxparse_tcprx_hdr[port].fin          = fin;
+    rxparse_tcprx_hdr[port].rst          = rst;
+    rxparse_tcprx_hdr[port].seq          = seq;
+    rxparse_tcprx_hdr[port].ack_num      = 32'h1234_5678;
+    rxparse_tcprx_hdr[port].window       = 16'd4000 + 16'(salt);
+    rxparse_tcprx_hdr[port].pay_len      = GY_LEN_W'(len);
+    rxparse_tcprx_hdr[port].mss_valid    = syn;
+    rxparse_tcprx_hdr[port].mss          = 16'd1400;
+    rxparse_tcprx_hdr[port].wscale_valid = opt_wscale;
+    rxparse_tcprx_hdr[port].wscale       = 4'd7;
+    session_tcprx_reset_valid            = (reset_at == 0);
+    session_tcprx_reset_session          = GY_SESS_W'(session);
+    hdr_cycle                            = cycle;
 
     // payload, and for a truncated frame one more beat without lanes
-    beats                           = (len == 0) ? 0 : (lane0 + len + 7) / 8;
     for (int unsigned b = 0; b < beats + (trunc ? 1 : 0); b++) begin
       @(negedge clk);
-      rxparse_tcprx_hdr[port]            = '0;
+      offset++;
+      rxparse_tcprx_hdr[port].valid      = 1'b0;
+      session_tcprx_reset_valid          = (reset_at == offset);
       rxparse_tcprx_beat[port]           = '0;
       rxparse_tcprx_beat[port].valid     = 1'b1;
       rxparse_tcprx_beat[port].pay_first = (b == 0);
@@ -291,7 +356,9 @@ module tb_gy_tcprx;
 
     // verdict
     @(negedge clk);
-    rxparse_tcprx_hdr[port]       = '0;
+    offset++;
+    rxparse_tcprx_hdr[port].valid = 1'b0;
+    session_tcprx_reset_valid     = (reset_at == offset);
     rxparse_tcprx_beat[port]      = '0;
     rxparse_verdict[port]         = '0;
     rxparse_verdict[port].valid   = 1'b1;
@@ -300,9 +367,45 @@ module tb_gy_tcprx;
     rxparse_verdict[port].session = GY_SESS_W'(session);
     verdict_cycle                 = cycle;
     @(negedge clk);
-    rxparse_verdict[port] = '0;
+    rxparse_verdict[port]     = '0;
+    session_tcprx_reset_valid = 1'b0;
     // let the monitor take the outputs of the verdict cycle
     @(negedge clk);
+
+    // expected class: beats out in cycles hdr_cycle-ROOM_LAG+1 .. hdr_cycle
+    // were decided in the ROOM_LAG cycles before the header
+    lag_beats = 0;
+    foreach (out_beats[port][i]) begin
+      if (out_beats[port][i].keep != '0 && out_beats[port][i].cyc + ROOM_LAG > hdr_cycle
+          && out_beats[port][i].cyc <= hdr_cycle) begin
+        lag_beats++;
+      end
+    end
+    fits = room_fits(int'(frame_tcprx_room[port].app), int'(frame_tcprx_room[port].ses), lag_beats,
+                     len);
+    wnd = longint'(16'hFFFF) << model_scale[session];
+    x = rules(state, rcv_before, seq, len, syn, ack, fin, rst, wnd, fits);
+
+    // a reset from the header up to the cycle before the verdict cancels the
+    // frame, and a frame cancelled before its first sent beat sends none
+    reset_seen = (reset_at >= 0) && (reset_at <= int'(beats + (trunc ? 1 : 0)) + 1);
+    cancel = (reset_at >= 0) && (reset_at <= int'(beats + (trunc ? 1 : 0)));
+    send_none = 0;
+    if (cancel) begin
+      for (int unsigned b = 0; b < beats; b++) begin
+        bit any;
+        any = 0;
+        for (int unsigned l = 0; l < 8; l++) begin
+          int signed k;
+          k = int'(b * 8 + l) - int'(lane0);
+          if (x.deliver && k >= int'(x.trim) && k < int'(len)) any = 1;
+        end
+        if (any) begin
+          send_none = (int'(b) + 1 >= reset_at);
+          break;
+        end
+      end
+    end
 
     // accepted beats, one cycle after their input beat
     delivered  = 0;
@@ -313,7 +416,7 @@ module tb_gy_tcprx;
       for (int unsigned l = 0; l < 8; l++) begin
         int signed k;
         k = int'(b * 8 + l) - int'(lane0);
-        if (x.deliver && k >= int'(x.trim) && k < int'(len)) begin
+        if (x.deliver && !send_none && k >= int'(x.trim) && k < int'(len)) begin
           want_keep[l] = 1'b1;
         end
       end
@@ -349,7 +452,7 @@ module tb_gy_tcprx;
         delivered += $countones(want_keep);
       end
     end
-    if (trunc && x.deliver) begin
+    if (trunc && x.deliver && !send_none) begin
       if (out_beats[port].size() <= nout) begin
         fail("no empty last beat");
       end else begin
@@ -364,7 +467,7 @@ module tb_gy_tcprx;
     if (out_beats[port].size() != nout) begin
       fail($sformatf("%0d unexpected accepted beats", out_beats[port].size() - nout));
     end
-    if (x.deliver && delivered != x.acc_len) begin
+    if (x.deliver && !send_none && delivered != x.acc_len) begin
       fail($sformatf("delivered %0d bytes, expected %0d", delivered, x.acc_len));
     end
 
@@ -373,24 +476,31 @@ module tb_gy_tcprx;
       if (out_segs[port].size() != nseg + 1) begin
         fail("no segment descriptor");
       end else begin
-        out_seg_t s;
-        s = out_segs[port][nseg];
-        if (s.cyc > verdict_cycle + 2) begin
+        out_seg_t sd;
+        sd = out_segs[port][nseg];
+        if (sd.cyc > verdict_cycle + 2) begin
           fail("descriptor later than two cycles after the verdict");
         end
-        if (int'(s.seg.session) != session || s.seg.seq != seq || int'(s.seg.pay_len) != len
-            || int'(s.seg.port) != port) begin
+        if (int'(sd.seg.session) != session || sd.seg.seq != seq || int'(sd.seg.pay_len) != len
+            || int'(sd.seg.port) != port) begin
           fail("descriptor fields");
         end
-        if (s.seg.acc_len != GY_LEN_W'(x.deliver ? x.acc_len : 0)) begin
-          fail($sformatf("descriptor acc_len %0d want %0d", s.seg.acc_len, x.deliver ? x.acc_len : 0
+        if (sd.seg.window != 16'd4000 + 16'(salt) || sd.seg.wscale_valid != opt_wscale
+            || sd.seg.mss_valid != syn) begin
+          fail("descriptor window or options");
+        end
+        if (sd.seg.acc_len != GY_LEN_W'((x.deliver && !cancel) ? x.acc_len : 0)) begin
+          fail($sformatf(
+               "descriptor acc_len %0d want %0d",
+               sd.seg.acc_len,
+               (x.deliver && !cancel) ? x.acc_len : 0
                ));
         end
-        if (s.seg.in_window != x.in_window) begin
-          fail($sformatf("descriptor in_window %0d want %0d", s.seg.in_window, x.in_window));
+        if (sd.seg.in_window != x.in_window) begin
+          fail($sformatf("descriptor in_window %0d want %0d", sd.seg.in_window, x.in_window));
         end
       end
-      if (drops[port] != ndrop + ((len > 0 && !x.deliver) ? 1 : 0)) begin
+      if (drops[port] != ndrop + ((len > 0 && !(x.deliver && !cancel)) ? 1 : 0)) begin
         fail("drop count");
       end
     end else begin
@@ -402,9 +512,16 @@ module tb_gy_tcprx;
       end
     end
 
-    // deframer clear on the SYN-ACK
-    if (good && syn && ack && session_hot[session].tcp_state == GY_TCP_SYN_SENT) begin
-      step(2);
+    // deframer clears: one for the reset, one for a SYN-ACK
+    step(2);
+    if (reset_seen) begin
+      if (clears.size() <= nclear || clears[nclear] != session) begin
+        fail("no deframer clear for the reset");
+      end else begin
+        nclear++;
+      end
+    end
+    if (good && !cancel && syn && ack && state == GY_TCP_SYN_SENT) begin
       if (clears.size() != nclear + 1 || clears[nclear] != session) begin
         fail("no deframer clear for the SYN-ACK");
       end
@@ -412,12 +529,20 @@ module tb_gy_tcprx;
       fail("unexpected deframer clear");
     end
 
-    // RCV.NXT and ACK request
-    if (good && x.advance) begin
+    // RCV.NXT, window scale and ACK request
+    if (good && !cancel && x.advance) begin
       model_rcv[session] = x.rcv_next;
     end
-    if (good && x.ack_now) begin
+    if (good && !cancel && x.ack_now) begin
       model_ack[session] = 1;
+    end
+    if (good && !cancel && syn && ack && state == GY_TCP_SYN_SENT) begin
+      model_scale[session] = opt_wscale ? model_cfg_scale[session] : 0;
+    end
+    if (reset_seen) begin
+      model_rcv[session]   = '0;
+      model_ack[session]   = 0;
+      model_scale[session] = 0;
     end
     read_rcv(port, session, rcv_now);
     if (rcv_now != model_rcv[session]) begin
@@ -432,7 +557,25 @@ module tb_gy_tcprx;
     end
 
     // the next segment of a session reaches the check 6 cycles after this one
-    step(6);
+    step(gap);
+  endtask
+
+  // Per-session configuration commit
+  task automatic configure(input int unsigned session, input int unsigned scale,
+                           input int unsigned mss);
+    @(negedge clk);
+    csr_session_cfg                = '0;
+    csr_session_cfg.valid          = 1'b1;
+    csr_session_cfg.session        = GY_SESS_W'(session);
+    csr_session_cfg.cfg.rcv_wscale = GY_WSCALE_W'(scale);
+    csr_session_cfg.cfg.mss        = 16'(mss);
+    csr_session_cfg.cfg.port       = 1'b1;
+    csr_session_cfg.cfg.iss        = 32'hDEAD_BEEF;
+    if (session_hot[session].tcp_state == GY_TCP_CLOSED) begin
+      model_cfg_scale[session] = (scale > 14) ? 14 : scale;
+      model_mss[session]       = mss;
+    end
+    step(1);
   endtask
 
   // A committed transmit frame carrying ack_num
@@ -459,12 +602,98 @@ module tb_gy_tcprx;
   endtask
 
   task automatic open_session(input int unsigned port, input int unsigned session,
-                              input logic [31:0] irs);
+                              input logic [31:0] irs, input bit opt_wscale = 0);
     session_hot[session].tcp_state = GY_TCP_SYN_SENT;
-    segment(port, session, irs, 0, .syn(1), .ack(1));
+    segment(port, session, irs, 0, .syn(1), .ack(1), .opt_wscale(opt_wscale));
     session_hot[session].tcp_state = GY_TCP_ESTABLISHED;
     tx_ack(port, session, irs + 1);
     check_ack(session, 0, "after the handshake ACK");
+  endtask
+
+  // Session reset outside a frame, leaving the session CLOSED
+  task automatic close_session(input int unsigned session);
+    @(negedge clk);
+    session_tcprx_reset_valid      = 1'b1;
+    session_tcprx_reset_session    = GY_SESS_W'(session);
+    session_hot[session].tcp_state = GY_TCP_CLOSED;
+    step(3);
+    model_rcv[session]   = '0;
+    model_ack[session]   = 0;
+    model_scale[session] = 0;
+    void'(clears.pop_back());
+  endtask
+
+  task automatic set_room(input int unsigned port, input int unsigned app, input int unsigned ses);
+    frame_tcprx_room[port].app = 8'(app);
+    frame_tcprx_room[port].ses = 4'(ses);
+  endtask
+
+  // Segment A and then segment B with its header pulse in the cycle after A's
+  // verdict, so A's last beats are still inside the room lag at B's header.
+  // Returns the number of bytes of B sent to the deframer.
+  task automatic back_to_back(input int unsigned port, input int unsigned session,
+                              input int unsigned len_a, input int unsigned len_b,
+                              output int unsigned sent_b, output int unsigned lag_b);
+    logic [31:0] seq;
+    int unsigned nout;
+    int unsigned hdr_b;
+    seq = model_rcv[session];
+    for (int n = 0; n < 2; n++) begin
+      int unsigned len;
+      int unsigned beats;
+      len   = (n == 0) ? len_a : len_b;
+      beats = (len + 7) / 8;
+      @(negedge clk);
+      rxparse_verdict[port]           = '0;
+      rxparse_tcprx_hdr[port]         = '0;
+      rxparse_tcprx_hdr[port].valid   = 1'b1;
+      rxparse_tcprx_hdr[port].hit     = 1'b1;
+      rxparse_tcprx_hdr[port].session = GY_SESS_W'(session);
+      rxparse_tcprx_hdr[port].ack     = 1'b1;
+      rxparse_tcprx_hdr[port].seq     = seq;
+      rxparse_tcprx_hdr[port].pay_len = GY_LEN_W'(len);
+      if (n == 1) begin
+        hdr_b = cycle;
+        nout  = out_beats[port].size();
+      end
+      for (int unsigned b = 0; b < beats; b++) begin
+        @(negedge clk);
+        rxparse_tcprx_hdr[port].valid      = 1'b0;
+        rxparse_tcprx_beat[port]           = '0;
+        rxparse_tcprx_beat[port].valid     = 1'b1;
+        rxparse_tcprx_beat[port].pay_first = (b == 0);
+        rxparse_tcprx_beat[port].pay_last  = (b == beats - 1);
+        for (int unsigned l = 0; l < 8; l++) begin
+          if (b * 8 + l < len) begin
+            rxparse_tcprx_beat[port].pay_keep[l]  = 1'b1;
+            rxparse_tcprx_beat[port].data[8*l+:8] = pay_byte(b * 8 + l, 40 + n);
+          end
+        end
+      end
+      @(negedge clk);
+      rxparse_tcprx_beat[port]      = '0;
+      rxparse_verdict[port].valid   = 1'b1;
+      rxparse_verdict[port].good    = 1'b1;
+      rxparse_verdict[port].hit     = 1'b1;
+      rxparse_verdict[port].session = GY_SESS_W'(session);
+      seq                           = seq + len;
+    end
+    step(3);
+    sent_b = 0;
+    lag_b  = 0;
+    for (int i = 0; i < out_beats[port].size(); i++) begin
+      if (i >= int'(nout)) begin
+        sent_b += $countones(out_beats[port][i].keep);
+      end else if (out_beats[port][i].keep != '0 && out_beats[port][i].cyc + ROOM_LAG > hdr_b
+                   && out_beats[port][i].cyc <= hdr_b) begin
+        lag_b++;
+      end
+    end
+    if (lag_b != (len_a + 7) / 8 && lag_b != 3) begin
+      fail($sformatf("A was not delivered before B (%0d beats in the lag)", lag_b));
+    end
+    model_rcv[session] = model_rcv[session] + len_a + ((sent_b != 0) ? len_b : 0);
+    step(6);
   endtask
 
   string only;
@@ -502,8 +731,11 @@ module tb_gy_tcprx;
     session_hot              = '0;
     txspec_tcprx_rcv_session = '0;
     for (int s = 0; s < SESSIONS; s++) begin
-      model_rcv[s] = '0;
-      model_ack[s] = 0;
+      model_rcv[s]       = '0;
+      model_ack[s]       = 0;
+      model_scale[s]     = 0;
+      model_cfg_scale[s] = 0;
+      model_mss[s]       = FULL_SEG;
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -683,6 +915,263 @@ module tb_gy_tcprx;
       session_hot[1].tcp_state = GY_TCP_CLOSED;
       segment(0, 1, 32'd0, 50, .salt(22));
       check_ack(1, 0, "closed session");
+      end_test();
+    end
+
+    if (want("tcprx_room_need")) begin
+      begin_test("tcprx_room_need");
+      // every 11-bit payload length against division
+      for (int unsigned len = 0; len < 2048; len++) begin
+        int unsigned app;
+        int unsigned ses;
+        app = (len + 11) / 12;
+        ses = (len + 2) / 3;
+        if (ses > SES_SEG) ses = SES_SEG;
+        if (int'(gy_trx_app_need(GY_LEN_W'(len))) != int'(app)) begin
+          fail($sformatf(
+               "application records for %0d bytes: %0d want %0d",
+               len,
+               gy_trx_app_need(
+                   GY_LEN_W'(len)
+               ),
+               app
+               ));
+        end
+        if (int'(gy_trx_ses_need(GY_LEN_W'(len))) != int'(ses)) begin
+          fail($sformatf(
+               "session records for %0d bytes: %0d want %0d",
+               len,
+               gy_trx_ses_need(
+                   GY_LEN_W'(len)
+               ),
+               ses
+               ));
+        end
+      end
+      end_test();
+    end
+
+    if (want("tcprx_room_refuse")) begin
+      logic [31:0] seq;
+      begin_test("tcprx_room_refuse");
+      close_session(0);
+      open_session(0, 0, 32'h0C00_0000);
+      // 118 application records held: 200 bytes may make 17, so it is refused
+      set_room(0, 10, SES_RECS);
+      seq = model_rcv[0];
+      segment(0, 0, seq, 200, .salt(30));
+      check_ack(0, 1, "refused for room");
+      tx_ack(0, 0, model_rcv[0]);
+      // a FIN behind refused data is not taken either
+      segment(0, 0, seq, 200, .fin(1), .salt(30));
+      tx_ack(0, 0, model_rcv[0]);
+      // the reader drains, and the retransmission is delivered once
+      set_room(0, APP_RECS, SES_RECS);
+      segment(0, 0, seq, 200, .salt(30));
+      segment(0, 0, seq, 200, .salt(30));
+      check_ack(0, 1, "duplicate after the delivery");
+      tx_ack(0, 0, model_rcv[0]);
+      // exact boundaries of both counts
+      set_room(0, 16, SES_RECS);
+      segment(0, 0, model_rcv[0], 193, .lane0(0), .salt(31));
+      segment(0, 0, model_rcv[0], 192, .lane0(0), .salt(31));
+      set_room(0, APP_RECS, 3);
+      segment(0, 0, model_rcv[0], 10, .salt(32));
+      segment(0, 0, model_rcv[0], 9, .salt(32));
+      segment(0, 0, model_rcv[0], 1460, .salt(33));
+      set_room(0, APP_RECS, 4);
+      segment(0, 0, model_rcv[0], 1460, .salt(33));
+      set_room(0, 122, 4);
+      segment(0, 0, model_rcv[0], 1460, .salt(34));
+      set_room(0, 0, 0);
+      segment(0, 0, model_rcv[0], 1, .salt(35));
+      segment(0, 0, model_rcv[0], 0);
+      set_room(0, APP_RECS, SES_RECS);
+      tx_ack(0, 0, model_rcv[0]);
+      end_test();
+    end
+
+    if (want("tcprx_room_lag")) begin
+      int unsigned sent;
+      int unsigned lag;
+      begin_test("tcprx_room_lag");
+      close_session(2);
+      open_session(1, 2, 32'h0D00_0000);
+      // B's header follows A's verdict at once, so A's last beats still count
+      set_room(1, APP_RECS, 7);
+      back_to_back(1, 2, 64, 24, sent, lag);
+      if (lag != 3) fail($sformatf("lag of %0d beats, want 3", lag));
+      if (sent != (room_fits(APP_RECS, 7, lag, 24) ? 24 : 0)) begin
+        fail($sformatf("%0d bytes of B sent with 7 session entries free", sent));
+      end
+      if (sent != 0) fail("B taken although A's last beats hold four session entries");
+      set_room(1, APP_RECS, SES_RECS);
+      back_to_back(1, 2, 64, 24, sent, lag);
+      if (sent != (room_fits(APP_RECS, SES_RECS, lag, 24) ? 24 : 0)) begin
+        fail($sformatf("%0d bytes of B sent with the session FIFO empty", sent));
+      end
+      if (sent != 24) fail("B refused with the FIFOs empty");
+      set_room(1, 4, SES_RECS);
+      back_to_back(1, 2, 24, 24, sent, lag);
+      if (sent != (room_fits(4, SES_RECS, lag, 24) ? 24 : 0)) begin
+        fail($sformatf("%0d bytes of B sent with 4 application entries free", sent));
+      end
+      if (sent != 0) fail("B taken although A's last beats hold three application entries");
+      set_room(1, 5, SES_RECS);
+      back_to_back(1, 2, 24, 24, sent, lag);
+      if (sent != (room_fits(5, SES_RECS, lag, 24) ? 24 : 0)) begin
+        fail($sformatf("%0d bytes of B sent with 5 application entries free", sent));
+      end
+      if (sent != 24) fail("B refused with room for A's last beats and B");
+      set_room(1, APP_RECS, SES_RECS);
+      // with a gap, the same room takes B
+      set_room(1, APP_RECS, 7);
+      segment(1, 2, model_rcv[2], 24, .salt(36));
+      set_room(1, APP_RECS, SES_RECS);
+      read_rcv(1, 2, model_rcv[2]);
+      tx_ack(1, 2, model_rcv[2]);
+      end_test();
+    end
+
+    if (want("tcprx_wscale")) begin
+      begin_test("tcprx_wscale");
+      close_session(0);
+      configure(0, 3, 1000);
+      open_session(0, 0, 32'h0E00_0000, .opt_wscale(1));
+      // the window is 0xFFFF << 3 = 524280 bytes
+      segment(0, 0, model_rcv[0] + 100000, 40, .salt(37));
+      segment(0, 0, model_rcv[0] + 524279, 40, .salt(37));
+      segment(0, 0, model_rcv[0] + 524280, 40, .salt(37));
+      tx_ack(0, 0, model_rcv[0]);
+      // full size is the configured MSS of 1000
+      segment(0, 0, model_rcv[0], 600, .salt(38));
+      segment(0, 0, model_rcv[0], model_mss[0] - 1, .salt(38));
+      check_ack(0, 0, "two segments below the MSS");
+      tx_ack(0, 0, model_rcv[0]);
+      segment(0, 0, model_rcv[0], model_mss[0], .salt(39));
+      check_ack(0, 0, "first full-size segment");
+      segment(0, 0, model_rcv[0], model_mss[0] + 200, .salt(39));
+      check_ack(0, 1, "second full-size segment");
+      model_ack[0] = 1;
+      tx_ack(0, 0, model_rcv[0]);
+      // a commit to an open session leaves scale and MSS alone
+      configure(0, 0, 536);
+      segment(0, 0, model_rcv[0] + 300000, 40, .salt(40));
+      tx_ack(0, 0, model_rcv[0]);
+      // without the option in the SYN-ACK the scale is 0
+      close_session(0);
+      configure(0, 5, 1460);
+      open_session(0, 0, 32'h0F00_0000, .opt_wscale(0));
+      segment(0, 0, model_rcv[0] + 65534, 40, .salt(41));
+      segment(0, 0, model_rcv[0] + 65535, 40, .salt(41));
+      tx_ack(0, 0, model_rcv[0]);
+      // a scale above 14 counts as 14
+      close_session(0);
+      configure(0, 15, 1460);
+      open_session(0, 0, 32'hFFF0_0000, .opt_wscale(1));
+      segment(0, 0, model_rcv[0] + 32'h3FFF_BFFF, 40, .salt(42));
+      segment(0, 0, model_rcv[0] + 32'h3FFF_C000, 40, .salt(42));
+      tx_ack(0, 0, model_rcv[0]);
+      close_session(0);
+      configure(0, 0, FULL_SEG);
+      end_test();
+    end
+
+    if (want("tcprx_reset_frame")) begin
+      begin_test("tcprx_reset_frame");
+      // a reset after the first beat is sent: the beats go on, nothing commits
+      close_session(3);
+      open_session(0, 3, 32'h1100_0000);
+      segment(0, 3, model_rcv[3], 100, .salt(43), .reset_at(3));
+      // a reset in the header cycle and in the first beat's cycle: no beat
+      session_hot[3].tcp_state = GY_TCP_CLOSED;
+      open_session(0, 3, 32'h1200_0000);
+      segment(0, 3, model_rcv[3], 100, .salt(44), .reset_at(0));
+      session_hot[3].tcp_state = GY_TCP_CLOSED;
+      open_session(0, 3, 32'h1300_0000);
+      segment(0, 3, model_rcv[3], 100, .salt(45), .reset_at(1));
+      // the first two beats are trimmed, so a reset in the second is early
+      session_hot[3].tcp_state = GY_TCP_CLOSED;
+      open_session(0, 3, 32'h1400_0000);
+      segment(0, 3, model_rcv[3], 40, .salt(46));
+      segment(0, 3, model_rcv[3] - 13, 60, .salt(46), .reset_at(2));
+      // a reset in the verdict cycle comes after the frame
+      session_hot[3].tcp_state = GY_TCP_CLOSED;
+      open_session(0, 3, 32'h1500_0000);
+      segment(0, 3, model_rcv[3], 30, .lane0(0), .salt(47), .reset_at(5));
+      session_hot[3].tcp_state = GY_TCP_CLOSED;
+      // a reset during a SYN-ACK leaves the session closed
+      session_hot[3].tcp_state = GY_TCP_SYN_SENT;
+      segment(0, 3, 32'h1600_0000, 0, .syn(1), .ack(1), .reset_at(0));
+      session_hot[3].tcp_state = GY_TCP_CLOSED;
+      end_test();
+    end
+
+    if (want("tcprx_clear_wait")) begin
+      logic [31:0] irs;
+      int unsigned nclear;
+      int unsigned nout;
+      begin_test("tcprx_clear_wait");
+      // resets of session 7 hold back the SYN-ACK clear of session 5, and
+      // new data of session 5 is refused until that clear has gone out
+      close_session(5);
+      irs                      = 32'h1700_0000;
+      nclear                   = clears.size();
+      session_hot[5].tcp_state = GY_TCP_SYN_SENT;
+      @(negedge clk);
+      rxparse_tcprx_hdr[1]         = '0;
+      rxparse_tcprx_hdr[1].valid   = 1'b1;
+      rxparse_tcprx_hdr[1].hit     = 1'b1;
+      rxparse_tcprx_hdr[1].session = GY_SESS_W'(5);
+      rxparse_tcprx_hdr[1].syn     = 1'b1;
+      rxparse_tcprx_hdr[1].ack     = 1'b1;
+      rxparse_tcprx_hdr[1].seq     = irs;
+      @(negedge clk);
+      rxparse_tcprx_hdr[1].valid = 1'b0;
+      rxparse_verdict[1].valid   = 1'b1;
+      rxparse_verdict[1].good    = 1'b1;
+      rxparse_verdict[1].hit     = 1'b1;
+      rxparse_verdict[1].session = GY_SESS_W'(5);
+      for (int c = 0; c < 12; c++) begin
+        @(negedge clk);
+        rxparse_verdict[1]           = '0;
+        session_tcprx_reset_valid    = (c < 10);
+        session_tcprx_reset_session  = GY_SESS_W'(7);
+        rxparse_tcprx_hdr[1].valid   = (c == 1);
+        rxparse_tcprx_hdr[1].syn     = 1'b0;
+        rxparse_tcprx_hdr[1].seq     = irs + 1;
+        rxparse_tcprx_hdr[1].pay_len = GY_LEN_W'(8);
+        if (c == 1) begin
+          session_hot[5].tcp_state = GY_TCP_ESTABLISHED;
+          nout = out_beats[1].size();
+        end
+        rxparse_tcprx_beat[1] = '0;
+        if (c == 2) begin
+          rxparse_tcprx_beat[1].valid     = 1'b1;
+          rxparse_tcprx_beat[1].pay_first = 1'b1;
+          rxparse_tcprx_beat[1].pay_last  = 1'b1;
+          rxparse_tcprx_beat[1].pay_keep  = 8'hFF;
+        end
+        if (c == 3) begin
+          rxparse_verdict[1].valid   = 1'b1;
+          rxparse_verdict[1].good    = 1'b1;
+          rxparse_verdict[1].hit     = 1'b1;
+          rxparse_verdict[1].session = GY_SESS_W'(5);
+        end
+      end
+      step(4);
+      if (out_beats[1].size() != nout) fail("data sent while the SYN-ACK clear waited");
+      if (clears.size() != nclear + 11) begin
+        fail($sformatf("%0d clears, want 11", clears.size() - nclear));
+      end else if (clears[nclear+10] != 5 || clears[nclear+9] != 7) begin
+        fail("SYN-ACK clear not after the resets");
+      end
+      model_rcv[5] = irs + 1;
+      model_ack[5] = 1;
+      check_ack(5, 1, "refused while the clear waited");
+      tx_ack(1, 5, model_rcv[5]);
+      segment(1, 5, model_rcv[5], 8, .salt(48));
+      tx_ack(1, 5, model_rcv[5]);
       end_test();
     end
 

@@ -1,0 +1,484 @@
+// =============================================================================
+// tb_gy_rx_pair.sv : gy_tcprx and gy_frame together, room and reset
+// =============================================================================
+
+module tb_gy_rx_pair;
+
+  import gy_pkg::*;
+
+  localparam int unsigned PORTS = 1;
+  localparam int unsigned SESSIONS = 8;
+  localparam int unsigned SESSION = 3;
+  localparam int unsigned MSG_BYTES = 12;
+
+  // ---- Clock and reset -------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+
+  // The clock starts after the reset edge, so every flop with a reset is
+  // reset before the first clock edge samples it
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = !clk;
+  end
+
+  // ---- Units -----------------------------------------------------------------
+
+  gy_rxp_beat_t     [   PORTS-1:0] rxparse_tcprx_beat;
+  gy_rx_hdr_t       [   PORTS-1:0] rxparse_tcprx_hdr;
+  gy_rx_verdict_t   [   PORTS-1:0] rxparse_verdict;
+  gy_sess_hot_t     [SESSIONS-1:0] session_hot;
+  gy_sess_cfg_wr_t                 csr_session_cfg;
+  gy_room_t         [   PORTS-1:0] frame_tcprx_room;
+  logic                            session_tcprx_reset_valid;
+  gy_sess_t                        session_tcprx_reset_session;
+  gy_acc_beat_t     [   PORTS-1:0] tcprx_frame_beat;
+  logic                            tcprx_frame_clear_valid;
+  gy_sess_t                        tcprx_frame_clear_session;
+  gy_rx_seg_t       [   PORTS-1:0] tcprx_session_seg;
+  gy_sess_t         [   PORTS-1:0] txspec_tcprx_rcv_session;
+  gy_rcv_rsp_t      [   PORTS-1:0] tcprx_txspec_rcv;
+  logic             [SESSIONS-1:0] tcprx_txsched_ack_req;
+  gy_tx_commit_t    [   PORTS-1:0] txspec_commit;
+  gy_cnt_evt_t      [   PORTS-1:0] tcprx_csr_cnt;
+  logic                            tcprx_init_done;
+  gy_ts_t                          time_frame_rx_ts;
+  logic                            dec_tvalid;
+  logic             [        63:0] dec_tdata;
+  logic             [         7:0] dec_tkeep;
+  logic                            dec_tlast;
+  gy_dec_user_t                    dec_tuser;
+  gy_frame_commit_t                frame_session_commit;
+  logic                            frame_session_rec_valid;
+  gy_vrec_t                        frame_session_rec;
+  logic                            session_frame_rec_ready;
+  logic                            frame_ordtab_rec_valid;
+  gy_vrec_t                        frame_ordtab_rec;
+  logic                            ordtab_frame_rec_ready;
+  logic                            frame_init_done;
+
+  gy_tcprx #(
+      .PORTS    (PORTS),
+      .SESSIONS (SESSIONS),
+      .OOO_BYTES(GY_SMALL_OOO_BYTES)
+  ) u_tcprx (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .rxparse_tcprx_beat         (rxparse_tcprx_beat),
+      .rxparse_tcprx_hdr          (rxparse_tcprx_hdr),
+      .rxparse_verdict            (rxparse_verdict),
+      .session_hot                (session_hot),
+      .csr_session_cfg            (csr_session_cfg),
+      .frame_tcprx_room           (frame_tcprx_room),
+      .session_tcprx_reset_valid  (session_tcprx_reset_valid),
+      .session_tcprx_reset_session(session_tcprx_reset_session),
+      .tcprx_frame_beat           (tcprx_frame_beat),
+      .tcprx_frame_clear_valid    (tcprx_frame_clear_valid),
+      .tcprx_frame_clear_session  (tcprx_frame_clear_session),
+      .tcprx_session_seg          (tcprx_session_seg),
+      .txspec_tcprx_rcv_session   (txspec_tcprx_rcv_session),
+      .tcprx_txspec_rcv           (tcprx_txspec_rcv),
+      .tcprx_txsched_ack_req      (tcprx_txsched_ack_req),
+      .txspec_commit              (txspec_commit),
+      .time_us_tick               (1'b0),
+      .tcprx_csr_cnt              (tcprx_csr_cnt),
+      .tcprx_init_done            (tcprx_init_done)
+  );
+
+  gy_frame #(
+      .SESSIONS(SESSIONS)
+  ) u_frame (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .tcprx_frame_beat         (tcprx_frame_beat[0]),
+      .rxparse_verdict          (rxparse_verdict[0]),
+      .tcprx_frame_clear_valid  (tcprx_frame_clear_valid),
+      .tcprx_frame_clear_session(tcprx_frame_clear_session),
+      .time_frame_rx_ts         (time_frame_rx_ts),
+      .frame_tcprx_room         (frame_tcprx_room[0]),
+      .dec_tvalid               (dec_tvalid),
+      .dec_tdata                (dec_tdata),
+      .dec_tkeep                (dec_tkeep),
+      .dec_tlast                (dec_tlast),
+      .dec_tuser                (dec_tuser),
+      .frame_session_commit     (frame_session_commit),
+      .frame_session_rec_valid  (frame_session_rec_valid),
+      .frame_session_rec        (frame_session_rec),
+      .session_frame_rec_ready  (session_frame_rec_ready),
+      .frame_ordtab_rec_valid   (frame_ordtab_rec_valid),
+      .frame_ordtab_rec         (frame_ordtab_rec),
+      .ordtab_frame_rec_ready   (ordtab_frame_rec_ready),
+      .frame_init_done          (frame_init_done)
+  );
+
+  // Outputs checked by the unit benches, not here
+  logic unused_out;
+  assign unused_out = ^{tcprx_session_seg, tcprx_txspec_rcv, tcprx_txsched_ack_req, dec_tdata,
+                        dec_tkeep, dec_tlast, dec_tuser, frame_session_commit,
+                        frame_session_rec_valid, frame_session_rec};
+
+  // ---- Monitors --------------------------------------------------------------
+
+  int unsigned cycle;
+  bit          live;
+  gy_vrec_t    got_app  [$];
+  int unsigned kills;
+  int unsigned refused;
+  int unsigned room_min;
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    // nothing is sampled before reset ends
+    if (live) begin
+      if (frame_ordtab_rec_valid && ordtab_frame_rec_ready) begin
+        got_app.push_back(frame_ordtab_rec);
+      end
+      if (dec_tvalid && dec_tuser.kill) begin
+        kills++;
+      end
+      if (tcprx_csr_cnt[0].valid) begin
+        refused++;
+      end
+      if (int'(frame_tcprx_room[0].app) < int'(room_min)) begin
+        room_min = int'(frame_tcprx_room[0].app);
+      end
+    end
+  end
+
+  // ---- Venue stream ----------------------------------------------------------
+  // REJECT messages numbered from 0 in the client order ID, with heartbeats
+  // between some of them.
+
+  int unsigned rnd_state;
+  byte unsigned stream[$];
+  int unsigned msg_at[$];
+
+  function automatic int unsigned rnd(input int unsigned n);
+    rnd_state = rnd_state * 1103515245 + 12345;
+    return (rnd_state >> 8) % n;
+  endfunction
+
+  task automatic make_stream(input int unsigned msgs);
+    stream = {};
+    msg_at = {};
+    for (int unsigned i = 0; i < msgs; i++) begin
+      if (rnd(4) == 0) begin
+        stream.push_back(8'h00);
+        stream.push_back(8'h01);
+        stream.push_back(8'h48);
+      end
+      msg_at.push_back(stream.size());
+      stream.push_back(8'h00);
+      stream.push_back(8'(MSG_BYTES - 2));
+      stream.push_back(8'h55);
+      for (int b = 7; b >= 0; b--) begin
+        stream.push_back((b < 4) ? 8'(i >> (8 * b)) : 8'h00);
+      end
+      stream.push_back(8'(i * 3));
+    end
+  endtask
+
+  // Messages that end below offset n of the stream
+  function automatic int unsigned msgs_below(input int unsigned n);
+    int unsigned count;
+    count = 0;
+    foreach (msg_at[i]) begin
+      if (msg_at[i] + MSG_BYTES <= n) count++;
+    end
+    return count;
+  endfunction
+
+  // ---- Driver ----------------------------------------------------------------
+
+  int    errors;
+  string test_name;
+
+  task automatic fail(input string what);
+    $display("  error in %s at cycle %0d: %s", test_name, cycle, what);
+    errors++;
+  endtask
+
+  task automatic idle();
+    rxparse_tcprx_hdr[0].valid = 1'b0;
+    rxparse_tcprx_beat[0]      = '0;
+    rxparse_verdict[0]         = '0;
+    session_tcprx_reset_valid  = 1'b0;
+  endtask
+
+  task automatic step(input int unsigned n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      idle();
+    end
+  endtask
+
+  // One segment of stream bytes [off, off+len) at sequence base+off. The
+  // header pulse comes in the first cycle, the verdict in the cycle after the
+  // last beat. reset_at >= 0 resets the session that many cycles after the
+  // header pulse.
+  task automatic send(input logic [31:0] base, input int unsigned off, input int unsigned len,
+                      input int unsigned lane0, input bit syn = 0, input int reset_at = -1);
+    int unsigned beats;
+    int          t;
+    beats = (len == 0) ? 0 : (lane0 + len + 7) / 8;
+    t     = 0;
+    @(negedge clk);
+    idle();
+    rxparse_tcprx_hdr[0]         = '0;
+    rxparse_tcprx_hdr[0].valid   = 1'b1;
+    rxparse_tcprx_hdr[0].hit     = 1'b1;
+    rxparse_tcprx_hdr[0].session = GY_SESS_W'(SESSION);
+    rxparse_tcprx_hdr[0].syn     = syn;
+    rxparse_tcprx_hdr[0].ack     = 1'b1;
+    rxparse_tcprx_hdr[0].seq     = syn ? base - 1 : base + 32'(off);
+    rxparse_tcprx_hdr[0].window  = 16'd8000;
+    rxparse_tcprx_hdr[0].pay_len = GY_LEN_W'(len);
+    session_tcprx_reset_valid    = (reset_at == 0);
+    session_tcprx_reset_session  = GY_SESS_W'(SESSION);
+    for (int unsigned b = 0; b < beats; b++) begin
+      @(negedge clk);
+      t++;
+      idle();
+      session_tcprx_reset_valid       = (reset_at == t);
+      rxparse_tcprx_beat[0].valid     = 1'b1;
+      rxparse_tcprx_beat[0].pay_first = (b == 0);
+      rxparse_tcprx_beat[0].pay_last  = (b == beats - 1);
+      for (int unsigned l = 0; l < 8; l++) begin
+        int k;
+        k = int'(b * 8 + l) - int'(lane0);
+        if (k >= 0 && k < int'(len)) begin
+          rxparse_tcprx_beat[0].pay_keep[l]  = 1'b1;
+          rxparse_tcprx_beat[0].data[8*l+:8] = stream[off+k];
+        end
+      end
+    end
+    @(negedge clk);
+    t++;
+    idle();
+    session_tcprx_reset_valid  = (reset_at == t);
+    rxparse_verdict[0].valid   = 1'b1;
+    rxparse_verdict[0].good    = 1'b1;
+    rxparse_verdict[0].hit     = 1'b1;
+    rxparse_verdict[0].session = GY_SESS_W'(SESSION);
+  endtask
+
+  function automatic logic [31:0] rcv_nxt();
+    return u_tcprx.rcv_nxt_q[SESSION];
+  endfunction
+
+  task automatic open(input logic [31:0] base);
+    session_hot[SESSION].tcp_state = GY_TCP_SYN_SENT;
+    send(base, 0, 0, 0, .syn(1));
+    step(1);
+    step(8);
+    session_hot[SESSION].tcp_state = GY_TCP_ESTABLISHED;
+    if (rcv_nxt() != base) fail("RCV.NXT after the SYN-ACK");
+  endtask
+
+  task automatic check_records(input int unsigned from, input int unsigned count,
+                               input string what);
+    if (got_app.size() != count) begin
+      fail($sformatf("%s: %0d records, want %0d", what, got_app.size(), count));
+      return;
+    end
+    foreach (got_app[i]) begin
+      if (got_app[i].kind != GY_VREC_REJECT || got_app[i].clid != gy_clid_t'(64'(from) + 64'(i))
+          || got_app[i].reason != 8'((from + i) * 3)) begin
+        fail($sformatf("%s: record %0d is clid %0d, want %0d", what, i, got_app[i].clid, from + i));
+        return;
+      end
+    end
+  endtask
+
+  // ---- Tests -----------------------------------------------------------------
+
+  string only;
+  int    total_failures;
+
+  function automatic bit want(input string name);
+    return (only == "") || (only == name);
+  endfunction
+
+  task automatic end_test();
+    if (errors == 0) begin
+      $display("PASS: %s", test_name);
+    end else begin
+      $display("FAIL: %s", test_name);
+      total_failures++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", only)) begin
+      only = "";
+    end
+    live  = 0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cycle                       = 0;
+    total_failures              = 0;
+    room_min                    = GY_FRAME_APP_RECS;
+    rnd_state                   = 32'h0BAD_5EED;
+    rxparse_tcprx_hdr           = '0;
+    rxparse_tcprx_beat          = '0;
+    rxparse_verdict             = '0;
+    session_hot                 = '0;
+    csr_session_cfg             = '0;
+    session_tcprx_reset_valid   = 1'b0;
+    session_tcprx_reset_session = '0;
+    txspec_tcprx_rcv_session    = '0;
+    txspec_commit               = '0;
+    time_frame_rx_ts            = '0;
+    session_frame_rec_ready     = 1'b1;
+    ordtab_frame_rec_ready      = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    live  = 1;
+    while (!frame_init_done || !tcprx_init_done) step();
+    step(2);
+
+    if (want("rx_pair_lag")) begin
+      logic [31:0] base;
+      int unsigned held;
+      test_name = "rx_pair_lag";
+      errors    = 0;
+      // With the reader stopped, 115 records are held. A (48 bytes) makes
+      // four more, two of them in its last two beats, which are not yet in
+      // the room when B's header follows two cycles after A's verdict. B (120
+      // bytes) may make ten, one more than the nine entries left, so it must
+      // be refused. A gap lets its retransmission through once read.
+      make_stream(0);
+      for (int unsigned i = 0; i < 200; i++) begin
+        msg_at.push_back(stream.size());
+        stream.push_back(8'h00);
+        stream.push_back(8'(MSG_BYTES - 2));
+        stream.push_back(8'h55);
+        for (int b = 7; b >= 0; b--) begin
+          stream.push_back((b < 4) ? 8'(i >> (8 * b)) : 8'h00);
+        end
+        stream.push_back(8'(i * 3));
+      end
+      base = 32'h0100_0000;
+      open(base);
+      ordtab_frame_rec_ready = 1'b0;
+      send(base, 0, 115 * MSG_BYTES, 0);
+      step(12);
+      send(base, 115 * MSG_BYTES, 4 * MSG_BYTES, 0);
+      step(1);
+      send(base, 119 * MSG_BYTES, 10 * MSG_BYTES, 0);
+      step(12);
+      held = GY_FRAME_APP_RECS - int'(frame_tcprx_room[0].app);
+      if (held != 119) fail($sformatf("%0d records held, want 119", held));
+      if (rcv_nxt() != base + 119 * MSG_BYTES) fail("B was not refused");
+      ordtab_frame_rec_ready = 1'b1;
+      step(150);
+      send(base, 119 * MSG_BYTES, 10 * MSG_BYTES, 0);
+      step(40);
+      if (rcv_nxt() != base + 129 * MSG_BYTES) fail("B's retransmission not delivered");
+      check_records(0, 129, "end");
+      if (kills != 0) fail($sformatf("%0d frames killed", kills));
+      end_test();
+    end
+
+    if (want("rx_pair_room")) begin
+      logic        [31:0] base;
+      int unsigned        snd_nxt;
+      int unsigned        rounds;
+      bit                 done;
+      test_name = "rx_pair_room";
+      errors    = 0;
+      // Segments follow each other with the next header two cycles after the
+      // verdict while the record reader stalls for long stretches. The
+      // venue goes back to RCV.NXT after every burst. Each record must come
+      // out once and in order, and no frame may be killed for room.
+      make_stream(1200);
+      base = 32'hFFFF_F000;
+      open(base);
+      snd_nxt = 0;
+      rounds  = 0;
+      done    = 0;
+      fork
+        begin
+          while (!done) begin
+            ordtab_frame_rec_ready = (rnd(3) != 0) ? 1'b0 : 1'b1;
+            repeat (20 + rnd(200)) @(negedge clk);
+          end
+          ordtab_frame_rec_ready = 1'b1;
+        end
+        begin
+          while (int'(rcv_nxt() - base) < stream.size() && rounds < 400) begin
+            int unsigned burst;
+            burst = 1 + rnd(6);
+            for (int unsigned n = 0; n < burst && snd_nxt < stream.size(); n++) begin
+              int unsigned len;
+              len = 1 + rnd(400);
+              if (snd_nxt + len > stream.size()) len = stream.size() - snd_nxt;
+              send(base, snd_nxt, len, rnd(8));
+              snd_nxt += len;
+              // the next header two cycles after the verdict, the closest
+              // the same session may follow
+              step(1);
+            end
+            step(1 + rnd(4));
+            step(4);
+            snd_nxt = rcv_nxt() - base;
+            rounds++;
+          end
+          done = 1;
+        end
+      join
+      step(600);
+      if (int'(rcv_nxt() - base) != stream.size()) begin
+        fail($sformatf("stream not delivered: %0d of %0d bytes", rcv_nxt() - base, stream.size()));
+      end
+      check_records(0, msg_at.size(), "end");
+      if (kills != 0) fail($sformatf("%0d frames killed", kills));
+      if (refused == 0 || room_min > 16) fail("the application FIFO never came near full");
+      $display("  %0d rounds, %0d segments dropped or refused, least room %0d", rounds, refused,
+               room_min);
+      end_test();
+    end
+
+    if (want("rx_pair_reset")) begin
+      logic [31:0] base;
+      int unsigned off;
+      test_name = "rx_pair_reset";
+      errors    = 0;
+      // A reset in the middle of a frame drops it in both units; a reset in
+      // the verdict cycle comes after it, so its records are released.
+      make_stream(40);
+      base = 32'h7000_0000;
+      open(base);
+      send(base, 0, 120, 6);
+      step(30);
+      check_records(0, msgs_below(120), "first segment");
+      send(base, 120, 120, 2, .reset_at(6));
+      step(30);
+      check_records(0, msgs_below(120), "reset during the frame");
+      if (rcv_nxt() != 0) fail("RCV.NXT after the reset");
+      if (kills != 1) fail("the frame was not killed on the stream");
+      // a new connection starts from the idle deframer state
+      got_app = {};
+      off     = msg_at[20];
+      base    = 32'h9000_0000 - 32'(off);
+      open(base + 32'(off));
+      send(base, off, msg_at[25] - off, 6);
+      step(30);
+      check_records(20, 5, "new connection");
+      got_app = {};
+      off     = msg_at[25];
+      send(base, off, msg_at[30] - off, 0, .reset_at(int'((msg_at[30] - off + 7) / 8) + 1));
+      step(30);
+      check_records(25, 5, "reset in the verdict cycle");
+      if (rcv_nxt() != 0) fail("RCV.NXT after the late reset");
+      if (kills != 1) fail("a frame was killed by the late reset");
+      end_test();
+    end
+
+    step(4);
+    $finish;
+  end
+
+endmodule

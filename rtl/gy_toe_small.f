@@ -1,0 +1,2 @@
+-f rtl/gy_rtl.f
+-f rtl/gy_chk.f
