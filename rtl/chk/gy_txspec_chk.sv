@@ -1,0 +1,191 @@
+// =============================================================================
+// gy_txspec_chk.sv : Bound assertions for gy_txspec
+// =============================================================================
+
+module gy_txspec_chk
+  import gy_pkg::*;
+  import gy_txspec_pkg::*;
+#(
+    parameter int unsigned SESSIONS = GY_LARGE_SESSIONS
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input gy_tx_grant_t                  txsched_txspec_grant,
+    input logic                          txspec_txsched_ready,
+    input logic                          txsched_txspec_late_valid,
+    input gy_late_t                      txsched_txspec_late,
+    input logic                          txsched_txspec_go_valid,
+    input gy_go_t                        txsched_txspec_go,
+    input gy_sess_hot_t   [SESSIONS-1:0] session_hot,
+    input gy_sess_t                      txspec_tcprx_rcv_session,
+    input gy_rcv_rsp_t                   tcprx_txspec_rcv,
+    input gy_rtx_stage_t                 rtx_txsched_stage,
+    input logic           [         4:0] txspec_rtx_rd_addr,
+    input logic           [        63:0] rtx_txspec_rd_data,
+    input gy_tx_beat_t                   csr_txspec_host_beat,
+    input logic                          txspec_csr_host_pop,
+    input gy_tpl_wr_t                    csr_tpl_wr,
+    input gy_mtpl_wr_t                   csr_mtpl_wr,
+    input logic                          txspec_mac_start,
+    input gy_tx_beat_t                   txspec_mac_beat,
+    input logic                          mac_txspec_ready,
+    input logic                          mac_txspec_lane4,
+    input gy_ts_t                        time_txsched_tx_ts,
+    input gy_tx_commit_t                 txspec_commit,
+    input gy_rtx_append_t                txspec_rtx_append,
+    // internal
+    input logic                          asm_app_push
+);
+
+  logic unused_chk;
+  assign unused_chk = ^{txsched_txspec_late_valid, txsched_txspec_late, txsched_txspec_go_valid,
+                        txsched_txspec_go, session_hot, txspec_tcprx_rcv_session,
+                        tcprx_txspec_rcv, txspec_rtx_rd_addr, rtx_txspec_rd_data, csr_tpl_wr,
+                        csr_mtpl_wr, mac_txspec_lane4, time_txsched_tx_ts,
+                        txspec_rtx_append.session, txspec_rtx_append.seq,
+                        txspec_rtx_append.data, txspec_commit.port, txspec_commit.seq,
+                        txspec_commit.syn, txspec_commit.fin, txspec_commit.ack_num,
+                        txspec_commit.vseq, txspec_commit.clid, txspec_commit.ts,
+                        csr_txspec_host_beat, txsched_txspec_grant, rtx_txsched_stage,
+                        txspec_mac_beat.data, txspec_commit.session};
+
+  // ---- Frame tracking ---------------------------------------------------------------
+  // A frame is open from its grant to its commit, and its beats run from the
+  // cycle after the grant to its eof beat.
+
+  logic    open_q;
+  logic    beats_q;
+  gy_txk_e kind_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q  <= 1'b0;
+      beats_q <= 1'b0;
+      kind_q  <= GY_TXK_ACK;
+    end else begin
+      if (txsched_txspec_grant.valid) begin
+        open_q <= 1'b1;
+        kind_q <= txsched_txspec_grant.kind;
+      end else if (txspec_commit.valid) begin
+        open_q <= 1'b0;
+      end
+      if (txspec_mac_start) begin
+        beats_q <= 1'b1;
+      end else if (txspec_mac_beat.valid && txspec_mac_beat.eof) begin
+        beats_q <= 1'b0;
+      end
+    end
+  end
+
+  a_grant_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txsched_txspec_grant.valid |-> (txspec_txsched_ready && mac_txspec_ready && !open_q
+                                    && !beats_q));
+
+  a_start_is_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_mac_start == txsched_txspec_grant.valid);
+
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) txspec_commit.valid |-> open_q);
+
+  a_commit_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_commit.valid |-> (txspec_commit.kind == kind_q));
+
+  a_abort_only_orders :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txspec_commit.valid && !txspec_commit.commit) |-> (txspec_commit.kind == GY_TXK_ORDER));
+
+  a_status_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_commit.valid |-> (txspec_commit.commit == (txspec_commit.status == GY_OSTAT_SENT)));
+
+  a_sequenced_orders :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_commit.valid |-> (txspec_commit.sequenced == (txspec_commit.kind == GY_TXK_ORDER)));
+
+  // ---- Beats ------------------------------------------------------------------------------
+
+  a_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_mac_start |=> (txspec_mac_beat.valid && txspec_mac_beat.sof));
+
+  a_sof_only_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_mac_beat.sof |-> (txspec_mac_beat.valid && $past(
+      txspec_mac_start
+  )));
+
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txspec_mac_beat.valid && !txspec_mac_beat.eof) |=> txspec_mac_beat.valid);
+
+  a_beats_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) txspec_mac_beat.valid |-> beats_q);
+
+  a_beat_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_mac_beat.valid |-> ((txspec_mac_beat.bytes != 4'd0) && (txspec_mac_beat.bytes <= 4'd8)
+                               && (txspec_mac_beat.eof || (txspec_mac_beat.bytes == 4'd8))));
+
+  a_kill_orders :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txspec_mac_beat.kill && open_q && (kind_q != GY_TXK_HOST)) |-> (kind_q == GY_TXK_ORDER));
+
+  a_host_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_csr_host_pop |-> (csr_txspec_host_beat.valid
+                             && ((txsched_txspec_grant.valid
+                                  && (txsched_txspec_grant.kind == GY_TXK_HOST))
+                                 || (open_q && (kind_q == GY_TXK_HOST)))));
+
+  // ---- Appends ----------------------------------------------------------------------------
+  // Words owed to the retransmit store grow with every committed new-data
+  // frame and shrink with every append beat, so an aborted frame never
+  // appends and no committed word is lost.
+
+  logic [7:0] owed_q;
+  logic [7:0] owed_add;
+
+  assign owed_add = (txspec_commit.valid && txspec_commit.commit && gy_txk_new_data(
+      txspec_commit.kind
+  )) ? 8'((12'(txspec_commit.len) + 12'd7) >> 3) : 8'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + owed_add - {7'd0, txspec_rtx_append.valid};
+    end
+  end
+
+  a_append_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_rtx_append.valid |-> (owed_q != 8'd0));
+
+  a_append_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txspec_rtx_append.valid |-> ((txspec_rtx_append.bytes != 4'd0)
+                                 && (txspec_rtx_append.bytes <= 4'd8)
+                                 && (txspec_rtx_append.last
+                                     || (txspec_rtx_append.bytes == 4'd8))));
+
+  a_append_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txspec_rtx_append.valid && !txspec_rtx_append.last) |=> (txspec_rtx_append.valid
+                                                              && !txspec_rtx_append.first));
+
+  a_append_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) (txspec_rtx_append.valid && !$past(
+      txspec_rtx_append.valid && !txspec_rtx_append.last
+  )) |-> txspec_rtx_append.first);
+
+  a_push_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) asm_app_push |-> open_q);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind gy_txspec gy_txspec_chk #(.SESSIONS(SESSIONS)) u_txspec_chk (.*);
+`endif
