@@ -1,0 +1,884 @@
+// =============================================================================
+// gy_model.c : Transaction-level reference model of the engine
+// =============================================================================
+
+#include "gy_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define ERR(...) (snprintf(err, GYM_ERR_LEN, __VA_ARGS__), 1)
+
+static int seq_lt(uint32_t a, uint32_t b) { return (int32_t)(a - b) < 0; }
+static int seq_gt(uint32_t a, uint32_t b) { return (int32_t)(a - b) > 0; }
+
+static uint32_t get32(const uint8_t *p) {
+  return ((uint32_t)p[0] << 24) | ((uint32_t)p[1] << 16) | ((uint32_t)p[2] << 8) | p[3];
+}
+
+static uint64_t get64(const uint8_t *p) { return ((uint64_t)get32(p) << 32) | get32(p + 4); }
+
+static void put_be(uint8_t *p, uint64_t v, int n) {
+  int i;
+  for (i = n - 1; i >= 0; i--) {
+    p[i] = (uint8_t)v;
+    v >>= 8;
+  }
+}
+
+// ---- State --------------------------------------------------------------------------
+
+enum { OT_FREE = 0, OT_RESERVED, OT_LIVE };
+enum { KIND_NEW = 0, KIND_CANCEL, KIND_REPLACE };
+
+typedef struct {
+  int      state;
+  int      session;
+  int      kind;
+  uint64_t clid;
+  uint64_t orig;
+  uint32_t leaves;
+  uint32_t vseq;
+} ot_entry_t;
+
+typedef struct {
+  int      session;
+  int      kind;
+  uint64_t clid;
+  uint32_t leaves;
+  uint32_t fill_qty;
+  uint64_t fill_price;
+  int      fields;   // leaves and fill fields are compared
+  uint64_t group;
+} evt_t;
+
+typedef struct {
+  uint8_t  msg[GYM_MSG_MAX];
+  int      len;
+} rec_t;
+
+typedef struct {
+  int      configured;
+  int      port;
+  int      vlan;
+  uint32_t iss;
+  int      throttle_n;
+  uint32_t throttle_w;
+  uint64_t thr_cycle[64];
+  uint64_t thr_clid[64];
+  int      thr_count;
+
+  int      live;
+  uint32_t out_vseq;
+  uint32_t in_vseq;
+  int      undecided;
+  int      und_kind;
+  int      und_tpl;
+  uint64_t und_clid;
+  uint64_t und_orig;
+
+  uint64_t pred_cycle;
+  uint64_t pred_clid;
+  gym_arm_pred_t pred;
+  int      pred_valid;
+
+  uint8_t *stream;
+  uint32_t stream_len;
+  uint32_t stream_cap;
+  uint32_t committed;
+  uint32_t pending;
+  gym_df_t df_commit;
+  gym_df_t df_spec;
+  rec_t   *recs;
+  int      rec_count;
+  int      rec_cap;
+  int      frame_err;
+
+  uint32_t snd_una;
+  uint32_t snd_nxt_max;
+  uint32_t right_edge;
+  uint32_t cur_right;
+  int      tcp_open;
+} sess_t;
+
+typedef struct {
+  int      open;
+  int      session;
+  int      drained;
+  int      err_flag_seen;
+  int      err_model;
+  uint32_t bytes;
+  int      bad;
+  char     bad_text[200];
+} seg_t;
+
+static struct {
+  int        small;
+  int        sessions;
+  int        ports;
+  int        orders;
+  uint8_t    tpl[GYM_TEMPLATES][256];
+  int        tpl_len[GYM_TEMPLATES];
+  sess_t     s[GYM_SESSIONS];
+  seg_t      seg[GYM_PORTS];
+  ot_entry_t *ot;
+  int        ot_cap;
+  evt_t     *evt;
+  int        evt_count;
+  int        evt_cap;
+  uint64_t   group;
+  int        port_wait[GYM_PORTS];
+  uint32_t   off_ns[GYM_PORTS][2];
+  uint32_t   off_frac[GYM_PORTS][2];
+} m;
+
+// ---- Timestamps ---------------------------------------------------------------------
+
+void gym_ts_add(const gym_ts_t *a, uint32_t ns, uint32_t frac, gym_ts_t *out) {
+  uint64_t f = (uint64_t)a->frac + frac;
+  uint64_t n = (uint64_t)a->ns + ns + (f >> 16);
+  out->frac = (uint32_t)(f & 0xFFFF);
+  out->sec = a->sec;
+  while (n >= 1000000000ull) {
+    n -= 1000000000ull;
+    out->sec++;
+  }
+  out->ns = (uint32_t)n;
+  out->sec &= 0xFFFFFFFFFFFFull;
+}
+
+// Lane table of the specification, timestamps section
+void gym_ts_frame(const gym_ts_t *at_start, int lane4, int port, int tx, gym_ts_t *out) {
+  gym_ts_t t;
+  gym_ts_add(at_start, lane4 ? 1 : 0, lane4 ? 18350 : 0, &t);
+  gym_ts_add(&t, m.off_ns[port][tx], m.off_frac[port][tx], out);
+}
+
+int gym_ts_equal(const gym_ts_t *a, const gym_ts_t *b) {
+  return a->sec == b->sec && a->ns == b->ns && a->frac == b->frac;
+}
+
+// ---- Venue messages -----------------------------------------------------------------
+
+int gym_msg_total_len(uint8_t type, int inbound) {
+  if (inbound) {
+    switch (type) {
+      case GYM_MSG_LOGIN_ACCEPT: return 7;
+      case GYM_MSG_LOGIN_REJECT: return 4;
+      case GYM_MSG_LOGOUT:       return 3;
+      case GYM_MSG_HEARTBEAT:    return 3;
+      case GYM_MSG_ACK:          return 16;
+      case GYM_MSG_FILL:         return 35;
+      case GYM_MSG_REJECT:       return 12;
+      case GYM_MSG_CANCEL_ACK:   return 19;
+      case GYM_MSG_BULLETIN:     return 512;
+      default:                   return -1;
+    }
+  }
+  switch (type) {
+    case GYM_MSG_LOGIN:     return 15;
+    case GYM_MSG_LOGOUT:    return 3;
+    case GYM_MSG_HEARTBEAT: return 3;
+    case GYM_MSG_NEW_ORDER: return 41;
+    case GYM_MSG_CANCEL:    return 19;
+    case GYM_MSG_REPLACE:   return 31;
+    default:                return -1;
+  }
+}
+
+int gym_msg_sequenced(uint8_t type) {
+  switch (type) {
+    case GYM_MSG_NEW_ORDER:
+    case GYM_MSG_CANCEL:
+    case GYM_MSG_REPLACE:
+    case GYM_MSG_ACK:
+    case GYM_MSG_FILL:
+    case GYM_MSG_REJECT:
+    case GYM_MSG_CANCEL_ACK:
+    case GYM_MSG_BULLETIN:   return 1;
+    default:                 return 0;
+  }
+}
+
+// The engine overwrites the IDs and late fields at the offsets of the
+// template's type and keeps every other template byte.
+int gym_order_msg(int tpl, uint64_t clid, uint64_t orig, uint64_t price, uint32_t qty,
+                  uint8_t *out) {
+  int len = m.tpl_len[tpl];
+  uint8_t type;
+  memcpy(out, m.tpl[tpl], len);
+  if (len < 3) return len;
+  type = out[2];
+  if (len >= 11) put_be(out + 3, clid, 8);
+  if (type == GYM_MSG_NEW_ORDER && len >= 41) {
+    put_be(out + 29, price, 8);
+    put_be(out + 37, qty, 4);
+  } else if (type == GYM_MSG_CANCEL && len >= 19) {
+    put_be(out + 11, orig, 8);
+  } else if (type == GYM_MSG_REPLACE && len >= 31) {
+    put_be(out + 11, orig, 8);
+    put_be(out + 19, price, 8);
+    put_be(out + 27, qty, 4);
+  }
+  return len;
+}
+
+// ---- Deframer -----------------------------------------------------------------------
+
+int gym_df_byte(gym_df_t *d, uint8_t byte, uint8_t *end_type) {
+  int flags = 0;
+  int total;
+
+  if (d->err) return 0;
+  if (d->hdr == 0) {
+    flags |= GYM_DF_START;
+    d->msg_len = 0;
+    d->len = (uint16_t)(byte << 8);
+    d->hdr = 1;
+  } else if (d->hdr == 1) {
+    d->len |= byte;
+    d->hdr = 2;
+  } else if (d->hdr == 2) {
+    d->type = byte;
+    d->hdr = 3;
+    total = gym_msg_total_len(byte, 1);
+    if (total < 0 || total != d->len + 2) {
+      d->err = 1;
+      d->msg[d->msg_len++] = byte;
+      return flags | GYM_DF_ERR;
+    }
+    d->remaining = (uint32_t)d->len - 1;
+  } else {
+    d->remaining--;
+  }
+  if (d->msg_len < GYM_MSG_MAX) d->msg[d->msg_len++] = byte;
+  if (d->hdr == 3 && d->remaining == 0) {
+    flags |= GYM_DF_END;
+    *end_type = d->type;
+    d->hdr = 0;
+  }
+  return flags;
+}
+
+// ---- Order table --------------------------------------------------------------------
+
+static ot_entry_t *ot_find(uint64_t clid, int live_only) {
+  int i;
+  for (i = 0; i < m.ot_cap; i++) {
+    if (m.ot[i].state == OT_FREE || m.ot[i].clid != clid) continue;
+    if (live_only && m.ot[i].state != OT_LIVE) continue;
+    return &m.ot[i];
+  }
+  return NULL;
+}
+
+static ot_entry_t *ot_alloc(void) {
+  int i;
+  for (i = 0; i < m.ot_cap; i++)
+    if (m.ot[i].state == OT_FREE) return &m.ot[i];
+  return NULL;
+}
+
+static int ot_used(void) {
+  int i, n = 0;
+  for (i = 0; i < m.ot_cap; i++) n += m.ot[i].state != OT_FREE;
+  return n;
+}
+
+static void evt_push(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_qty,
+                     uint64_t fill_price, int fields) {
+  evt_t *e;
+  if (m.evt_count == m.evt_cap) {
+    m.evt_cap = m.evt_cap ? m.evt_cap * 2 : 256;
+    m.evt = realloc(m.evt, sizeof(evt_t) * m.evt_cap);
+  }
+  e = &m.evt[m.evt_count++];
+  e->session = s;
+  e->kind = kind;
+  e->clid = clid;
+  e->leaves = leaves;
+  e->fill_qty = fill_qty;
+  e->fill_price = fill_price;
+  e->fields = fields;
+  e->group = m.group;
+}
+
+static void ot_record(int s, const uint8_t *msg, int len) {
+  uint8_t type = msg[2];
+  uint64_t clid;
+  uint32_t leaves, qty;
+  uint64_t price;
+  ot_entry_t *e, *o;
+  int i;
+
+  m.group++;
+  if (gym_msg_sequenced(type)) m.s[s].in_vseq++;
+  if (type == GYM_MSG_LOGIN_ACCEPT && len >= 7) {
+    uint32_t next = get32(msg + 3);
+    for (i = 0; i < m.ot_cap; i++) {
+      e = &m.ot[i];
+      if (e->state != OT_LIVE || e->session != s) continue;
+      if (!seq_lt(e->vseq, next)) {
+        evt_push(s, GYM_OEVT_LOST, e->clid, 0, 0, 0, 0);
+        e->state = OT_FREE;
+      }
+    }
+    m.s[s].out_vseq = next;
+    return;
+  }
+  if (len < 11) return;
+  clid = get64(msg + 3);
+  e = ot_find(clid, 1);
+  switch (type) {
+    case GYM_MSG_ACK:
+      leaves = get32(msg + 11);
+      if (!e) {
+        evt_push(s, GYM_OEVT_UNKNOWN_ID, clid, 0, 0, 0, 0);
+        break;
+      }
+      evt_push(s, GYM_OEVT_ACK, clid, leaves, 0, 0, 1);
+      e->leaves = leaves;
+      if (e->kind == KIND_REPLACE) {
+        o = ot_find(e->orig, 1);
+        if (o) {
+          evt_push(s, GYM_OEVT_REPLACED, o->clid, 0, 0, 0, 0);
+          o->state = OT_FREE;
+        }
+      }
+      break;
+    case GYM_MSG_FILL:
+      qty = get32(msg + 11);
+      price = get64(msg + 15);
+      leaves = get32(msg + 23);
+      if (!e) {
+        evt_push(s, GYM_OEVT_UNKNOWN_ID, clid, 0, 0, 0, 0);
+        break;
+      }
+      // A fill larger than the leaves held is an overfill. The specification
+      // does not say which fields the overfill event carries.
+      if (qty > e->leaves) {
+        evt_push(s, GYM_OEVT_OVERFILL, clid, 0, 0, 0, 0);
+      } else {
+        evt_push(s, GYM_OEVT_FILL, clid, leaves, qty, price, 1);
+      }
+      e->leaves = leaves;
+      if (leaves == 0) e->state = OT_FREE;
+      break;
+    case GYM_MSG_REJECT:
+      if (!e) {
+        evt_push(s, GYM_OEVT_UNKNOWN_ID, clid, 0, 0, 0, 0);
+        break;
+      }
+      evt_push(s, GYM_OEVT_REJECT, clid, 0, 0, 0, 0);
+      if (msg[11] < 0x80) e->state = OT_FREE;
+      break;
+    case GYM_MSG_CANCEL_ACK:
+      leaves = get32(msg + 11);
+      if (!e) {
+        evt_push(s, GYM_OEVT_UNKNOWN_ID, clid, 0, 0, 0, 0);
+        break;
+      }
+      evt_push(s, GYM_OEVT_CANCEL_ACK, clid, leaves, 0, 0, 1);
+      e->state = OT_FREE;
+      break;
+    default:
+      break;
+  }
+}
+
+int gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_qty,
+                uint64_t fill_price, char *err) {
+  int i, first = -1;
+  uint64_t group = 0;
+  evt_t *e;
+
+  for (i = 0; i < m.evt_count; i++) {
+    if (m.evt[i].session != s) continue;
+    if (first < 0) {
+      first = i;
+      group = m.evt[i].group;
+    }
+    if (m.evt[i].group != group) break;
+    if (m.evt[i].kind == kind && m.evt[i].clid == clid) {
+      e = &m.evt[i];
+      if (e->fields && (e->leaves != leaves || (kind == GYM_OEVT_FILL &&
+                        (e->fill_qty != fill_qty || e->fill_price != fill_price)))) {
+        (void)ERR("order event session %d kind %d clid %llu: leaves %u fill %u@%llu, model "
+            "leaves %u fill %u@%llu", s, kind, (unsigned long long)clid, leaves, fill_qty,
+            (unsigned long long)fill_price, e->leaves, e->fill_qty,
+            (unsigned long long)e->fill_price);
+        memmove(&m.evt[i], &m.evt[i + 1], sizeof(evt_t) * (m.evt_count - i - 1));
+        m.evt_count--;
+        return 1;
+      }
+      memmove(&m.evt[i], &m.evt[i + 1], sizeof(evt_t) * (m.evt_count - i - 1));
+      m.evt_count--;
+      return 0;
+    }
+  }
+  if (first < 0)
+    return ERR("unexpected order event session %d kind %d clid %llu", s, kind,
+               (unsigned long long)clid);
+  return ERR("order event session %d kind %d clid %llu, model expects kind %d clid %llu", s,
+             kind, (unsigned long long)clid, m.evt[first].kind,
+             (unsigned long long)m.evt[first].clid);
+}
+
+int gym_evt_pending(void) { return m.evt_count; }
+
+void gym_evt_dump(char *out, int len) {
+  int i, n = 0;
+  out[0] = 0;
+  for (i = 0; i < m.evt_count && n < len - 64; i++)
+    n += snprintf(out + n, len - n, "[s%d k%d clid %llu] ", m.evt[i].session, m.evt[i].kind,
+                  (unsigned long long)m.evt[i].clid);
+}
+
+// ---- Configuration --------------------------------------------------------------------
+
+static void sess_clear_stream(sess_t *s) {
+  s->stream_len = 0;
+  s->committed = 0;
+  s->pending = 0;
+  memset(&s->df_commit, 0, sizeof(gym_df_t));
+  memset(&s->df_spec, 0, sizeof(gym_df_t));
+  s->rec_count = 0;
+  s->frame_err = 0;
+}
+
+void gym_init(int small) {
+  int i;
+  for (i = 0; i < GYM_SESSIONS; i++) {
+    free(m.s[i].stream);
+    free(m.s[i].recs);
+  }
+  free(m.ot);
+  free(m.evt);
+  memset(&m, 0, sizeof(m));
+  m.small = small;
+  m.sessions = small ? 8 : 64;
+  m.ports = small ? 1 : 2;
+  m.orders = small ? 512 : 4096;
+  m.ot_cap = m.orders;
+  m.ot = calloc(m.ot_cap, sizeof(ot_entry_t));
+}
+
+// Engine reset: sessions, streams, order table and offsets clear, templates
+// are kept by the testbench and written again.
+void gym_reset(void) {
+  int i;
+  for (i = 0; i < GYM_SESSIONS; i++) {
+    sess_clear_stream(&m.s[i]);
+    m.s[i].configured = 0;
+    m.s[i].live = 0;
+    m.s[i].undecided = 0;
+    m.s[i].thr_count = 0;
+    m.s[i].tcp_open = 0;
+    m.s[i].in_vseq = 0;
+    m.s[i].out_vseq = 1;
+  }
+  memset(m.seg, 0, sizeof(m.seg));
+  memset(m.ot, 0, sizeof(ot_entry_t) * m.ot_cap);
+  m.evt_count = 0;
+  memset(m.port_wait, 0, sizeof(m.port_wait));
+  memset(m.off_ns, 0, sizeof(m.off_ns));
+  memset(m.off_frac, 0, sizeof(m.off_frac));
+}
+
+int gym_sessions(void) { return m.sessions; }
+int gym_ports(void) { return m.ports; }
+int gym_orders(void) { return m.orders; }
+
+void gym_set_template(int tpl, const uint8_t *bytes, int len) {
+  if (len > 256) len = 256;
+  memcpy(m.tpl[tpl], bytes, len);
+  m.tpl_len[tpl] = len;
+}
+
+void gym_set_session(int s, int port, int vlan, uint32_t iss, int throttle_n,
+                     uint32_t throttle_w) {
+  m.s[s].configured = 1;
+  m.s[s].port = port;
+  m.s[s].vlan = vlan;
+  m.s[s].iss = iss;
+  m.s[s].throttle_n = throttle_n;
+  m.s[s].throttle_w = throttle_w;
+}
+
+void gym_set_time_offset(int port, int tx, uint32_t ns, uint32_t frac) {
+  m.off_ns[port][tx] = ns;
+  m.off_frac[port][tx] = frac;
+}
+
+void gym_conn_open(int s) {
+  sess_clear_stream(&m.s[s]);
+  m.s[s].out_vseq = 1;
+  m.s[s].live = 0;
+}
+
+void gym_conn_close(int s) { m.s[s].live = 0; }
+
+void gym_venue_append(int s, const uint8_t *bytes, int n) {
+  sess_t *ss = &m.s[s];
+  if (ss->stream_len + n > ss->stream_cap) {
+    ss->stream_cap = (ss->stream_len + n) * 2 + 4096;
+    ss->stream = realloc(ss->stream, ss->stream_cap);
+  }
+  memcpy(ss->stream + ss->stream_len, bytes, n);
+  ss->stream_len += n;
+}
+
+void gym_set_live(int s, int live) { m.s[s].live = live; }
+
+uint32_t gym_committed(int s) { return m.s[s].committed; }
+uint32_t gym_venue_len(int s) { return m.s[s].stream_len; }
+uint32_t gym_in_vseq(int s) { return m.s[s].in_vseq; }
+uint32_t gym_out_vseq(int s) { return m.s[s].out_vseq; }
+int gym_frame_err_seen(int s) { return m.s[s].frame_err; }
+
+// ---- Decoded-stream check -----------------------------------------------------------
+
+static void rec_push(sess_t *s, const gym_df_t *d) {
+  if (s->rec_count == s->rec_cap) {
+    s->rec_cap = s->rec_cap ? s->rec_cap * 2 : 64;
+    s->recs = realloc(s->recs, sizeof(rec_t) * s->rec_cap);
+  }
+  memcpy(s->recs[s->rec_count].msg, d->msg, d->msg_len);
+  s->recs[s->rec_count].len = d->msg_len;
+  s->rec_count++;
+}
+
+int gym_dec(int port, const gym_dec_t *t, char *err) {
+  seg_t *g = &m.seg[port];
+  sess_t *s;
+  int lane, n_end = 0, flags, i;
+  uint8_t types[8], type;
+
+  if (t->session < 0 || t->session >= m.sessions) return ERR("session %d out of range", t->session);
+  if (!g->open) {
+    if (!t->seg_first) return ERR("transfer outside a segment without seg_first");
+    g->open = 1;
+    g->session = t->session;
+    g->drained = t->drained;
+    g->err_flag_seen = 0;
+    g->err_model = 0;
+    g->bytes = 0;
+    g->bad = 0;
+  } else if (t->seg_first) {
+    return ERR("seg_first inside an open segment of session %d", g->session);
+  }
+  if (t->session != g->session)
+    return ERR("session changed from %d to %d inside a segment", g->session, t->session);
+  s = &m.s[g->session];
+  if (t->frame_err) g->err_flag_seen = 1;
+
+  // payload bytes in lane order
+  for (lane = 0; lane < 8; lane++) {
+    int kept = (t->keep >> lane) & 1;
+    int st = (t->msg_start >> lane) & 1;
+    int en = (t->msg_end >> lane) & 1;
+    uint32_t off;
+    if (!kept) {
+      if (st || en) return ERR("message mark on empty lane %d", lane);
+      continue;
+    }
+    off = s->committed + s->pending;
+    if (off >= s->stream_len)
+      return ERR("session %d byte at stream offset %u beyond the %u bytes the venue sent",
+                 g->session, off, s->stream_len);
+    // A wrong byte is allowed only in a segment that is then killed, so the
+    // first one is kept and the marks after it are not compared.
+    if (t->data[lane] != s->stream[off] && !g->bad) {
+      g->bad = 1;
+      snprintf(g->bad_text, sizeof(g->bad_text),
+               "session %d stream offset %u lane %d: byte %02x, venue sent %02x", g->session,
+               off, lane, t->data[lane], s->stream[off]);
+    }
+    flags = gym_df_byte(&s->df_spec, s->stream[off], &type);
+    if (flags & GYM_DF_ERR) g->err_model = 1;
+    if (!g->bad && (!s->df_spec.err || (flags & GYM_DF_ERR))) {
+      if (((flags & GYM_DF_START) != 0) != st)
+        return ERR("session %d stream offset %u lane %d: msg_start %d, model %d", g->session,
+                   off, lane, st, (flags & GYM_DF_START) != 0);
+      if (((flags & GYM_DF_END) != 0) != en)
+        return ERR("session %d stream offset %u lane %d: msg_end %d, model %d", g->session, off,
+                   lane, en, (flags & GYM_DF_END) != 0);
+    }
+    if (flags & GYM_DF_END) {
+      types[n_end++] = type;
+      if (type != GYM_MSG_HEARTBEAT) rec_push(s, &s->df_spec);
+    }
+    s->pending++;
+    g->bytes++;
+  }
+  if (n_end > 3 && !g->bad) return ERR("%d message ends in one transfer", n_end);
+  for (i = 0; i < n_end && !g->bad; i++)
+    if (t->end_type[i] != types[i])
+      return ERR("session %d end_type[%d] %02x, model %02x", g->session, i, t->end_type[i],
+                 types[i]);
+
+  if (!t->last) {
+    if (t->commit || t->kill) return ERR("commit or kill without tlast");
+    return 0;
+  }
+  g->open = 0;
+  if (t->commit == t->kill) return ERR("tlast with commit %d and kill %d", t->commit, t->kill);
+  if (g->bad && t->commit) {
+    s->df_spec = s->df_commit;
+    s->pending = 0;
+    s->rec_count = 0;
+    return ERR("committed segment with a wrong byte: %s", g->bad_text);
+  }
+  if (g->err_model != g->err_flag_seen && !g->bad)
+    return ERR("session %d segment frame_err %d, model %d", g->session, g->err_flag_seen,
+               g->err_model);
+  if (t->commit) {
+    s->committed += s->pending;
+    s->df_commit = s->df_spec;
+    if (g->err_model) s->frame_err = 1;
+    for (i = 0; i < s->rec_count; i++) ot_record(g->session, s->recs[i].msg, s->recs[i].len);
+  } else {
+    s->df_spec = s->df_commit;
+  }
+  s->pending = 0;
+  s->rec_count = 0;
+  return 0;
+}
+
+// ---- Orders -------------------------------------------------------------------------
+
+static int tpl_kind(int tpl) {
+  if (m.tpl_len[tpl] < 3) return -1;
+  switch (m.tpl[tpl][2]) {
+    case GYM_MSG_NEW_ORDER: return KIND_NEW;
+    case GYM_MSG_CANCEL:    return KIND_CANCEL;
+    case GYM_MSG_REPLACE:   return KIND_REPLACE;
+    default:                return -1;
+  }
+}
+
+static int throttle_count(sess_t *s, uint64_t cycle) {
+  int i, n = 0;
+  for (i = 0; i < s->thr_count; i++)
+    if (cycle - s->thr_cycle[i] < s->throttle_w) n++;
+  return n;
+}
+
+static void throttle_prune(sess_t *s, uint64_t cycle) {
+  int i, j = 0;
+  for (i = 0; i < s->thr_count; i++) {
+    if (cycle - s->thr_cycle[i] < s->throttle_w || s->thr_count - i <= 16) {
+      s->thr_cycle[j] = s->thr_cycle[i];
+      s->thr_clid[j] = s->thr_clid[i];
+      j++;
+    }
+  }
+  s->thr_count = j;
+}
+
+// The throttle window is counted in arm cycles: an admission in cycle a is
+// inside the last W cycles of an arm in cycle b when b - a < W.
+static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t orig,
+                        gym_arm_pred_t *pred);
+
+// The prediction is made at the arm handshake and kept, because the state
+// can move on before the refusal cycle.
+void gym_arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t orig,
+                     gym_arm_pred_t *pred) {
+  sess_t *s = &m.s[si];
+  arm_predict(cycle, si, tpl, clid, orig, pred);
+  s->pred = *pred;
+  s->pred_cycle = cycle;
+  s->pred_clid = clid;
+  s->pred_valid = 1;
+}
+
+static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t orig,
+                        gym_arm_pred_t *pred) {
+  sess_t *s = &m.s[si];
+  int kind = tpl_kind(tpl);
+  uint32_t len = m.tpl_len[tpl];
+  uint32_t inflight = s->snd_nxt_max - s->snd_una;
+  uint32_t wnd = seq_gt(s->cur_right, s->snd_una) ? s->cur_right - s->snd_una : 0;
+  uint32_t limit = wnd < GYM_RING_LIMIT ? wnd : GYM_RING_LIMIT;
+  ot_entry_t *o;
+
+  pred->cause = GYM_REFUSE_NONE;
+  pred->alt_cause = -1;
+  if (!s->live) {
+    pred->cause = GYM_REFUSE_SESSION;
+    return;
+  }
+  if (kind < 0) {
+    pred->cause = GYM_REFUSE_TEMPLATE;
+    return;
+  }
+  if (m.port_wait[s->port]) {
+    pred->cause = GYM_REFUSE_PORT_BUSY;
+    return;
+  }
+  if (s->undecided) {
+    pred->cause = GYM_REFUSE_UNDECIDED;
+    return;
+  }
+  if (inflight + len > limit) {
+    pred->cause = GYM_REFUSE_SEND_LIMIT;
+    return;
+  }
+  // cwnd is not visible at the ports. It is taken to be at least one
+  // full-sized segment, so only an arm with data in flight may see it.
+  if (inflight > 0) pred->alt_cause = GYM_REFUSE_SEND_LIMIT;
+  if (s->throttle_n && throttle_count(s, cycle) >= s->throttle_n) {
+    pred->cause = GYM_REFUSE_THROTTLE;
+    return;
+  }
+  if (kind != KIND_CANCEL && ot_find(clid, 0)) {
+    pred->cause = GYM_REFUSE_DUP_ID;
+    return;
+  }
+  if (kind != KIND_NEW) {
+    o = ot_find(orig, 0);
+    if (!o) {
+      pred->cause = GYM_REFUSE_UNKNOWN_ORIG;
+      return;
+    }
+  }
+  // The set mapping of the order table is not specified, so a full set can
+  // refuse any arm that needs a way once a few entries are in use.
+  if (kind != KIND_CANCEL && ot_used() >= 4 && pred->alt_cause < 0)
+    pred->alt_cause = GYM_REFUSE_SET_FULL;
+}
+
+int gym_arm_result(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t orig, int cause,
+                   char *err) {
+  sess_t *s = &m.s[si];
+  gym_arm_pred_t p;
+  ot_entry_t *e;
+  int kind = tpl_kind(tpl);
+
+  if (s->pred_valid && s->pred_cycle == cycle && s->pred_clid == clid) p = s->pred;
+  else arm_predict(cycle, si, tpl, clid, orig, &p);
+  s->pred_valid = 0;
+  if (cause != p.cause && cause != p.alt_cause)
+    return ERR("arm session %d clid %llu: cause %d, model %d", si, (unsigned long long)clid,
+               cause, p.cause);
+  if (cause != GYM_REFUSE_NONE) return 0;
+
+  throttle_prune(s, cycle);
+  if (s->thr_count < 64) {
+    s->thr_cycle[s->thr_count] = cycle;
+    s->thr_clid[s->thr_count] = clid;
+    s->thr_count++;
+  }
+  s->undecided = 1;
+  s->und_kind = kind;
+  s->und_tpl = tpl;
+  s->und_clid = clid;
+  s->und_orig = orig;
+  m.port_wait[s->port] = 1;
+  if (kind != KIND_CANCEL) {
+    e = ot_alloc();
+    if (!e) return ERR("model order table full");
+    e->state = OT_RESERVED;
+    e->session = si;
+    e->kind = kind;
+    e->clid = clid;
+    e->orig = orig;
+    e->leaves = 0;
+  }
+  return 0;
+}
+
+void gym_order_started(int si) { m.port_wait[m.s[si].port] = 0; }
+int gym_port_waiting(int port) { return m.port_wait[port]; }
+int gym_undecided(int si) { return m.s[si].undecided; }
+
+int gym_order_status(int si, int status, uint64_t clid, uint32_t vseq, uint32_t qty,
+                     char *err) {
+  sess_t *s = &m.s[si];
+  ot_entry_t *e = NULL;
+  int i, j;
+
+  if (!s->undecided) return ERR("status for session %d without an undecided order", si);
+  if (clid != s->und_clid)
+    return ERR("status session %d clid %llu, model %llu", si, (unsigned long long)clid,
+               (unsigned long long)s->und_clid);
+  s->undecided = 0;
+  m.port_wait[s->port] = 0;
+  if (s->und_kind != KIND_CANCEL) e = ot_find(clid, 0);
+  if (status == GYM_OSTAT_SENT) {
+    if (vseq != s->out_vseq)
+      return ERR("status session %d clid %llu vseq %u, model %u", si, (unsigned long long)clid,
+                 vseq, s->out_vseq);
+    s->out_vseq++;
+    if (e) {
+      e->state = OT_LIVE;
+      e->leaves = qty;
+      e->vseq = vseq;
+    }
+    return 0;
+  }
+  if (e && e->state == OT_RESERVED) e->state = OT_FREE;
+  for (i = 0, j = 0; i < s->thr_count; i++) {
+    if (s->thr_clid[i] == clid) continue;
+    s->thr_cycle[j] = s->thr_cycle[i];
+    s->thr_clid[j] = s->thr_clid[i];
+    j++;
+  }
+  s->thr_count = j;
+  return 0;
+}
+
+// ---- TCP ----------------------------------------------------------------------------
+
+void gym_tcp_open(int si, uint32_t iss) {
+  sess_t *s = &m.s[si];
+  s->tcp_open = 1;
+  s->snd_una = iss;
+  s->snd_nxt_max = iss + 1;
+  s->right_edge = iss + 1;
+  s->cur_right = iss + 1;
+}
+
+void gym_tcp_peer_ack(int si, uint32_t ack, uint32_t right_edge) {
+  sess_t *s = &m.s[si];
+  if (seq_gt(ack, s->snd_una)) s->snd_una = ack;
+  if (seq_gt(right_edge, s->right_edge)) s->right_edge = right_edge;
+  s->cur_right = right_edge;
+}
+
+// Segments that carry new data must end inside the send limit. The engine's
+// SND.UNA can lag the peer's last ACK, so the peer's ACK gives an upper bound
+// on the limit, and cwnd, which is not visible, can only lower it.
+int gym_tcp_engine_seg(int si, uint32_t seq, uint32_t len, int syn, int fin, int rst,
+                       char *err) {
+  sess_t *s = &m.s[si];
+  uint32_t end = seq + len;
+  uint32_t ring_edge = s->snd_una + GYM_RING_LIMIT;
+
+  if (!s->tcp_open || syn || rst || len == 0) {
+    if (fin && seq_gt(end + 1, s->snd_nxt_max)) s->snd_nxt_max = end + 1;
+    return 0;
+  }
+  if (seq_gt(end, s->snd_nxt_max)) {
+    int probe = len == 1 && s->right_edge == s->snd_una;
+    if (!probe && seq_gt(end, s->right_edge))
+      return ERR("session %d segment [%u,%u) beyond the peer window edge %u", si, seq, end,
+                 s->right_edge);
+    if (!probe && seq_gt(end, ring_edge))
+      return ERR("session %d segment [%u,%u) beyond SND.UNA %u + %u", si, seq, end, s->snd_una,
+                 GYM_RING_LIMIT);
+    s->snd_nxt_max = end;
+  }
+  if (fin && seq_gt(end + 1, s->snd_nxt_max)) s->snd_nxt_max = end + 1;
+  return 0;
+}
+
+void gym_tcp_state(int si, uint32_t *una, uint32_t *nxt, uint32_t *limit) {
+  sess_t *s = &m.s[si];
+  uint32_t wnd = s->right_edge - s->snd_una;
+  *una = s->snd_una;
+  *nxt = s->snd_nxt_max;
+  *limit = s->snd_una + (wnd < GYM_RING_LIMIT ? wnd : GYM_RING_LIMIT);
+}

@@ -1,0 +1,180 @@
+// =============================================================================
+// gy_model.h : Transaction-level reference model of the engine
+// =============================================================================
+
+#ifndef GY_MODEL_H
+#define GY_MODEL_H
+
+#include <stdint.h>
+
+#define GYM_SESSIONS     64
+#define GYM_PORTS        2
+#define GYM_TEMPLATES    16
+#define GYM_MSG_MAX      512
+#define GYM_RING_LIMIT   4064
+#define GYM_ERR_LEN      512
+
+// ---- Codes of the specification -------------------------------------------------
+
+enum {
+  GYM_REFUSE_NONE = 0,
+  GYM_REFUSE_SESSION,
+  GYM_REFUSE_TEMPLATE,
+  GYM_REFUSE_PORT_BUSY,
+  GYM_REFUSE_UNDECIDED,
+  GYM_REFUSE_SEND_LIMIT,
+  GYM_REFUSE_THROTTLE,
+  GYM_REFUSE_DUP_ID,
+  GYM_REFUSE_UNKNOWN_ORIG,
+  GYM_REFUSE_SET_FULL
+};
+
+enum {
+  GYM_OSTAT_SENT = 0,
+  GYM_OSTAT_ABORT_STRATEGY,
+  GYM_OSTAT_ABORT_LATE,
+  GYM_OSTAT_ABORT_GO,
+  GYM_OSTAT_ABORT_SEND_LIMIT,
+  GYM_OSTAT_ABORT_SESSION
+};
+
+// Event kinds follow the order-event enumeration of the shared package
+enum {
+  GYM_OEVT_ACK = 0,
+  GYM_OEVT_FILL,
+  GYM_OEVT_REJECT,
+  GYM_OEVT_CANCEL_ACK,
+  GYM_OEVT_REPLACED,
+  GYM_OEVT_LOST,
+  GYM_OEVT_OVERFILL,
+  GYM_OEVT_UNKNOWN_ID
+};
+
+enum {
+  GYM_MSG_LOGIN        = 0x4C,
+  GYM_MSG_LOGOUT       = 0x4F,
+  GYM_MSG_HEARTBEAT    = 0x48,
+  GYM_MSG_NEW_ORDER    = 0x4E,
+  GYM_MSG_CANCEL       = 0x58,
+  GYM_MSG_REPLACE      = 0x52,
+  GYM_MSG_LOGIN_ACCEPT = 0x41,
+  GYM_MSG_LOGIN_REJECT = 0x4A,
+  GYM_MSG_ACK          = 0x4B,
+  GYM_MSG_FILL         = 0x46,
+  GYM_MSG_REJECT       = 0x55,
+  GYM_MSG_CANCEL_ACK   = 0x43,
+  GYM_MSG_BULLETIN     = 0x42
+};
+
+// ---- Timestamps ---------------------------------------------------------------------
+
+typedef struct {
+  uint64_t sec;
+  uint32_t ns;
+  uint32_t frac;
+} gym_ts_t;
+
+void gym_ts_add(const gym_ts_t *a, uint32_t ns, uint32_t frac, gym_ts_t *out);
+void gym_ts_frame(const gym_ts_t *at_start, int lane4, int port, int tx, gym_ts_t *out);
+int  gym_ts_equal(const gym_ts_t *a, const gym_ts_t *b);
+
+// ---- Venue messages -----------------------------------------------------------------
+
+int  gym_msg_total_len(uint8_t type, int inbound);
+int  gym_msg_sequenced(uint8_t type);
+int  gym_order_msg(int tpl, uint64_t clid, uint64_t orig, uint64_t price, uint32_t qty,
+                   uint8_t *out);
+
+// ---- Deframer -----------------------------------------------------------------------
+
+typedef struct {
+  int      hdr;
+  uint16_t len;
+  uint8_t  type;
+  uint32_t remaining;
+  int      msg_len;
+  uint8_t  msg[GYM_MSG_MAX];
+  int      err;
+} gym_df_t;
+
+#define GYM_DF_START 1
+#define GYM_DF_END   2
+#define GYM_DF_ERR   4
+
+int gym_df_byte(gym_df_t *d, uint8_t byte, uint8_t *end_type);
+
+// ---- Decoded stream -----------------------------------------------------------------
+
+typedef struct {
+  int      session;
+  int      seg_first;
+  int      last;
+  int      commit;
+  int      kill;
+  int      drained;
+  int      frame_err;
+  uint8_t  keep;
+  uint8_t  msg_start;
+  uint8_t  msg_end;
+  uint8_t  end_type[3];
+  uint8_t  data[8];
+} gym_dec_t;
+
+// ---- Configuration and state ----------------------------------------------------------
+
+void gym_init(int small);
+void gym_reset(void);
+int  gym_sessions(void);
+int  gym_ports(void);
+int  gym_orders(void);
+void gym_set_template(int tpl, const uint8_t *bytes, int len);
+void gym_set_session(int s, int port, int vlan, uint32_t iss, int throttle_n,
+                     uint32_t throttle_w);
+void gym_set_time_offset(int port, int tx, uint32_t ns, uint32_t frac);
+
+void gym_conn_open(int s);
+void gym_conn_close(int s);
+void gym_venue_append(int s, const uint8_t *bytes, int n);
+void gym_set_live(int s, int live);
+
+// ---- Decoded-stream check -----------------------------------------------------------
+
+int  gym_dec(int port, const gym_dec_t *t, char *err);
+uint32_t gym_committed(int s);
+uint32_t gym_venue_len(int s);
+uint32_t gym_in_vseq(int s);
+uint32_t gym_out_vseq(int s);
+int  gym_frame_err_seen(int s);
+
+// ---- Orders -------------------------------------------------------------------------
+
+// alt_cause is a second cause the ports may show, or -1
+typedef struct {
+  int      cause;
+  int      alt_cause;
+} gym_arm_pred_t;
+
+void gym_arm_predict(uint64_t cycle, int s, int tpl, uint64_t clid, uint64_t orig,
+                     gym_arm_pred_t *pred);
+int  gym_arm_result(uint64_t cycle, int s, int tpl, uint64_t clid, uint64_t orig, int cause,
+                    char *err);
+void gym_order_started(int s);
+int  gym_order_status(int s, int status, uint64_t clid, uint32_t vseq, uint32_t qty,
+                      char *err);
+int  gym_port_waiting(int port);
+int  gym_undecided(int s);
+
+int  gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_qty,
+                 uint64_t fill_price, char *err);
+int  gym_evt_pending(void);
+void gym_evt_dump(char *out, int len);
+
+// ---- TCP ----------------------------------------------------------------------------
+
+void gym_tcp_open(int s, uint32_t iss);
+void gym_tcp_peer_ack(int s, uint32_t ack, uint32_t right_edge);
+int  gym_tcp_engine_seg(int s, uint32_t seq, uint32_t len, int syn, int fin, int rst,
+                        char *err);
+void gym_tcp_state(int s, uint32_t *una, uint32_t *nxt, uint32_t *limit);
+
+#endif

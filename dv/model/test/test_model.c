@@ -1,0 +1,339 @@
+// =============================================================================
+// test_model.c : Self-test of the reference model
+// =============================================================================
+
+#include <stdio.h>
+#include <string.h>
+
+#include "gy_model.h"
+
+static int failures;
+static char err[GYM_ERR_LEN];
+
+#define CHECK(cond, ...)                 \
+  do {                                   \
+    if (!(cond)) {                       \
+      printf("  check failed: ");        \
+      printf(__VA_ARGS__);               \
+      printf("\n");                      \
+      failures++;                        \
+    }                                    \
+  } while (0)
+
+static void put_be(uint8_t *p, uint64_t v, int n) {
+  int i;
+  for (i = n - 1; i >= 0; i--) {
+    p[i] = (uint8_t)v;
+    v >>= 8;
+  }
+}
+
+static int msg(uint8_t *m, uint8_t type, int total) {
+  memset(m, 0, total);
+  put_be(m, total - 2, 2);
+  m[2] = type;
+  return total;
+}
+
+// ---- Timestamps -----------------------------------------------------------------
+
+static void test_timestamps(void) {
+  gym_ts_t a = {7, 999999999, 60000}, b;
+  gym_init(1);
+  gym_ts_frame(&a, 1, 0, 0, &b);
+  CHECK(b.sec == 8 && b.ns == 1 && b.frac == 12814, "lane 4 wrap %llu.%u.%u",
+        (unsigned long long)b.sec, b.ns, b.frac);
+  gym_set_time_offset(0, 1, 999999998, 65535);
+  a.sec = 0xFFFFFFFFFFFFull;
+  a.ns = 1;
+  a.frac = 1;
+  gym_ts_frame(&a, 0, 0, 1, &b);
+  CHECK(b.sec == 0 && b.ns == 0 && b.frac == 0, "offset wrap %llu.%u.%u",
+        (unsigned long long)b.sec, b.ns, b.frac);
+}
+
+// ---- Deframer -------------------------------------------------------------------
+
+static void test_deframer(void) {
+  gym_df_t d;
+  uint8_t s[64], t = 0;
+  int n = 0, i, flags, ends = 0, starts = 0, errs = 0;
+  memset(&d, 0, sizeof(d));
+  n += msg(s + n, 0x48, 3);
+  n += msg(s + n, 0x48, 3);
+  n += msg(s + n, 0x48, 3);
+  n += msg(s + n, 0x4B, 16);
+  for (i = 0; i < n; i++) {
+    flags = gym_df_byte(&d, s[i], &t);
+    if (flags & GYM_DF_START) starts++;
+    if (flags & GYM_DF_END) {
+      ends++;
+      CHECK((i == 2 || i == 5 || i == 8) ? t == 0x48 : (i == 24 && t == 0x4B), "end %d", i);
+    }
+  }
+  CHECK(starts == 4 && ends == 4, "starts %d ends %d", starts, ends);
+
+  memset(&d, 0, sizeof(d));
+  n = msg(s, 0x4B, 17);
+  for (i = 0; i < n; i++) errs += (gym_df_byte(&d, s[i], &t) & GYM_DF_ERR) != 0;
+  CHECK(errs == 1 && d.err, "length mismatch not a framing error");
+
+  memset(&d, 0, sizeof(d));
+  n = msg(s, 0x4E, 41);
+  for (i = 0; i < n; i++) errs += (gym_df_byte(&d, s[i], &t) & GYM_DF_ERR) != 0;
+  CHECK(errs == 2, "outbound type inbound not a framing error");
+}
+
+// ---- Decoded stream -------------------------------------------------------------
+
+static void deliver(int port, int sess, const uint8_t *bytes, int n, int lane0, int close,
+                    int *first) {
+  gym_dec_t t;
+  int lane = lane0, i = 0;
+  while (i < n) {
+    memset(&t, 0, sizeof(t));
+    t.session = sess;
+    t.seg_first = *first;
+    *first = 0;
+    for (; lane < 8 && i < n; lane++, i++) {
+      t.keep |= 1 << lane;
+      t.data[lane] = bytes[i];
+    }
+    lane = 0;
+    if (i == n && close) {
+      t.last = 1;
+      if (close == 1) t.commit = 1;
+      else t.kill = 1;
+    }
+    // marks from an independent walk of the same bytes
+    {
+      static gym_df_t walker[64];
+      static int init;
+      uint8_t ty;
+      int l, k = 0;
+      if (!init) {
+        memset(walker, 0, sizeof(walker));
+        init = 1;
+      }
+      for (l = 0; l < 8; l++) {
+        if (!((t.keep >> l) & 1)) continue;
+        int f = gym_df_byte(&walker[sess], t.data[l], &ty);
+        if (f & GYM_DF_START) t.msg_start |= 1 << l;
+        if (f & GYM_DF_END) {
+          t.msg_end |= 1 << l;
+          t.end_type[k++] = ty;
+        }
+      }
+    }
+    if (gym_dec(port, &t, err)) {
+      CHECK(0, "gym_dec: %s", err);
+      return;
+    }
+  }
+}
+
+static void test_stream(void) {
+  uint8_t s[256];
+  int n = 0, first;
+  gym_dec_t t;
+  gym_init(1);
+  gym_conn_open(2);
+  n += msg(s + n, 0x48, 3);
+  n += msg(s + n, 0x48, 3);
+  n += msg(s + n, 0x48, 3);
+  n += msg(s + n, 0x46, 35);
+  gym_venue_append(2, s, n);
+
+  first = 1;
+  deliver(0, 2, s, 7, 1, 1, &first);
+  CHECK(gym_committed(2) == 7, "committed %u", gym_committed(2));
+
+  // split length prefix, one byte per segment
+  first = 1;
+  deliver(0, 2, s + 7, 1, 5, 1, &first);
+  first = 1;
+  deliver(0, 2, s + 8, 1, 6, 1, &first);
+  CHECK(gym_committed(2) == 9, "committed %u", gym_committed(2));
+
+  // a wrong byte is allowed in a killed segment and not in a committed one
+  memset(&t, 0, sizeof(t));
+  t.session = 2;
+  t.seg_first = 1;
+  t.keep = 1;
+  t.data[0] = s[9] ^ 1;
+  t.last = 1;
+  t.kill = 1;
+  CHECK(gym_dec(0, &t, err) == 0, "wrong byte in a killed segment: %s", err);
+  t.kill = 0;
+  t.commit = 1;
+  CHECK(gym_dec(0, &t, err) != 0, "wrong byte committed");
+  CHECK(gym_committed(2) == 9, "committed %u after a wrong byte", gym_committed(2));
+}
+
+static void test_kill(void) {
+  uint8_t s[64];
+  int n = 0;
+  gym_dec_t t;
+  gym_init(0);
+  gym_conn_open(5);
+  n += msg(s + n, 0x4B, 16);
+  n += msg(s + n, 0x48, 3);
+  gym_venue_append(5, s, n);
+  memset(&t, 0, sizeof(t));
+  t.session = 5;
+  t.seg_first = 1;
+  t.keep = 0xF0;
+  memcpy(t.data + 4, s, 4);
+  t.msg_start = 0x10;
+  CHECK(gym_dec(1, &t, err) == 0, "first beat: %s", err);
+  memset(&t, 0, sizeof(t));
+  t.session = 5;
+  t.last = 1;
+  t.kill = 1;
+  CHECK(gym_dec(1, &t, err) == 0, "null kill: %s", err);
+  CHECK(gym_committed(5) == 0, "kill committed bytes");
+}
+
+// ---- Orders and throttle ----------------------------------------------------------
+
+static void test_orders(void) {
+  uint8_t tpl[41], out[64], s[64];
+  int n;
+  gym_arm_pred_t pr;
+  gym_dec_t t;
+  int i, k;
+
+  gym_init(1);
+  msg(tpl, 0x4E, 41);
+  gym_set_template(0, tpl, 41);
+  msg(tpl, 0x58, 19);
+  gym_set_template(1, tpl, 19);
+  msg(tpl, 0x48, 3);
+  gym_set_template(3, tpl, 3);
+  gym_set_session(1, 0, 0, 100, 2, 50);
+  gym_conn_open(1);
+  gym_tcp_open(1, 100);
+  gym_tcp_peer_ack(1, 101, 101 + 65535);
+
+  gym_arm_predict(10, 1, 0, 77, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_SESSION, "not live %d", pr.cause);
+  gym_set_live(1, 1);
+  gym_arm_predict(10, 1, 3, 77, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_TEMPLATE, "template %d", pr.cause);
+  gym_arm_predict(10, 1, 1, 78, 77, &pr);
+  CHECK(pr.cause == GYM_REFUSE_UNKNOWN_ORIG, "orig %d", pr.cause);
+  CHECK(gym_arm_result(10, 1, 0, 77, 0, 0, err) == 0, "arm: %s", err);
+  gym_arm_predict(11, 1, 0, 79, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_PORT_BUSY, "port busy %d", pr.cause);
+  gym_order_started(1);
+  gym_arm_predict(11, 1, 0, 79, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_UNDECIDED, "undecided %d", pr.cause);
+  CHECK(gym_order_status(1, GYM_OSTAT_SENT, 77, 1, 500, err) == 0, "status: %s", err);
+  gym_tcp_engine_seg(1, 101, 41, 0, 0, 0, err);
+  gym_tcp_peer_ack(1, 142, 142 + 65535);
+  gym_arm_predict(20, 1, 0, 77, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_DUP_ID, "dup %d", pr.cause);
+
+  // throttle of 2 in 50 cycles: arms at 10 and 30 admitted, 59 refused, 60 admitted
+  CHECK(gym_arm_result(30, 1, 0, 80, 0, 0, err) == 0, "arm 30: %s", err);
+  gym_order_started(1);
+  CHECK(gym_order_status(1, GYM_OSTAT_SENT, 80, 2, 10, err) == 0, "status: %s", err);
+  gym_arm_predict(59, 1, 0, 81, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_THROTTLE, "throttle at 59: %d", pr.cause);
+  gym_arm_predict(60, 1, 0, 81, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_NONE, "throttle at 60: %d", pr.cause);
+  CHECK(gym_arm_result(60, 1, 0, 81, 0, 0, err) == 0, "arm 60: %s", err);
+  gym_order_started(1);
+  CHECK(gym_order_status(1, GYM_OSTAT_ABORT_LATE, 81, 0, 0, err) == 0, "abort: %s", err);
+  gym_arm_predict(61, 1, 0, 81, 0, &pr);
+  CHECK(pr.cause == GYM_REFUSE_NONE, "aborted order kept its slot or ID: %d", pr.cause);
+
+  // venue records through the decoded stream
+  n = 0;
+  n += msg(s + n, 0x4B, 16);
+  put_be(s + 3, 77, 8);
+  put_be(s + 11, 500, 4);
+  k = n;
+  n += msg(s + n, 0x46, 35);
+  put_be(s + k + 3, 77, 8);
+  put_be(s + k + 11, 200, 4);
+  put_be(s + k + 15, 12345, 8);
+  put_be(s + k + 23, 300, 4);
+  gym_venue_append(1, s, n);
+  {
+    gym_df_t w;
+    uint8_t ty;
+    memset(&w, 0, sizeof(w));
+    for (i = 0; i < n; i += 8) {
+      int l, e = 0;
+      memset(&t, 0, sizeof(t));
+      t.session = 1;
+      t.seg_first = i == 0;
+      for (l = 0; l < 8 && i + l < n; l++) {
+        int f;
+        t.keep |= 1 << l;
+        t.data[l] = s[i + l];
+        f = gym_df_byte(&w, s[i + l], &ty);
+        if (f & GYM_DF_START) t.msg_start |= 1 << l;
+        if (f & GYM_DF_END) {
+          t.msg_end |= 1 << l;
+          t.end_type[e++] = ty;
+        }
+      }
+      if (i + 8 >= n) {
+        t.last = 1;
+        t.commit = 1;
+      }
+      CHECK(gym_dec(0, &t, err) == 0, "records: %s", err);
+    }
+  }
+  CHECK(gym_in_vseq(1) == 2, "in vseq %u", gym_in_vseq(1));
+  CHECK(gym_ord_evt(1, GYM_OEVT_ACK, 77, 500, 0, 0, err) == 0, "ack evt: %s", err);
+  CHECK(gym_ord_evt(1, GYM_OEVT_FILL, 77, 300, 200, 12345, err) == 0, "fill evt: %s", err);
+  CHECK(gym_evt_pending() == 0, "events left %d", gym_evt_pending());
+
+  // order message build
+  msg(tpl, 0x4E, 41);
+  gym_set_template(0, tpl, 41);
+  n = gym_order_msg(0, 0x1122334455667788ull, 0, 0xAABBCCDD00112233ull, 0x01020304, out);
+  CHECK(n == 41 && out[3] == 0x11 && out[10] == 0x88 && out[29] == 0xAA && out[40] == 0x04,
+        "order message layout");
+}
+
+static void test_tcp(void) {
+  gym_init(1);
+  gym_set_session(0, 0, 0, 0xFFFFFF00u, 0, 0);
+  gym_tcp_open(0, 0xFFFFFF00u);
+  gym_tcp_peer_ack(0, 0xFFFFFF01u, 0xFFFFFF01u + 1000);
+  CHECK(gym_tcp_engine_seg(0, 0xFFFFFF01u, 900, 0, 0, 0, err) == 0, "wrap seg: %s", err);
+  CHECK(gym_tcp_engine_seg(0, 0xFFFFFF01u + 900, 200, 0, 0, 0, err) != 0,
+        "segment past the window accepted");
+  gym_tcp_peer_ack(0, 0xFFFFFF01u + 900, 0xFFFFFF01u + 900 + 8000);
+  CHECK(gym_tcp_engine_seg(0, 0xFFFFFF01u + 900, 4064, 0, 0, 0, err) == 0, "ring edge: %s", err);
+  CHECK(gym_tcp_engine_seg(0, 0xFFFFFF01u + 900 + 4064, 1, 0, 0, 0, err) != 0,
+        "segment past the ring accepted");
+}
+
+int main(int argc, char **argv) {
+  struct {
+    const char *name;
+    void (*fn)(void);
+  } tests[] = {{"model_timestamps", test_timestamps}, {"model_deframer", test_deframer},
+               {"model_stream", test_stream},         {"model_kill", test_kill},
+               {"model_orders", test_orders},         {"model_tcp", test_tcp}};
+  int i, total_fail = 0, passed = 0;
+  for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
+    if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
+    failures = 0;
+    tests[i].fn();
+    printf("%s: %s\n", failures ? "FAIL" : "PASS", tests[i].name);
+    if (failures) total_fail++;
+    else passed++;
+  }
+  if (passed + total_fail == 0) {
+    printf("FAIL: no test named %s\n", argc > 1 ? argv[1] : "");
+    return 1;
+  }
+  printf("%d passed, %d failed\n", passed, total_fail);
+  return total_fail != 0;
+}

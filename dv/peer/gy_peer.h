@@ -1,0 +1,196 @@
+// =============================================================================
+// gy_peer.h : Venue TCP peer and session layer
+// =============================================================================
+
+#ifndef GY_PEER_H
+#define GY_PEER_H
+
+#include <stdint.h>
+
+#include "gy_net.h"
+
+#define GYP_SESSIONS 64
+#define GYP_PORTS    2
+
+// ---- Frames toward the engine ---------------------------------------------------
+
+typedef struct {
+  uint8_t  data[GY_FRAME_MAX];
+  int      len;
+  int      port;
+  int      session;      // -1 for frames outside a session
+  uint32_t seq;
+  uint32_t stream_off;   // venue stream offset of payload byte 0
+  int      pay_off;
+  int      pay_len;
+  int      bad_fcs;
+  int      err_char;
+  int      bad_tcp_csum;
+  int      bad_ip_csum;
+  int      has_ack;
+  uint32_t ack;
+  uint32_t right;        // ACK plus the window this frame advertises
+  uint64_t ready;
+  uint64_t id;
+} gyp_frame_t;
+
+// ---- Configuration --------------------------------------------------------------
+
+typedef struct {
+  int      port;
+  int      vlan;
+  uint16_t tci;
+  uint8_t  eng_mac[6];
+  uint8_t  ven_mac[6];
+  uint32_t eng_ip;
+  uint32_t ven_ip;
+  uint16_t eng_port;
+  uint16_t ven_port;
+  uint8_t  ttl;
+  uint32_t iss;
+  uint16_t mss;
+  int      wscale;
+  uint32_t rcv_wnd;
+  uint64_t user;
+  uint16_t eng_mss;      // expected in the engine's SYN
+  int      eng_wscale;   // expected in the engine's SYN
+} gyp_cfg_t;
+
+enum {
+  GYP_CLOSED = 0,
+  GYP_SYN_RCVD,
+  GYP_ESTABLISHED,
+  GYP_CLOSE_WAIT,
+  GYP_LAST_ACK
+};
+
+typedef struct {
+  uint64_t clid;
+  uint64_t orig;
+  uint8_t  type;
+  uint64_t price;
+  uint32_t qty;
+  uint32_t vseq;
+  uint64_t cycle;
+  uint8_t  msg[64];
+  int      len;
+} gyp_order_t;
+
+typedef struct {
+  int      configured;
+  gyp_cfg_t cfg;
+  int      state;
+  uint32_t snd_una;
+  uint32_t snd_nxt;
+  uint32_t snd_max;
+  uint32_t rcv_nxt;
+  uint32_t eng_iss;
+  int      eng_ws;
+  uint32_t eng_right;
+  int      fin_rcvd;
+  int      fin_sent;
+  uint32_t fin_seq;
+  uint16_t ip_id;
+  int      conns;
+
+  uint8_t *out;
+  uint32_t out_len;
+  uint32_t out_cap;
+  uint8_t *in;
+  uint32_t in_len;
+  uint32_t in_cap;
+  uint32_t in_parsed;
+
+  int      logged_in;
+  int      login_count;
+  uint32_t login_next_in;
+  uint32_t v_out_seq;
+  uint32_t v_in_expect;
+  int64_t  accept_override;
+  int      heartbeats_rx;
+  uint64_t hb_last;
+  uint64_t hb_gap_min;
+  uint64_t hb_gap_max;
+  int      logouts_rx;
+  int      auto_reply;
+  uint8_t **log;
+  int     *log_len;
+  uint32_t log_count;
+  uint32_t log_cap;
+
+  gyp_order_t *orders;
+  int      order_count;
+  int      order_cap;
+
+  uint64_t last_progress;
+  int      dupacks;
+  uint32_t last_ack;
+  uint32_t last_wnd;
+  int      seg_auto;
+  int      seg_min;
+  int      seg_max;
+  int     *seg_script;
+  int      seg_script_len;
+  int      seg_script_pos;
+  int      deaf;
+  int      next_bad_fcs;
+  int      next_bad_tcp;
+  int      syn_count;
+  int      rst_rx;
+  int      ooo_rx;
+  int      data_rx_segs;
+  int      retransmits;
+  int      errors;
+} gyp_sess_t;
+
+typedef struct {
+  void (*conn_open)(int s);
+  void (*venue_append)(int s, const uint8_t *bytes, int n);
+  void (*peer_ack)(int s, uint32_t ack, uint32_t right_edge);
+  void (*engine_seg)(int s, uint32_t seq, uint32_t len, int syn, int fin, int rst);
+  void (*error)(const char *text);
+} gyp_hooks_t;
+
+// ---- Control --------------------------------------------------------------------
+
+void gyp_init(uint64_t seed, const gyp_hooks_t *hooks);
+void gyp_reset(void);
+void gyp_config(int s, const gyp_cfg_t *cfg);
+gyp_sess_t *gyp_sess(int s);
+void gyp_set_impair(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm);
+void gyp_set_rto(uint64_t cycles);
+void gyp_set_delay(uint64_t cycles);
+void gyp_set_segmentation(int s, int automatic, int min, int max);
+void gyp_set_seg_script(int s, const int *sizes, int n);
+void gyp_set_accept_figure(int s, int64_t figure);
+void gyp_set_auto_reply(int s, int on);
+void gyp_set_window(int s, uint32_t bytes);
+void gyp_set_deaf(int s, int on);
+
+// ---- Traffic --------------------------------------------------------------------
+
+void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle);
+void gyp_tick(uint64_t cycle);
+const gyp_frame_t *gyp_peek(int port, uint64_t cycle);
+void gyp_pop(int port);
+int  gyp_queued(int port);
+void gyp_inject_raw(int port, const uint8_t *frame, int len, int bad_fcs, int err_char);
+
+void gyp_venue_msg(int s, const uint8_t *msg, int len);
+void gyp_send_heartbeat(int s);
+void gyp_send_ack(int s, uint64_t clid, uint32_t leaves);
+void gyp_send_fill(int s, uint64_t clid, uint32_t qty, uint64_t price, uint32_t leaves);
+void gyp_send_reject(int s, uint64_t clid, uint8_t reason);
+void gyp_send_cancel_ack(int s, uint64_t clid, uint32_t leaves, uint32_t cancelled);
+void gyp_send_bulletin(int s, uint8_t fill);
+void gyp_send_logout(int s);
+void gyp_send_raw_stream(int s, const uint8_t *bytes, int n);
+
+int  gyp_push_segment(int s, int len, int bad_fcs, int bad_tcp, int err_char);
+int  gyp_send_range(int s, uint32_t off, int len, int bad_fcs, int bad_tcp);
+void gyp_send_rst(int s);
+int  gyp_unsent(int s);
+int  gyp_unacked(int s);
+uint32_t gyp_stream_len(int s);
+
+#endif

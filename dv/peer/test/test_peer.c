@@ -1,0 +1,268 @@
+// =============================================================================
+// test_peer.c : Self-test of the venue peer and the PCS models
+// =============================================================================
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gy_net.h"
+#include "gy_pcs.h"
+#include "gy_peer.h"
+
+static int failures;
+
+#define CHECK(cond, ...)                 \
+  do {                                   \
+    if (!(cond)) {                       \
+      printf("  check failed: ");        \
+      printf(__VA_ARGS__);               \
+      printf("\n");                      \
+      failures++;                        \
+    }                                    \
+  } while (0)
+
+// ---- A small engine stand-in ------------------------------------------------------
+
+static struct {
+  gyp_cfg_t cfg;
+  uint32_t  iss;
+  uint32_t  snd_nxt;
+  uint32_t  rcv_nxt;
+  int       established;
+  uint8_t   rx[1 << 16];
+  uint32_t  rx_len;
+  int       frames;
+  int       fcs_bad;
+  int       csum_bad;
+  int       bad_start;
+  int       min_gap;
+  int       syn_ack_ok;
+  uint64_t  now;
+  uint16_t  ip_id;
+} e;
+
+static void on_error(const char *text) {
+  printf("  error: %s\n", text);
+  failures++;
+}
+
+static void engine_send(uint8_t flags, const uint8_t *pay, int len, int syn) {
+  gy_tcp_build_t b;
+  uint8_t f[GY_FRAME_MAX];
+  int n;
+  memset(&b, 0, sizeof(b));
+  memcpy(b.dst_mac, e.cfg.ven_mac, 6);
+  memcpy(b.src_mac, e.cfg.eng_mac, 6);
+  b.vlan = e.cfg.vlan;
+  b.tci = e.cfg.tci;
+  b.src_ip = e.cfg.eng_ip;
+  b.dst_ip = e.cfg.ven_ip;
+  b.ttl = e.cfg.ttl;
+  b.ip_id = e.ip_id++;
+  b.src_port = e.cfg.eng_port;
+  b.dst_port = e.cfg.ven_port;
+  b.seq = syn ? e.iss : e.snd_nxt;
+  b.ack = e.rcv_nxt;
+  b.flags = flags;
+  b.window = 0xFFFF;
+  b.mss = syn ? e.cfg.eng_mss : -1;
+  b.wscale = syn ? e.cfg.eng_wscale : -1;
+  b.payload = pay;
+  b.pay_len = len;
+  n = gy_build_tcp(f, &b);
+  if (!syn) e.snd_nxt += len;
+  gyp_rx_frame(e.cfg.port, f, n, e.now);
+}
+
+// Frames from the peer reach this stand-in through the receive encoder and
+// the transmit decoder, so both PCS halves and the FCS are exercised.
+static void on_wire_frame(int port, const gypcs_tx_frame_t *w) {
+  gy_parsed_t p;
+  (void)port;
+  e.frames++;
+  if (!w->fcs_ok) {
+    e.fcs_bad++;
+    return;
+  }
+  if (!w->preamble_ok || (w->start_lane != 0 && w->start_lane != 4)) e.bad_start++;
+  if (w->gap >= 0 && w->gap < e.min_gap) e.min_gap = w->gap;
+  if (gy_parse(w->data, w->len - 4, &p) <= 0 || !p.is_tcp) return;
+  if (!p.ip_csum_ok || !p.tcp_csum_ok) {
+    e.csum_bad++;
+    return;
+  }
+  if (p.flags & GY_TCP_SYN) {
+    e.syn_ack_ok = (p.flags & GY_TCP_ACK) && p.mss == e.cfg.mss && p.wscale == e.cfg.wscale &&
+                   p.ack == e.iss + 1;
+    e.rcv_nxt = p.seq + 1;
+    e.established = 1;
+    engine_send(GY_TCP_ACK, NULL, 0, 0);
+    return;
+  }
+  if (p.pay_len > 0) {
+    if (p.seq == e.rcv_nxt) {
+      memcpy(e.rx + e.rx_len, w->data + p.pay_off, p.pay_len);
+      e.rx_len += p.pay_len;
+      e.rcv_nxt += p.pay_len;
+    } else if (gy_seq_lt(p.seq, e.rcv_nxt) && gy_seq_gt(p.seq + p.pay_len, e.rcv_nxt)) {
+      uint32_t skip = e.rcv_nxt - p.seq;
+      memcpy(e.rx + e.rx_len, w->data + p.pay_off + skip, p.pay_len - skip);
+      e.rx_len += p.pay_len - skip;
+      e.rcv_nxt += p.pay_len - skip;
+    }
+    engine_send(GY_TCP_ACK, NULL, 0, 0);
+  }
+}
+
+static void run(int cycles) {
+  int i;
+  gypcs_rx_beat_t beat;
+  for (i = 0; i < cycles; i++) {
+    e.now++;
+    gyp_tick(e.now);
+    gypcs_rx_beat(0, e.now, &beat);
+    gypcs_tx_beat(0, e.now, beat.data, beat.ctrl);
+  }
+}
+
+static void setup(uint64_t seed, uint32_t venue_iss, uint32_t engine_iss) {
+  gyp_hooks_t h;
+  memset(&e, 0, sizeof(e));
+  memset(&h, 0, sizeof(h));
+  h.error = on_error;
+  gyp_init(seed, &h);
+  gypcs_init(seed, on_wire_frame, on_error);
+  e.cfg.port = 0;
+  memcpy(e.cfg.eng_mac, "\x02\x00\x00\x00\x00\x01", 6);
+  memcpy(e.cfg.ven_mac, "\x02\x00\x00\x00\x00\x02", 6);
+  e.cfg.eng_ip = 0x0A000001;
+  e.cfg.ven_ip = 0x0A000002;
+  e.cfg.eng_port = 40000;
+  e.cfg.ven_port = 9000;
+  e.cfg.ttl = 64;
+  e.cfg.iss = venue_iss;
+  e.cfg.mss = 1460;
+  e.cfg.wscale = 7;
+  e.cfg.rcv_wnd = 1 << 20;
+  e.cfg.user = 0x5553455230303031ull;
+  e.cfg.eng_mss = 1460;
+  e.cfg.eng_wscale = 2;
+  gyp_config(0, &e.cfg);
+  e.iss = engine_iss;
+  e.snd_nxt = engine_iss + 1;
+  e.min_gap = 1 << 30;
+}
+
+static void login(void) {
+  uint8_t m[15];
+  memset(m, 0, sizeof(m));
+  gy_put16(m, 13);
+  m[2] = 0x4C;
+  gy_put64(m + 3, e.cfg.user);
+  gy_put32(m + 11, 1);
+  engine_send(GY_TCP_SYN, NULL, 0, 1);
+  run(200);
+  engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 15, 0);
+  run(400);
+}
+
+// ---- Tests ------------------------------------------------------------------------
+
+static void test_handshake(void) {
+  gyp_sess_t *s;
+  setup(1, 1000, 5000);
+  login();
+  s = gyp_sess(0);
+  CHECK(e.syn_ack_ok, "SYN-ACK options or ACK number wrong");
+  CHECK(s->state == GYP_ESTABLISHED, "peer state %d", s->state);
+  CHECK(s->login_count == 1, "logins %d", s->login_count);
+  CHECK(e.rx_len == 7 && e.rx[2] == 0x41 && gy_get32(e.rx + 3) == 1, "login accept %u bytes",
+        e.rx_len);
+  CHECK(e.fcs_bad == 0 && e.csum_bad == 0 && e.bad_start == 0, "wire errors");
+}
+
+static void test_order_reply(void) {
+  uint8_t m[41];
+  setup(2, 77, 0xFFFFFFF0u);
+  login();
+  memset(m, 0, sizeof(m));
+  gy_put16(m, 39);
+  m[2] = 0x4E;
+  gy_put64(m + 3, 4242);
+  gy_put64(m + 29, 100);
+  gy_put32(m + 37, 250);
+  engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 41, 0);
+  run(400);
+  CHECK(gyp_sess(0)->order_count == 1 && gyp_sess(0)->orders[0].vseq == 1, "order not logged");
+  CHECK(e.rx_len == 23 && e.rx[9] == 0x4B && gy_get64(e.rx + 10) == 4242 &&
+            gy_get32(e.rx + 18) == 250,
+        "ack of the order: %u bytes", e.rx_len);
+}
+
+static void test_split_and_impair(void) {
+  int one[1] = {1};
+  int i;
+  setup(3, 0xFFFFFF00u, 10);
+  login();
+  gyp_set_seg_script(0, one, 1);
+  gyp_send_heartbeat(0);
+  gyp_send_ack(0, 1, 2);
+  run(600);
+  gyp_set_seg_script(0, NULL, 0);
+  gyp_set_segmentation(0, 1, 1, 300);
+  gyp_set_impair(100, 100, 100);
+  gyp_set_rto(1500);
+  for (i = 0; i < 20; i++) {
+    gyp_send_bulletin(0, (uint8_t)i);
+    gyp_send_heartbeat(0);
+    gyp_send_heartbeat(0);
+    gyp_send_heartbeat(0);
+  }
+  run(200000);
+  CHECK(e.rx_len == gyp_stream_len(0), "received %u of %u bytes", e.rx_len, gyp_stream_len(0));
+  CHECK(memcmp(e.rx, gyp_sess(0)->out, e.rx_len) == 0, "stream content differs");
+  CHECK(gyp_sess(0)->retransmits > 0, "no retransmission under loss");
+  CHECK(e.min_gap >= 5, "receive gap %d under 5 bytes", e.min_gap);
+  CHECK(e.fcs_bad == 0 && e.csum_bad == 0 && e.bad_start == 0, "wire errors");
+}
+
+static void test_bad_fcs(void) {
+  setup(4, 5, 6);
+  gyp_set_rto(1500);
+  login();
+  gyp_set_segmentation(0, 0, 1, 1460);
+  gyp_send_bulletin(0, 3);
+  CHECK(gyp_push_segment(0, 100, 1, 0, 0) == 100, "segment not sent");
+  CHECK(gyp_push_segment(0, 100, 0, 1, 0) == 100, "segment not sent");
+  run(300);
+  CHECK(e.fcs_bad == 1, "bad FCS frames %d", e.fcs_bad);
+  CHECK(e.csum_bad == 1, "bad checksum frames %d", e.csum_bad);
+  run(20000);
+  CHECK(e.rx_len == 7 + 200, "retransmission delivered %u bytes", e.rx_len);
+}
+
+int main(int argc, char **argv) {
+  struct {
+    const char *name;
+    void (*fn)(void);
+  } tests[] = {{"peer_handshake", test_handshake},
+               {"peer_order_reply", test_order_reply},
+               {"peer_split_and_impair", test_split_and_impair},
+               {"peer_bad_fcs", test_bad_fcs}};
+  int i, failed = 0, passed = 0;
+  for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
+    if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
+    failures = 0;
+    tests[i].fn();
+    printf("%s: %s\n", failures ? "FAIL" : "PASS", tests[i].name);
+    if (failures) failed++;
+    else passed++;
+  }
+  if (passed + failed == 0) {
+    printf("FAIL: no test named %s\n", argc > 1 ? argv[1] : "");
+    return 1;
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}

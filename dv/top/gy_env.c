@@ -1,0 +1,1153 @@
+// =============================================================================
+// gy_env.c : Testbench environment over DPI-C
+// =============================================================================
+
+#define _GNU_SOURCE
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gy_model.h"
+#include "gy_net.h"
+#include "gy_pcs.h"
+#include "gy_peer.h"
+
+#define HIST        64
+#define RX_LATENCY  5
+#define COMMIT_MAX  8
+#define MAX_ALLOWED 16
+
+typedef long long          sv_long;
+typedef unsigned long long sv_ulong;
+
+// ---- State ------------------------------------------------------------------------
+
+typedef struct {
+  int      valid;
+  int      port;
+  int      session;
+  uint32_t stream_off;
+  int      pay_off;
+  int      pay_len;
+  int      corrupt;
+  int      discard;
+  int      conn;
+  uint64_t start_cycle;
+  int      start_lane;
+  uint64_t term_cycle;
+  int      terminated;
+  int      pcap_index;
+  int      seg_delivered;
+  int      has_ack;
+  uint32_t ack;
+  uint32_t right;
+} frame_meta_t;
+
+typedef struct {
+  uint64_t cycle;
+  gypcs_rx_beat_t beat;
+} hist_t;
+
+typedef struct {
+  int      open;
+  int      drained;
+  uint64_t frame_id;
+  int      bytes;
+} dec_seg_t;
+
+typedef struct {
+  int      port;
+  int      session;
+  uint64_t clid;
+  uint64_t start_cycle;
+  int      start_lane;
+  int      killed;
+  int      vlan;
+  int      msg_len;
+  uint8_t  msg[256];
+} tx_order_t;
+
+typedef struct {
+  uint8_t  data[GY_FRAME_MAX];
+  int      len;
+  int      port;
+  int      reason;
+} host_frame_t;
+
+typedef struct {
+  char     outcome[16];
+  int      reason;
+  uint8_t  data[GY_FRAME_MAX];
+  int      len;
+} rx_case_t;
+
+static struct {
+  int          small;
+  int          ports;
+  uint64_t     seed;
+  char         test[96];
+  char         outdir[512];
+  int          errors;
+  int          max_errors_printed;
+  uint64_t     cycle;
+  gym_ts_t     time0;
+  int          in_reset;
+  uint64_t     ready_cycle;
+
+  hist_t       hist[GYPCS_PORTS][HIST];
+  frame_meta_t *frames;
+  uint64_t     frame_cap;
+  dec_seg_t    seg[GYPCS_PORTS];
+
+  tx_order_t  *orders;
+  int          order_count;
+  int          order_cap;
+  uint64_t     last_tx_start[GYPCS_PORTS];
+  int          last_tx_lane[GYPCS_PORTS];
+  int          tx_good[GYPCS_PORTS];
+  int          tx_killed[GYPCS_PORTS];
+
+  host_frame_t host_tx[64];
+  int          host_tx_head;
+  int          host_tx_tail;
+  int          host_tx_pos;
+  int          host_tx_valid;
+  host_frame_t host_wire[64];
+  int          host_wire_count;
+  host_frame_t host_rx_expect[64];
+  int          host_rx_expect_count;
+  uint8_t      host_rx_buf[GY_FRAME_MAX + 16];
+  int          host_rx_len;
+  int          host_rx_frames;
+
+  rx_case_t   *cases;
+  int          case_count;
+
+  FILE        *pcap;
+  int          pcap_count;
+  int          pcap_bad[4096];
+  int          pcap_bad_count;
+
+  // measurements
+  int          lat_min;
+  int          lat_max;
+  uint64_t     lat_bytes;
+  int          commit_min;
+  int          commit_max;
+  int          commit_count;
+  int          kill_count;
+  int          ts_checked;
+  int          three_ends;
+  int          rx_good_sent[GYPCS_PORTS];
+  int          rx_fcs_sent[GYPCS_PORTS];
+  int          rx_err_sent[GYPCS_PORTS];
+  int          drained_bytes;
+  int          no_drain;
+  int          dec_segments;
+} env;
+
+// ---- Errors -----------------------------------------------------------------------
+
+void gy_env_error(const char *text) {
+  env.errors++;
+  if (env.max_errors_printed++ < 40)
+    printf("ERROR [cycle %llu] %s\n", (unsigned long long)env.cycle, text);
+}
+
+static void env_errf(const char *fmt, ...) {
+  char text[1024];
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(text, sizeof(text), fmt, ap);
+  va_end(ap);
+  gy_env_error(text);
+}
+
+int gy_env_errors(void) { return env.errors; }
+
+// ---- Time -------------------------------------------------------------------------
+
+// 2.56 ns per cycle is 167772.16 units of 2^-16 ns, so the time of a cycle is
+// computed from the cycle number and never accumulates rounding.
+static void time_at(uint64_t cycle, gym_ts_t *t) {
+  uint64_t units = cycle * 16777216ull / 100ull;
+  gym_ts_add(&env.time0, (uint32_t)(units >> 16) % 1000000000u, (uint32_t)(units & 0xFFFF), t);
+  t->sec += (units >> 16) / 1000000000u;
+}
+
+void gy_env_time(sv_long cycle, sv_long *sec, int *ns, int *frac) {
+  gym_ts_t t;
+  time_at((uint64_t)cycle, &t);
+  *sec = (sv_long)t.sec;
+  *ns = (int)t.ns;
+  *frac = (int)t.frac;
+}
+
+// ---- Frame table ------------------------------------------------------------------
+
+static frame_meta_t *meta(uint64_t id) {
+  if (id >= env.frame_cap) {
+    uint64_t cap = env.frame_cap ? env.frame_cap : 1024;
+    while (cap <= id) cap *= 2;
+    env.frames = realloc(env.frames, sizeof(frame_meta_t) * cap);
+    memset(env.frames + env.frame_cap, 0, sizeof(frame_meta_t) * (cap - env.frame_cap));
+    env.frame_cap = cap;
+  }
+  return &env.frames[id];
+}
+
+static int session_of(int port, const gy_parsed_t *p, int from_engine) {
+  int i;
+  for (i = 0; i < GYP_SESSIONS; i++) {
+    gyp_sess_t *s = gyp_sess(i);
+    if (!s->configured || s->cfg.port != port) continue;
+    if (from_engine && p->src_ip == s->cfg.eng_ip && p->dst_ip == s->cfg.ven_ip &&
+        p->src_port == s->cfg.eng_port && p->dst_port == s->cfg.ven_port)
+      return i;
+    if (!from_engine && p->dst_ip == s->cfg.eng_ip && p->src_ip == s->cfg.ven_ip &&
+        p->dst_port == s->cfg.eng_port && p->src_port == s->cfg.ven_port)
+      return i;
+  }
+  return -1;
+}
+
+// ---- Hooks from the peer ----------------------------------------------------------
+
+static void hook_conn_open(int s) { gym_conn_open(s); }
+
+static void hook_venue_append(int s, const uint8_t *b, int n) { gym_venue_append(s, b, n); }
+
+
+static void hook_engine_seg(int s, uint32_t seq, uint32_t len, int syn, int fin, int rst) {
+  char err[GYM_ERR_LEN];
+  if (syn) {
+    gym_tcp_open(s, seq);
+    return;
+  }
+  if (gym_tcp_engine_seg(s, seq, len, syn, fin, rst, err)) gy_env_error(err);
+}
+
+// ---- Transmit frames from the engine ------------------------------------------------
+
+static void log_order(int port, int s, const gypcs_tx_frame_t *w, const gy_parsed_t *p) {
+  tx_order_t *o;
+  const uint8_t *m = w->data + p->pay_off;
+  if (p->pay_len < 11) return;
+  if (m[2] != GYM_MSG_NEW_ORDER && m[2] != GYM_MSG_CANCEL && m[2] != GYM_MSG_REPLACE) return;
+  if (env.order_count == env.order_cap) {
+    env.order_cap = env.order_cap ? env.order_cap * 2 : 128;
+    env.orders = realloc(env.orders, sizeof(tx_order_t) * env.order_cap);
+  }
+  o = &env.orders[env.order_count++];
+  o->port = port;
+  o->session = s;
+  o->clid = gy_get64(m + 3);
+  o->start_cycle = w->start_cycle;
+  o->start_lane = w->start_lane;
+  o->killed = w->killed;
+  o->vlan = p->vlan;
+  o->msg_len = p->pay_len < 256 ? p->pay_len : 256;
+  memcpy(o->msg, m, o->msg_len);
+}
+
+static void on_tx_frame(int port, const gypcs_tx_frame_t *w) {
+  gy_parsed_t p;
+  int s = -1, len = w->len - 4, i;
+
+  env.last_tx_start[port] = w->start_cycle;
+  env.last_tx_lane[port] = w->start_lane;
+  if (!w->preamble_ok) env_errf("port %d: transmit preamble wrong at cycle %llu", port,
+                                (unsigned long long)w->start_cycle);
+  if (env.in_reset) return;
+  if (len > 0 && gy_parse(w->data, len, &p) > 0 && p.is_tcp) s = session_of(port, &p, 1);
+
+  if (w->killed) {
+    env.tx_killed[port]++;
+    if (s >= 0) log_order(port, s, w, &p);
+    return;
+  }
+  env.tx_good[port]++;
+  if (!w->fcs_ok) env_errf("port %d: transmit frame at cycle %llu has a bad FCS", port,
+                           (unsigned long long)w->start_cycle);
+  if (w->len < 64) env_errf("port %d: transmit frame of %d bytes", port, w->len);
+  if (env.pcap) {
+    gypcs_pcap_write(env.pcap, w->start_cycle, w->data, len);
+    env.pcap_count++;
+  }
+
+  // host frames leave unchanged
+  for (i = 0; i < env.host_wire_count; i++) {
+    host_frame_t *h = &env.host_wire[i];
+    int want = h->len < 60 ? 60 : h->len;
+    if (h->port != port) continue;
+    if (len == want && memcmp(w->data, h->data, h->len) == 0) {
+      memmove(h, h + 1, sizeof(host_frame_t) * (env.host_wire_count - i - 1));
+      env.host_wire_count--;
+      return;
+    }
+  }
+  if (s >= 0) log_order(port, s, w, &p);
+  gyp_rx_frame(port, w->data, len, env.cycle);
+}
+
+// ---- Init and reset ---------------------------------------------------------------
+
+void gy_env_init(int small, int seed, const char *test, const char *outdir) {
+  gyp_hooks_t h;
+  char path[700];
+  memset(&env, 0, sizeof(env));
+  env.small = small;
+  env.ports = small ? 1 : 2;
+  env.seed = (uint64_t)seed;
+  snprintf(env.test, sizeof(env.test), "%s", test);
+  snprintf(env.outdir, sizeof(env.outdir), "%s", outdir);
+  env.time0.sec = 0x123456789Aull;
+  env.time0.ns = 999990000u;
+  env.time0.frac = 0x8000;
+  env.lat_min = 1 << 30;
+  env.commit_min = 1 << 30;
+  env.commit_max = -1;
+  env.lat_max = -1;
+
+  memset(&h, 0, sizeof(h));
+  h.conn_open = hook_conn_open;
+  h.venue_append = hook_venue_append;
+  h.engine_seg = hook_engine_seg;
+  h.error = gy_env_error;
+  gym_init(small);
+  gyp_init((uint64_t)seed, &h);
+  gypcs_init((uint64_t)seed, on_tx_frame, gy_env_error);
+  snprintf(path, sizeof(path), "%s/%s.pcap", outdir, test);
+  env.pcap = gypcs_pcap_open(path);
+  if (!env.pcap) env_errf("cannot open %s", path);
+}
+
+// rst_n asserted: the engine loses every connection and the frames it holds
+void gy_env_reset(sv_long cycle, int asserted) {
+  env.cycle = (uint64_t)cycle;
+  env.in_reset = asserted;
+  if (!asserted) return;
+  env.ready_cycle = 0;
+  gym_reset();
+  gyp_reset();
+  gypcs_reset();
+  memset(env.seg, 0, sizeof(env.seg));
+  env.host_tx_head = env.host_tx_tail = env.host_tx_pos = 0;
+  env.host_tx_valid = 0;
+  env.host_wire_count = 0;
+  env.host_rx_len = 0;
+}
+
+void gy_env_ready(sv_long cycle) { env.ready_cycle = (uint64_t)cycle; }
+
+void gy_env_no_drain(int on) { env.no_drain = on; }
+
+// ---- Per-cycle XGMII ----------------------------------------------------------------
+
+void gy_env_tick(sv_long cycle) {
+  env.cycle = (uint64_t)cycle;
+  gyp_tick((uint64_t)cycle);
+}
+
+void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
+  hist_t *h = &env.hist[port][(uint64_t)cycle % HIST];
+  gypcs_rx_beat_t *b = &h->beat;
+  frame_meta_t *fm;
+  gypcs_rx_beat(port, (uint64_t)cycle, b);
+  h->cycle = (uint64_t)cycle;
+  if (b->start_lane >= 0) {
+    const gyp_frame_t *f = gypcs_rx_frame(port);
+    fm = meta(b->start_id);
+    memset(fm, 0, sizeof(*fm));
+    fm->valid = 1;
+    fm->port = port;
+    fm->session = f->session;
+    fm->stream_off = f->stream_off;
+    fm->pay_off = f->pay_off;
+    fm->pay_len = f->pay_len;
+    fm->corrupt = f->bad_fcs || f->bad_tcp_csum || f->err_char || f->bad_ip_csum;
+    fm->has_ack = f->has_ack;
+    fm->ack = f->ack;
+    fm->right = f->right;
+    fm->discard = env.in_reset || env.ready_cycle == 0;
+    fm->start_cycle = (uint64_t)cycle;
+    fm->start_lane = b->start_lane;
+    fm->conn = f->session >= 0 ? gyp_sess(f->session)->conns : 0;
+    if (!fm->discard) {
+      if (f->err_char) env.rx_err_sent[port]++;
+      else if (f->bad_fcs) env.rx_fcs_sent[port]++;
+      else env.rx_good_sent[port]++;
+    }
+    if (env.pcap) {
+      gypcs_pcap_write(env.pcap, (uint64_t)cycle, f->data, f->len);
+      fm->pcap_index = ++env.pcap_count;
+      // frames outside the sessions are the test's own malformed cases
+      if ((f->bad_tcp_csum || f->bad_ip_csum || f->session < 0) && env.pcap_bad_count < 4096)
+        env.pcap_bad[env.pcap_bad_count++] = fm->pcap_index;
+    }
+  }
+  if (b->term_lane >= 0) {
+    fm = meta(b->term_id);
+    fm->term_cycle = (uint64_t)cycle;
+    fm->terminated = 1;
+    // the model takes the venue's ACK and window once the frame has reached
+    // the engine, not when the peer builds it
+    if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
+      gym_tcp_peer_ack(fm->session, fm->ack, fm->right);
+  }
+  *data = b->data;
+  *ctrl = b->ctrl;
+}
+
+void gy_env_tx(int port, sv_long cycle, sv_ulong data, int ctrl) {
+  env.cycle = (uint64_t)cycle;
+  gypcs_tx_beat(port, (uint64_t)cycle, data, (uint8_t)ctrl);
+}
+
+// ---- Decoded stream -----------------------------------------------------------------
+
+// Finds the most recent receive cycle in which a lane carried the given
+// payload byte, so that the latency is measured, not assumed.
+static int find_rx(int port, uint64_t cycle, int lane, int session, uint32_t off,
+                   uint64_t *frame_id) {
+  int k;
+  for (k = 1; k < HIST; k++) {
+    hist_t *h;
+    frame_meta_t *fm;
+    uint64_t id;
+    int idx;
+    if (cycle < (uint64_t)k) break;
+    h = &env.hist[port][(cycle - k) % HIST];
+    if (h->cycle != cycle - k) break;
+    id = h->beat.lane_id[lane];
+    idx = h->beat.lane_idx[lane];
+    if (!id || idx < 0) continue;
+    fm = meta(id);
+    if (!fm->valid || fm->session != session) continue;
+    if (idx < fm->pay_off || idx >= fm->pay_off + fm->pay_len) continue;
+    if (fm->stream_off + (uint32_t)(idx - fm->pay_off) != off) continue;
+    *frame_id = id;
+    return k;
+  }
+  return -1;
+}
+
+void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int last,
+                int session, int seg_first, int msg_start, int msg_end, int end_type,
+                int commit, int kill, int drained, int frame_err, sv_long ts_sec, int ts_ns,
+                int ts_frac) {
+  gym_dec_t t;
+  dec_seg_t *g = &env.seg[port];
+  char err[GYM_ERR_LEN];
+  int lane, k;
+  uint32_t off;
+
+  if (!valid) return;
+  env.cycle = (uint64_t)cycle;
+  memset(&t, 0, sizeof(t));
+  t.session = session;
+  t.seg_first = seg_first;
+  t.last = last;
+  t.commit = commit;
+  t.kill = kill;
+  t.drained = drained;
+  t.frame_err = frame_err;
+  t.keep = (uint8_t)keep;
+  t.msg_start = (uint8_t)msg_start;
+  t.msg_end = (uint8_t)msg_end;
+  for (k = 0; k < 3; k++) t.end_type[k] = (uint8_t)(end_type >> (8 * k));
+  for (lane = 0; lane < 8; lane++) t.data[lane] = (uint8_t)(data >> (8 * lane));
+
+  if (session < 0 || session >= gym_sessions()) {
+    env_errf("port %d: decoded transfer for session %d", port, session);
+    return;
+  }
+  if (seg_first) {
+    if (g->open) env_errf("port %d: seg_first inside an open segment", port);
+    g->open = 1;
+    g->drained = drained;
+    g->frame_id = 0;
+    g->bytes = 0;
+    env.dec_segments++;
+  }
+
+  // live bytes: lane and latency against the receive history
+  off = gym_committed(session);
+  {
+    static uint32_t pending_seen[GYM_SESSIONS];
+    if (seg_first) pending_seen[session] = 0;
+    off += pending_seen[session];
+    for (lane = 0; lane < 8; lane++) {
+      uint64_t id = 0;
+      int lat;
+      if (!((keep >> lane) & 1)) continue;
+      if (drained) {
+        if (env.no_drain && env.drained_bytes == 0)
+          env_errf("port %d session %d: bytes drained from the out-of-order store in a test "
+                   "that sends every segment in order", port, session);
+        env.drained_bytes++;
+        pending_seen[session]++;
+        off++;
+        continue;
+      }
+      lat = find_rx(port, (uint64_t)cycle, lane, session, off, &id);
+      if (lat < 0) {
+        env_errf("port %d session %d: decoded byte at stream offset %u lane %d was not on "
+                 "xgmii_rx in that lane", port, session, off, lane);
+      } else {
+        frame_meta_t *fm = meta(id);
+        if (lat < env.lat_min) env.lat_min = lat;
+        if (lat > env.lat_max) env.lat_max = lat;
+        env.lat_bytes++;
+        if (lat != RX_LATENCY)
+          env_errf("port %d session %d: stream offset %u lane %d delivered %d cycles after "
+                   "xgmii_rx", port, session, off, lane, lat);
+        if (fm->discard)
+          env_errf("port %d: byte of a frame received during reset or start-up delivered", port);
+        if (g->frame_id && g->frame_id != id)
+          env_errf("port %d: one segment carries bytes of two frames", port);
+        if (!g->frame_id && seg_first) {
+          gym_ts_t at, want;
+          time_at(fm->start_cycle, &at);
+          gym_ts_frame(&at, fm->start_lane == 4, port, 0, &want);
+          env.ts_checked++;
+          if (want.sec != (uint64_t)ts_sec || want.ns != (uint32_t)ts_ns ||
+              want.frac != (uint32_t)ts_frac)
+            env_errf("port %d session %d: receive timestamp %llu.%09u+%u, model %llu.%09u+%u",
+                     port, session, (unsigned long long)ts_sec, ts_ns, ts_frac,
+                     (unsigned long long)want.sec, want.ns, want.frac);
+        }
+        g->frame_id = id;
+      }
+      pending_seen[session]++;
+      off++;
+    }
+  }
+
+  {
+    int ends = 0;
+    for (lane = 0; lane < 8; lane++) ends += (msg_end >> lane) & 1;
+    if (ends == 3) env.three_ends++;
+  }
+  if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
+
+  if (last) {
+    if (!g->drained && g->frame_id) {
+      frame_meta_t *fm = meta(g->frame_id);
+      int delay = fm->terminated ? (int)((uint64_t)cycle - fm->term_cycle) : -1;
+      if (!fm->terminated || delay > COMMIT_MAX)
+        env_errf("port %d session %d: commit or kill mark %d cycles after the terminate", port,
+                 session, delay);
+      if (delay >= 0 && delay < env.commit_min) env.commit_min = delay;
+      if (delay > env.commit_max) env.commit_max = delay;
+      env.commit_count++;
+      if (fm->corrupt && !kill)
+        env_errf("port %d session %d: corrupted frame committed", port, session);
+      if (!fm->corrupt && kill)
+        env_errf("port %d session %d: good frame killed", port, session);
+    }
+    if (kill) env.kill_count++;
+    g->open = 0;
+  }
+}
+
+// ---- Host queues --------------------------------------------------------------------
+
+int gy_env_host_send(int port, int len, int kind) {
+  host_frame_t *h;
+  int i;
+  if (env.host_tx_tail - env.host_tx_head >= 64 || env.host_wire_count >= 64) return 0;
+  h = &env.host_tx[env.host_tx_tail % 64];
+  memset(h, 0, sizeof(*h));
+  h->port = port;
+  h->len = len;
+  memset(h->data, 0xFF, 6);
+  memcpy(h->data + 6, "\x02\x00\x00\x00\xAA\x01", 6);
+  if (kind == 0) {
+    gy_put16(h->data + 12, 0x0806);
+    for (i = 14; i < len; i++) h->data[i] = (uint8_t)(i * 7 + env.host_tx_tail);
+  } else {
+    gy_put16(h->data + 12, 0x88B5);
+    for (i = 14; i < len; i++) h->data[i] = (uint8_t)(i + kind);
+  }
+  env.host_tx_tail++;
+  env.host_wire[env.host_wire_count++] = *h;
+  return 1;
+}
+
+// Called once a cycle with the ready sampled at this edge, returns the beat
+// to drive in the next cycle.
+void gy_env_host_tx(int ready, int *valid, sv_ulong *data, int *keep, int *last, int *port) {
+  host_frame_t *h;
+  int i, n;
+  if (env.host_tx_valid && ready) {
+    env.host_tx_pos += 8;
+    h = &env.host_tx[env.host_tx_head % 64];
+    if (env.host_tx_pos >= h->len) {
+      env.host_tx_head++;
+      env.host_tx_pos = 0;
+    }
+  }
+  *valid = 0;
+  *data = 0;
+  *keep = 0;
+  *last = 0;
+  *port = 0;
+  env.host_tx_valid = 0;
+  if (env.in_reset || env.host_tx_head == env.host_tx_tail) return;
+  h = &env.host_tx[env.host_tx_head % 64];
+  n = h->len - env.host_tx_pos;
+  if (n > 8) n = 8;
+  for (i = 0; i < n; i++) *data |= (sv_ulong)h->data[env.host_tx_pos + i] << (8 * i);
+  *keep = (1 << n) - 1;
+  *last = env.host_tx_pos + 8 >= h->len;
+  *port = h->port;
+  *valid = 1;
+  env.host_tx_valid = 1;
+}
+
+int gy_env_host_pending(void) { return env.host_wire_count; }
+
+void gy_env_host_expect(int port, int len) {
+  uint8_t f[GY_FRAME_MAX];
+  host_frame_t *h;
+  int i;
+  memset(f, 0xFF, 6);
+  memcpy(f + 6, "\x02\x00\x00\x00\xBB\x02", 6);
+  gy_put16(f + 12, 0x0806);
+  for (i = 14; i < len; i++) f[i] = (uint8_t)(i * 3 + env.host_rx_expect_count);
+  gyp_inject_raw(port, f, len, 0, 0);
+  if (env.host_rx_expect_count < 64) {
+    h = &env.host_rx_expect[env.host_rx_expect_count++];
+    memcpy(h->data, f, len);
+    h->len = len;
+    h->port = port;
+    h->reason = 1;
+  }
+}
+
+// ---- Receive cases built by scapy ----------------------------------------------------
+
+int gy_env_case_load(const char *path) {
+  FILE *f = fopen(path, "r");
+  char line[8192], a[16], b[16], hex[8192];
+  if (!f) {
+    env_errf("cannot open %s", path);
+    return 0;
+  }
+  while (fgets(line, sizeof(line), f)) {
+    rx_case_t *c;
+    int i, n;
+    if (sscanf(line, "%15s %15s %8191s", a, b, hex) != 3) continue;
+    env.cases = realloc(env.cases, sizeof(rx_case_t) * (env.case_count + 1));
+    c = &env.cases[env.case_count++];
+    memset(c, 0, sizeof(*c));
+    if (!strcmp(a, "host")) {
+      snprintf(c->outcome, sizeof(c->outcome), "host");
+      c->reason = atoi(b);
+    } else {
+      snprintf(c->outcome, sizeof(c->outcome), "%s", b);
+    }
+    n = (int)strlen(hex) / 2;
+    for (i = 0; i < n && i < GY_FRAME_MAX; i++) {
+      unsigned v;
+      sscanf(hex + 2 * i, "%2x", &v);
+      c->data[i] = (uint8_t)v;
+    }
+    c->len = i;
+  }
+  fclose(f);
+  return env.case_count;
+}
+
+int gy_env_case_find(const char *outcome) {
+  int i;
+  for (i = 0; i < env.case_count; i++)
+    if (!strcmp(env.cases[i].outcome, outcome)) return i;
+  return -1;
+}
+
+// Injects a case on a port. Returns 0 for a host frame, 1 runt, 2 oversize,
+// 3 bad IP checksum, and -1 for an unknown case.
+int gy_env_case_inject(int idx, int port) {
+  rx_case_t *c;
+  host_frame_t *h;
+  if (idx < 0 || idx >= env.case_count) return -1;
+  c = &env.cases[idx];
+  gyp_inject_raw(port, c->data, c->len, 0, 0);
+  if (!strcmp(c->outcome, "host")) {
+    if (env.host_rx_expect_count < 64) {
+      h = &env.host_rx_expect[env.host_rx_expect_count++];
+      memcpy(h->data, c->data, c->len);
+      h->len = c->len;
+      h->port = port;
+      h->reason = c->reason;
+    }
+    return 0;
+  }
+  if (!strcmp(c->outcome, "runt")) return 1;
+  if (!strcmp(c->outcome, "oversize")) return 2;
+  if (!strcmp(c->outcome, "ipcsum")) return 3;
+  return -1;
+}
+
+void gy_env_host_rx(int valid, int ready, sv_ulong data, int keep, int last, int port,
+                    int reason) {
+  int i;
+  host_frame_t *h;
+  if (!valid || !ready) return;
+  for (i = 0; i < 8; i++)
+    if ((keep >> i) & 1 && env.host_rx_len < GY_FRAME_MAX + 16)
+      env.host_rx_buf[env.host_rx_len++] = (uint8_t)(data >> (8 * i));
+  if (!last) return;
+  env.host_rx_frames++;
+  if (env.host_rx_expect_count == 0) {
+    env_errf("host receive frame of %d bytes not expected", env.host_rx_len);
+  } else {
+    h = &env.host_rx_expect[0];
+    // The queue may keep the FCS or strip it; both lengths are accepted.
+    if ((env.host_rx_len != h->len && env.host_rx_len != h->len + 4) ||
+        memcmp(env.host_rx_buf, h->data, h->len) || port != h->port)
+      env_errf("host receive frame of %d bytes on port %d differs from the %d-byte frame sent "
+               "on port %d", env.host_rx_len, port, h->len, h->port);
+    if (reason == 0) env_errf("host receive frame with reason 0");
+    else if (h->reason && reason != h->reason)
+      env_errf("host receive frame with reason %d, expected %d", reason, h->reason);
+    memmove(h, h + 1, sizeof(host_frame_t) * (env.host_rx_expect_count - 1));
+    env.host_rx_expect_count--;
+  }
+  env.host_rx_len = 0;
+}
+
+int gy_env_host_rx_outstanding(void) { return env.host_rx_expect_count; }
+
+// ---- Session configuration ---------------------------------------------------------
+
+static void sess_addr(int s, gyp_cfg_t *c) {
+  memset(c, 0, sizeof(*c));
+  memcpy(c->eng_mac, "\x02\x00\x5E\x10\x00\x00", 6);
+  c->eng_mac[5] = (uint8_t)s;
+  memcpy(c->ven_mac, "\x02\x00\x5E\x20\x00\x00", 6);
+  c->ven_mac[5] = (uint8_t)(0x80 + s);
+  c->eng_ip = 0x0A000100u + (uint32_t)s;
+  c->ven_ip = 0xC0A80000u + 7;
+  c->eng_port = (uint16_t)(40000 + s);
+  c->ven_port = (uint16_t)(9000 + (s & 3));
+  c->ttl = 64;
+}
+
+void gy_env_session(int s, int port, int vlan, int iss, int venue_iss, int throttle_n,
+                    int throttle_w) {
+  gyp_cfg_t c;
+  sess_addr(s, &c);
+  c.port = port;
+  c.vlan = vlan;
+  c.tci = vlan ? (uint16_t)(0x2000 | (100 + s)) : 0;
+  c.iss = (uint32_t)venue_iss;
+  c.mss = 1460;
+  c.wscale = 7;
+  c.rcv_wnd = 1 << 20;
+  c.user = 0x4759555345523030ull + (uint64_t)s;
+  c.eng_mss = 1460;
+  c.eng_wscale = 3;
+  gyp_config(s, &c);
+  gym_set_session(s, port, vlan, (uint32_t)iss, throttle_n, (uint32_t)throttle_w);
+}
+
+// Register value for a session, by register offset of the specification
+int gy_env_cfg(int s, int reg) {
+  gyp_sess_t *p = gyp_sess(s);
+  gyp_cfg_t *c = &p->cfg;
+  switch (reg) {
+    case 0x40: return c->port;
+    case 0x48: return c->eng_mss | (c->eng_wscale << 16);
+    case 0x4C: return (int)(c->user >> 32);
+    case 0x50: return (int)c->user;
+    case 0x80: return (int)c->ven_ip;
+    case 0x84: return (int)c->eng_ip;
+    case 0x88: return (c->ven_port << 16) | c->eng_port;
+    default:   return 0;
+  }
+}
+
+// Header template word, layout of the architecture's configuration writes
+int gy_env_tpl_word(int s, int w) {
+  gyp_cfg_t *c = &gyp_sess(s)->cfg;
+  switch (w) {
+    case 0:  return (c->ven_mac[0] << 24) | (c->ven_mac[1] << 16) | (c->ven_mac[2] << 8) |
+                    c->ven_mac[3];
+    case 1:  return (c->ven_mac[4] << 24) | (c->ven_mac[5] << 16) | (c->eng_mac[0] << 8) |
+                    c->eng_mac[1];
+    case 2:  return (c->eng_mac[2] << 24) | (c->eng_mac[3] << 16) | (c->eng_mac[4] << 8) |
+                    c->eng_mac[5];
+    case 3:  return (c->vlan ? (int)0x80000000 : 0) | c->tci;
+    case 4:  return (int)c->eng_ip;
+    case 5:  return (int)c->ven_ip;
+    case 6:  return (c->eng_port << 16) | c->ven_port;
+    case 7:  return c->ttl;
+    case 8:  return (int)(c->user >> 32);
+    case 9:  return (int)c->user;
+    case 10: return c->eng_mss | (c->eng_wscale << 16);
+    default: return 0;
+  }
+}
+
+// Message templates: 0 new order, 1 cancel, 2 replace, 3 a heartbeat, which
+// the arm check refuses as a template of the wrong type.
+static void mtpl_bytes(int tpl, uint8_t *b, int *len) {
+  static const uint8_t types[4] = {0x4E, 0x58, 0x52, 0x48};
+  static const int lens[4] = {41, 19, 31, 3};
+  int i;
+  *len = tpl < 4 ? lens[tpl] : 0;
+  if (!*len) return;
+  memset(b, 0, *len);
+  gy_put16(b, (uint16_t)(*len - 2));
+  b[2] = types[tpl];
+  for (i = 3; i < *len; i++) b[i] = (uint8_t)(0xA0 + i);
+  if (tpl == 0) {
+    memcpy(b + 11, "GYTESTSY", 8);
+    b[19] = 'B';
+    b[20] = '0';
+  }
+}
+
+int gy_env_mtpl_len(int tpl) {
+  uint8_t b[64];
+  int len;
+  mtpl_bytes(tpl, b, &len);
+  return len;
+}
+
+int gy_env_mtpl_word(int tpl, int w) {
+  uint8_t b[64];
+  int len, i, v = 0;
+  mtpl_bytes(tpl, b, &len);
+  for (i = 0; i < 4; i++) v |= (4 * w + i < len ? b[4 * w + i] : 0) << (24 - 8 * i);
+  return v;
+}
+
+void gy_env_mtpl_commit(int tpl) {
+  uint8_t b[64];
+  int len;
+  mtpl_bytes(tpl, b, &len);
+  gym_set_template(tpl, b, len);
+}
+
+void gy_env_time_offset(int port, int tx, int ns, int frac) {
+  gym_set_time_offset(port, tx, (uint32_t)ns, (uint32_t)frac);
+}
+
+// ---- Peer control -------------------------------------------------------------------
+
+void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
+  switch (what) {
+    case 0:  gyp_send_heartbeat(s); break;
+    case 1:  gyp_send_ack(s, (uint64_t)a, (uint32_t)b); break;
+    case 2:  gyp_send_fill(s, (uint64_t)a, (uint32_t)b, (uint64_t)c, 0); break;
+    case 3:  gyp_send_bulletin(s, (uint8_t)a); break;
+    case 4:  gyp_send_reject(s, (uint64_t)a, (uint8_t)b); break;
+    case 5:  gyp_send_cancel_ack(s, (uint64_t)a, (uint32_t)b, (uint32_t)c); break;
+    case 6:  gyp_set_segmentation(s, (int)a, (int)b, (int)c); break;
+    case 7:  gyp_set_impair((uint32_t)a, (uint32_t)b, (uint32_t)c); break;
+    case 8:  gyp_set_rto((uint64_t)a); break;
+    case 9:  gyp_set_auto_reply(s, (int)a); break;
+    case 10: gyp_set_window(s, (uint32_t)a); break;
+    case 11: gyp_set_accept_figure(s, a); break;
+    case 12: gyp_send_logout(s); break;
+    case 13: gyp_send_rst(s); break;
+    case 14: gyp_set_delay((uint64_t)a); break;
+    case 15: {
+      int one = (int)a;
+      gyp_set_seg_script(s, a > 0 ? &one : NULL, a > 0 ? 1 : 0);
+      break;
+    }
+    case 16: {
+      gypcs_rx_policy_t pol;
+      pol.gap_min = (int)a;
+      pol.gap_max = (int)b;
+      pol.lane4_pm = (uint32_t)c;
+      pol.enabled = 1;
+      gypcs_rx_policy(s, &pol);
+      break;
+    }
+    case 17: {
+      // fill with a given leaves figure: a clid, b qty, c leaves
+      gyp_send_fill(s, (uint64_t)a, (uint32_t)b, 1000000ull + (uint64_t)b, (uint32_t)c);
+      break;
+    }
+    case 19: gyp_set_deaf(s, (int)a); break;
+    case 18: {
+      // frame outside every session on port s, a bytes long
+      uint8_t f[GY_FRAME_MAX];
+      int i;
+      memset(f, 0xFF, 6);
+      memcpy(f + 6, "\x02\x00\x00\x00\xCC\x03", 6);
+      gy_put16(f + 12, 0x0806);
+      for (i = 14; i < (int)a; i++) f[i] = (uint8_t)i;
+      gyp_inject_raw(s, f, (int)a, 0, 0);
+      break;
+    }
+    default: break;
+  }
+}
+
+// Sends one segment of new bytes: flags bit 0 bad FCS, bit 1 bad TCP
+// checksum, bit 2 error character.
+int gy_env_peer_segment(int s, int len, int flags) {
+  return gyp_push_segment(s, len, flags & 1, (flags >> 1) & 1, (flags >> 2) & 1);
+}
+
+int gy_env_peer_range(int s, int off, int len, int flags) {
+  return gyp_send_range(s, (uint32_t)off, len, flags & 1, (flags >> 1) & 1);
+}
+
+sv_long gy_env_peer_query(int s, int what) {
+  gyp_sess_t *p = gyp_sess(s);
+  switch (what) {
+    case 0:  return p->state;
+    case 1:  return p->login_count;
+    case 2:  return p->order_count;
+    case 3:  return p->heartbeats_rx;
+    case 4:  return gyp_unacked(s);
+    case 5:  return gyp_unsent(s);
+    case 6:  return p->rst_rx;
+    case 7:  return p->snd_una;
+    case 8:  return p->rcv_nxt;
+    case 9:  return p->eng_iss;
+    case 10: return p->syn_count;
+    case 11: return p->login_next_in;
+    case 12: return p->logouts_rx;
+    case 13: return p->fin_rcvd;
+    case 14: return p->retransmits;
+    case 15: return gyp_queued(p->cfg.port);
+    case 16: return p->conns;
+    case 17: return p->out_len;
+    case 18: return (sv_long)p->hb_gap_min;
+    case 19: return (sv_long)p->hb_gap_max;
+    default: return 0;
+  }
+}
+
+sv_long gy_env_model_query(int s, int what) {
+  uint32_t una, nxt, limit;
+  gym_tcp_state(s, &una, &nxt, &limit);
+  switch (what) {
+    case 0:  return gym_committed(s);
+    case 1:  return gym_venue_len(s);
+    case 2:  return gym_in_vseq(s);
+    case 3:  return gym_out_vseq(s);
+    case 4:  return una;
+    case 5:  return nxt;
+    case 6:  return limit;
+    case 7:  return gym_evt_pending();
+    case 8:  return gym_frame_err_seen(s);
+    case 9:  return gym_undecided(s);
+    case 20: return env.rx_good_sent[0];
+    case 21: return env.rx_good_sent[1];
+    case 22: return env.rx_fcs_sent[0];
+    case 23: return env.rx_fcs_sent[1];
+    case 24: return env.rx_err_sent[0];
+    case 25: return env.rx_err_sent[1];
+    case 26: return env.tx_good[0];
+    case 27: return env.tx_good[1];
+    case 28: return env.tx_killed[0];
+    case 29: return env.tx_killed[1];
+    case 30: return env.drained_bytes;
+    default: return 0;
+  }
+}
+
+void gy_env_set_live(int s, int live) { gym_set_live(s, live); }
+
+// ---- Orders -------------------------------------------------------------------------
+
+void gy_env_arm_predict(sv_long cycle, int s, int tpl, sv_ulong clid, sv_ulong orig, int *cause,
+                        int *alt) {
+  gym_arm_pred_t p;
+  gym_arm_predict((uint64_t)cycle, s, tpl, clid, orig, &p);
+  *cause = p.cause;
+  *alt = p.alt_cause;
+}
+
+void gy_env_arm_result(sv_long cycle, int s, int tpl, sv_ulong clid, sv_ulong orig, int cause) {
+  char err[GYM_ERR_LEN];
+  if (gym_arm_result((uint64_t)cycle, s, tpl, clid, orig, cause, err)) gy_env_error(err);
+}
+
+// ord_start in cycle s + 1: the transmit decoder must have seen the start
+// character in cycle s, and the timestamp must match the model.
+void gy_env_order_start(int s, sv_long start, int port, int lane4, sv_long sec, int ns,
+                        int frac) {
+  gym_ts_t at, want;
+  gym_order_started(s);
+  time_at((uint64_t)start, &at);
+  gym_ts_frame(&at, lane4, port, 1, &want);
+  env.ts_checked++;
+  if (want.sec != (uint64_t)sec || want.ns != (uint32_t)ns || want.frac != (uint32_t)frac)
+    env_errf("session %d: ord_start timestamp %llu.%09u+%u, model %llu.%09u+%u", s,
+             (unsigned long long)sec, ns, frac, (unsigned long long)want.sec, want.ns,
+             want.frac);
+}
+
+void gy_env_order_status(int s, int status, sv_ulong clid, int vseq, int qty) {
+  char err[GYM_ERR_LEN];
+  if (gym_order_status(s, status, clid, (uint32_t)vseq, (uint32_t)qty, err)) gy_env_error(err);
+}
+
+// Checks the wire frame of an order against the model's message. Returns the
+// start cycle of the frame, or -1 when none was seen.
+sv_long gy_env_order_frame(int s, sv_ulong clid, int tpl, sv_ulong orig, sv_ulong price, int qty,
+                           int want_killed) {
+  uint8_t want[256];
+  int n, i, k;
+  n = gym_order_msg(tpl, clid, orig, price, (uint32_t)qty, want);
+  for (i = env.order_count - 1; i >= 0; i--) {
+    tx_order_t *o = &env.orders[i];
+    if (o->session != s || o->clid != clid) continue;
+    if (o->killed != want_killed)
+      env_errf("session %d clid %llu: frame %s, expected %s", s, (unsigned long long)clid,
+               o->killed ? "killed" : "sent", want_killed ? "killed" : "sent");
+    if (!want_killed) {
+      if (o->msg_len != n || memcmp(o->msg, want, n)) {
+        for (k = 0; k < n && k < o->msg_len && o->msg[k] == want[k]; k++) {
+        }
+        env_errf("session %d clid %llu: order payload differs from the model at byte %d "
+                 "(%d bytes, model %d)", s, (unsigned long long)clid, k, o->msg_len, n);
+      }
+    }
+    return (sv_long)o->start_cycle;
+  }
+  env_errf("session %d clid %llu: no order frame on the wire", s, (unsigned long long)clid);
+  return -1;
+}
+
+int gy_env_peer_has_order(int s, sv_ulong clid) {
+  gyp_sess_t *p = gyp_sess(s);
+  int i;
+  for (i = 0; i < p->order_count; i++)
+    if (p->orders[i].clid == clid) return 1;
+  return 0;
+}
+
+void gy_env_ord_evt(int s, int kind, sv_ulong clid, int leaves, int fill_qty, sv_ulong price) {
+  char err[GYM_ERR_LEN];
+  if (gym_ord_evt(s, kind, clid, (uint32_t)leaves, (uint32_t)fill_qty, price, err))
+    gy_env_error(err);
+}
+
+// ---- Finish -------------------------------------------------------------------------
+
+static int allowed(const char *msg, const char *list) {
+  char buf[512], *tok, *save = NULL;
+  snprintf(buf, sizeof(buf), "%s", list);
+  for (tok = strtok_r(buf, ",", &save); tok; tok = strtok_r(NULL, ",", &save))
+    if (*tok && strcasestr(msg, tok)) return 1;
+  return 0;
+}
+
+static int pcap_bad(int index) {
+  int i;
+  for (i = 0; i < env.pcap_bad_count; i++)
+    if (env.pcap_bad[i] == index) return 1;
+  return 0;
+}
+
+// tshark reads the capture with checksum checks on. Every expert item listed
+// must be one the test caused. Window updates are ordinary receiver
+// behaviour, and SYNs without SACK-permitted follow the engine's TCP subset.
+static void run_tshark(const char *allow) {
+  char cmd[1400], line[2048], path[700];
+  FILE *f;
+  int rc = -1, flagged = 0, shown = 0;
+  snprintf(path, sizeof(path), "%s/%s.pcap", env.outdir, env.test);
+  snprintf(cmd, sizeof(cmd),
+           "tshark -r '%s' -o tcp.check_checksum:TRUE -o ip.check_checksum:TRUE "
+           "-o tcp.analyze_sequence_numbers:TRUE "
+           "-Y 'tcp.analysis.flags || tcp.checksum.status==0 || ip.checksum.status==0' "
+           "-T fields -E separator='|' -e frame.number -e _ws.expert.message "
+           "2>/dev/null; echo TSHARK_RC=$?",
+           path);
+  f = popen(cmd, "r");
+  if (!f) {
+    env_errf("tshark could not be started");
+    return;
+  }
+  while (fgets(line, sizeof(line), f)) {
+    char *num, *msgs, *save = NULL, *m, *save2 = NULL;
+    int frame;
+    line[strcspn(line, "\n")] = 0;
+    if (!strncmp(line, "TSHARK_RC=", 10)) {
+      rc = atoi(line + 10);
+      continue;
+    }
+    num = strtok_r(line, "|", &save);
+    msgs = strtok_r(NULL, "|", &save);
+    if (!num) continue;
+    frame = atoi(num);
+    shown++;
+    if (!msgs || pcap_bad(frame)) continue;
+    for (m = strtok_r(msgs, ",", &save2); m; m = strtok_r(NULL, ",", &save2)) {
+      if (strstr(m, "Connection establish") || strstr(m, "Connection finish") ||
+          strstr(m, "Connection reset") || strstr(m, "Window update") ||
+          strstr(m, "SACK PERM") || strstr(m, "connection closing")) continue;
+      if (allowed(m, allow)) continue;
+      if (flagged++ < 10) env_errf("tshark frame %d: %s", frame, m);
+    }
+  }
+  pclose(f);
+  if (rc != 0) env_errf("tshark did not run cleanly (exit status %d)", rc);
+  printf("MEASURE %s tshark frames=%d listed=%d flagged=%d\n", env.test, env.pcap_count, shown,
+         flagged);
+}
+
+int gy_env_finish(const char *allow, int check_streams) {
+  int s, port, min_gap, count;
+  double mean_gap;
+  char buf[2048];
+  if (env.pcap) {
+    fclose(env.pcap);
+    env.pcap = NULL;
+  }
+  for (s = 0; s < GYP_SESSIONS; s++)
+    if (gyp_sess(s)->configured && gyp_sess(s)->ooo_rx)
+      env_errf("session %d: the engine sent %d segments above the venue's RCV.NXT", s,
+               gyp_sess(s)->ooo_rx);
+  if (check_streams) {
+    for (s = 0; s < gym_sessions(); s++) {
+      if (!gyp_sess(s)->configured || gym_frame_err_seen(s)) continue;
+      if (gym_committed(s) != gym_venue_len(s))
+        env_errf("session %d: %u of %u venue bytes committed on the decoded stream", s,
+                 gym_committed(s), gym_venue_len(s));
+    }
+    if (gym_evt_pending()) {
+      gym_evt_dump(buf, sizeof(buf));
+      env_errf("%d order events expected and not seen: %s", gym_evt_pending(), buf);
+    }
+    if (env.host_wire_count)
+      env_errf("%d host transmit frames not seen on the wire", env.host_wire_count);
+    if (env.host_rx_expect_count)
+      env_errf("%d host receive frames not delivered", env.host_rx_expect_count);
+  }
+  run_tshark(allow);
+  if (env.lat_bytes)
+    printf("MEASURE %s rx_latency_cycles min=%d max=%d bytes=%llu\n", env.test, env.lat_min,
+           env.lat_max, (unsigned long long)env.lat_bytes);
+  if (env.commit_count)
+    printf("MEASURE %s commit_kill_after_terminate_stream_cycles min=%d max=%d segments=%d "
+           "kills=%d\n", env.test, env.commit_min, env.commit_max, env.commit_count,
+           env.kill_count);
+  if (env.drained_bytes)
+    printf("MEASURE %s drained_bytes=%d\n", env.test, env.drained_bytes);
+  if (env.three_ends)
+    printf("MEASURE %s transfers_with_three_message_ends=%d\n", env.test, env.three_ends);
+  if (env.ts_checked)
+    printf("MEASURE %s timestamps_checked_against_model=%d\n", env.test, env.ts_checked);
+  for (port = 0; port < env.ports; port++) {
+    gypcs_tx_gap_stats(port, &min_gap, &mean_gap, &count);
+    if (count)
+      printf("MEASURE %s port%d tx_gap_bytes min=%d mean=%.2f gaps=%d good=%d killed=%d\n",
+             env.test, port, min_gap, mean_gap, count, env.tx_good[port], env.tx_killed[port]);
+  }
+  return env.errors;
+}

@@ -1,0 +1,954 @@
+// =============================================================================
+// tb_tests.svh : Top-level tests of gy_toe
+// =============================================================================
+
+  // ---- Helpers ---------------------------------------------------------------------
+
+  task automatic wait_until(input longint target);
+    while (cycle + 1 < target) @(posedge clk);
+  endtask
+
+  // Waits for the next start character on a port and returns its cycle
+  task automatic wait_tx_start(input int port, output longint start);
+    longint prev = tx_start_cycle[port];
+    int n = 0;
+    while (tx_start_cycle[port] == prev) begin
+      @(posedge clk);
+      if (++n > 20000) begin
+        fail($sformatf("no frame started on port %0d", port));
+        start = -1;
+        return;
+      end
+    end
+    start = tx_start_cycle[port];
+  endtask
+
+  task automatic note_session(input int s, input int port, input bit vlan);
+    session_port[s] = port;
+    session_vlan[s] = vlan;
+  endtask
+
+  task automatic check_tcp_registers(input int s);
+    logic [31:0] una, nxt;
+    csr_write(R_SESSION_SELECT, 32'(s));
+    csr_read(R_SND_UNA, una);
+    csr_read(R_SND_NXT, nxt);
+    if (nxt !== 32'(gy_env_peer_query(s, 8)))
+      fail($sformatf("session %0d: SND.NXT %h, venue RCV.NXT %h", s, nxt,
+                     32'(gy_env_peer_query(s, 8))));
+    if (una !== nxt)
+      fail($sformatf("session %0d: SND.UNA %h after every byte was acknowledged, SND.NXT %h", s,
+                     una, nxt));
+    csr_expect(R_OUT_VSEQ, 32'(gy_env_model_query(s, 3)));
+    csr_expect(R_IN_VSEQ, 32'(gy_env_model_query(s, 2)));
+  endtask
+
+  task automatic check_tx_counters(input int port);
+    logic [15:0] base = R_PORT_BASE + 16'(port * 'h40);
+    csr_expect(base + 16'h1C, 32'(gy_env_model_query(0, 26 + port)));
+    csr_expect(base + 16'h20, 32'(gy_env_model_query(0, 28 + port)));
+  endtask
+
+  task automatic venue_mix(input int s, input int count, input bit with_bulletins = 1'b1);
+    for (int i = 0; i < count; i++) begin
+      case ($urandom_range(5))
+        0: gy_env_peer(s, 0, 0, 0, 0);
+        1: begin
+          gy_env_peer(s, 0, 0, 0, 0);
+          gy_env_peer(s, 0, 0, 0, 0);
+          gy_env_peer(s, 0, 0, 0, 0);
+        end
+        2: gy_env_peer(s, 1, 64'h7000_0000 + i, 10, 0);
+        3: gy_env_peer(s, 2, 64'h7100_0000 + i, 5, 1234);
+        4: if (with_bulletins) gy_env_peer(s, 3, i, 0, 0);
+        default: gy_env_peer(s, 5, 64'h7200_0000 + i, 0, 3);
+      endcase
+    end
+  endtask
+
+  // ---- 1 Reset, identification and first-cycle access ---------------------------------
+
+  // Every port is presented a transfer from reset on. The transfers must all be
+  // taken in the first cycle the block is ready, and none before it.
+  task automatic reset_with_access(input bit first);
+    longint r;
+    int     cause = 0;
+    bit     got_r = 1'b0, got_b = 1'b0;
+    logic [31:0] rdata;
+    logic [1:0]  rresp, bresp;
+
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= R_ID;
+    s_axil_rready  <= 1'b1;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= R_IRQ_ENABLE;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= 32'h7;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_bready  <= 1'b1;
+    ord_arm_valid  <= 1'b1;
+    ord_arm        <= '{session: 6'd0, tpl: 4'd0, clid: 64'd1, orig_clid: 64'd0};
+    apply_reset(8);
+    void'(gy_env_host_send(0, 64, 0));
+    gy_env_peer(0, 18, 80, 0, 0);
+    wait_ready(r);
+    if (!(s_axil_arvalid && s_axil_awvalid && s_axil_wvalid && ord_arm_valid && host_tx_tvalid))
+      fail("a transfer was not presented in the first ready cycle");
+    s_axil_arvalid <= 1'b0;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    ord_arm_valid  <= 1'b0;
+    feed_pcs = 1'b1;
+    $display("MEASURE %s reset_release_to_ready_cycles=%0d", run_name, r - reset_release_cycle);
+
+    for (int i = 1; i <= 40; i++) begin
+      @(posedge clk);
+      if (s_axil_rvalid && !got_r) begin
+        got_r = 1'b1;
+        rdata = s_axil_rdata;
+        rresp = s_axil_rresp;
+      end
+      if (s_axil_bvalid && !got_b) begin
+        got_b = 1'b1;
+        bresp = s_axil_bresp;
+      end
+      if (ord_refuse_valid) begin
+        if (cycle != r + 3) fail($sformatf("refusal in cycle %0d of the first arm", cycle - r));
+        cause = int'(ord_refuse.cause);
+      end
+      if (ord_start_valid) fail("the first arm, for a closed session, started a frame");
+    end
+    if (!got_r || rresp !== RESP_OKAY || rdata !== 32'h4759_544F)
+      fail($sformatf("first-cycle read of ID: valid %b resp %b data %h", got_r, rresp, rdata));
+    if (!got_b || bresp !== RESP_OKAY)
+      fail($sformatf("first-cycle write: valid %b resp %b", got_b, bresp));
+    if (cause != int'(GY_REFUSE_SESSION))
+      fail($sformatf("first-cycle arm refused with cause %0d, expected SESSION", cause));
+    gy_env_arm_result(r, 0, 0, 64'd1, 64'd0, cause);
+    csr_expect(R_IRQ_ENABLE, 32'h7, 32'h7);
+    csr_write(R_IRQ_ENABLE, 32'h0);
+    if (first) begin
+      // the host frame must leave on port 0 unchanged
+      for (int n = 0; n < 4000 && gy_env_host_pending() != 0; n++) @(posedge clk);
+      if (gy_env_host_pending() != 0) fail("first-cycle host frame not sent");
+    end
+  endtask
+
+  task automatic t_reset_access();
+    logic [31:0] data;
+    logic [1:0]  resp;
+    reset_with_access(1'b1);
+    csr_expect(R_ID, 32'h4759_544F);
+    csr_expect(R_VERSION, 32'h0001_0000);
+    csr_expect(R_BUILD, 32'(PORTS) | (32'(SESSIONS) << 8) | (32'(ORDERS) << 16));
+    csr_expect(R_STATUS, 32'h1, 32'h1);
+    csr_write(R_ID, 32'h0);
+    csr_expect(R_ID, 32'h4759_544F);
+    csr_read_resp(16'h0FF0, data, resp);
+    if (resp !== RESP_SLVERR) fail($sformatf("read of an unmapped address answered %b", resp));
+    csr_write_resp(16'h0FF0, 32'h1, resp);
+    if (resp !== RESP_SLVERR) fail($sformatf("write of an unmapped address answered %b", resp));
+    if (PORTS == 1) begin
+      csr_read_resp(R_TIME_RX_NS_0 + 16'h10, data, resp);
+      if (resp !== RESP_SLVERR)
+        fail($sformatf("port 1 time offset in the small build answered %b", resp));
+    end
+    wait_cycles(500);
+    finish_test("");
+  endtask
+
+  // ---- 2 Session open ----------------------------------------------------------------------
+
+  task automatic t_session_open();
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    if (gy_env_peer_query(0, 1) != 1) fail("venue saw no login");
+    if (gy_env_peer_query(0, 11) != 1)
+      fail($sformatf("login asks for inbound sequence %0d, expected 1", gy_env_peer_query(0, 11)));
+    if (gy_env_peer_query(0, 9) != 64'h1000_0000)
+      fail($sformatf("SYN sequence %h, SHADOW_ISS 10000000", gy_env_peer_query(0, 9)));
+    check_tcp_registers(0);
+    csr_expect(R_SESSION_STATE, 32'(GY_TCP_ESTABLISHED) | (32'(GY_VEN_LIVE) << 4) | 32'h100,
+               32'h1FF);
+
+    // the state change is a session event, and irq follows the enabled bits
+    csr_expect(R_IRQ_STATUS + 16'h08, 32'h1, 32'h1);
+    csr_expect(R_IRQ_STATUS, 32'h1, 32'h1);
+    if (irq !== 1'b0) fail("irq high with IRQ_ENABLE clear");
+    csr_write(R_IRQ_ENABLE, 32'h1);
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq low with a session event enabled");
+    csr_write(R_IRQ_STATUS + 16'h08, 32'h1);
+    csr_write(R_IRQ_STATUS, 32'h1);
+    csr_expect(R_IRQ_STATUS + 16'h08, 32'h0, 32'h1);
+    csr_expect(R_IRQ_STATUS, 32'h0, 32'h1);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq high after the session event was cleared");
+    finish_test("");
+  endtask
+
+  // ---- 3 Orders on an idle port ------------------------------------------------------
+
+  task automatic t_order_idle();
+    ord_req_t r;
+    ord_res_t res;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    csr_write(R_TIME_RX_NS_0 + 16'h08, 32'd5);
+    csr_write(R_TIME_RX_NS_0 + 16'h0C, 32'd40000);
+    gy_env_time_offset(0, 1, 5, 40000);
+    setup_session(0);
+    quiesce(0);
+    for (int i = 0; i < 12; i++) begin
+      r = new_order(0, 64'd1000 + i);
+      r.late_off = 1 + i % 3;
+      case (i % 4)
+        0: begin r.go_mode = GO_FROM_FCS; r.go_off = -2; end
+        1: begin r.go_mode = GO_FROM_START; r.go_off = 4; end
+        2: begin r.late_mode = LATE_FROM_ARM; r.late_off = 1 + i % 7; r.go_mode = GO_FROM_ARM;
+                 r.go_off = 8; end
+        default: begin r.go_mode = GO_FROM_FCS; r.go_off = -3; end
+      endcase
+      do_order(r, res);
+      quiesce(0);
+    end
+    print_arm_to_wire();
+    check_tcp_registers(0);
+    check_tx_counters(0);
+    finish_test("");
+  endtask
+
+  // ---- 4 Deframed receive -----------------------------------------------------------
+
+  task automatic t_rx_deframe();
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    csr_write(R_TIME_RX_NS_0, 32'd999_999_999);
+    csr_write(R_TIME_RX_NS_0 + 16'h04, 32'd65535);
+    gy_env_time_offset(0, 0, 999_999_999, 65535);
+    setup_session(0);
+    quiesce(0);
+
+    // length prefix split one byte per segment
+    gy_env_peer(0, 15, 1, 0, 0);
+    gy_env_peer(0, 1, 64'h7000_0001, 5, 0);
+    gy_env_peer(0, 0, 0, 0, 0);
+    gy_env_peer(0, 3, 1, 0, 0);
+    quiesce(0);
+
+    // three heartbeats per segment, three ends in one beat on a lane-0 start
+    gy_env_peer(0, 15, 9, 0, 0);
+    for (int i = 0; i < 60; i++) gy_env_peer(0, 0, 0, 0, 0);
+    quiesce(0);
+
+    // random boundaries over a mix, then short segments at the shortest gap
+    gy_env_peer(0, 15, 0, 0, 0);
+    gy_env_peer(0, 6, 1, 1, 1460);
+    venue_mix(0, 120);
+    quiesce(0);
+    gy_env_peer(0, 16, 5, 5, 500);
+    gy_env_peer(0, 6, 1, 1, 24);
+    venue_mix(0, 60, 1'b0);
+    quiesce(0);
+    check_tcp_registers(0);
+    finish_test("");
+  endtask
+
+  // ---- 5 Kill after delivery ---------------------------------------------------------
+
+  task automatic t_rx_kill();
+    logic [31:0] base;
+    logic [31:0] csum_errors;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    gy_env_peer(0, 8, 50000, 0, 0);
+    gy_env_peer(0, 6, 0, 1, 1460);
+    for (int i = 0; i < 6; i++) gy_env_peer(0, 3, i, 0, 0);
+
+    void'(gy_env_peer_segment(0, 200, 0));
+    void'(gy_env_peer_segment(0, 300, 1));
+    quiesce(0, 400000, 1'b1);
+    void'(gy_env_peer_segment(0, 300, 2));
+    quiesce(0, 400000, 1'b1);
+    void'(gy_env_peer_segment(0, 300, 4));
+    quiesce(0, 400000, 1'b1);
+    // a bad segment followed by good ones: the later bytes wait for the
+    // retransmission and are delivered once
+    void'(gy_env_peer_segment(0, 100, 1));
+    void'(gy_env_peer_segment(0, 100, 0));
+    void'(gy_env_peer_segment(0, 100, 0));
+    quiesce(0, 400000, 1'b1);
+    gy_env_peer(0, 6, 1, 1, 1460);
+    quiesce(0);
+
+    base = R_PORT_BASE;
+    csr_expect(base + 16'h0C, 32'(gy_env_model_query(0, 22)));
+    csr_expect(base + 16'h10, 32'(gy_env_model_query(0, 24)));
+    csr_expect(base + 16'h00, 32'(gy_env_model_query(0, 20)));
+    // The frame with an error character also fails its TCP checksum. The
+    // specification does not say whether it counts, so one or two are taken.
+    csr_write(R_SESSION_SELECT, 32'd0);
+    csr_read(R_CNT_CSUM_ERR, csum_errors);
+    if (csum_errors != 1 && csum_errors != 2)
+      fail($sformatf("CNT_CSUM_ERR %0d after one bad checksum and one error character",
+                     csum_errors));
+    check_tcp_registers(0);
+    finish_test("retransmission,not captured,out-of-order,duplicate ack");
+  endtask
+
+  // ---- Out-of-order store ----------------------------------------------------------
+
+  // The first segment is lost to a bad FCS and only it is sent again, so the
+  // two segments after it can reach the decoded stream only through the
+  // out-of-order store.
+  task automatic t_rx_reorder();
+    longint off;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    gy_env_peer(0, 8, 10_000_000, 0, 0);
+    gy_env_peer(0, 6, 0, 1, 1460);
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 2; i++) gy_env_peer(0, 3, round * 2 + i, 0, 0);
+      off = gy_env_peer_query(0, 17) - gy_env_peer_query(0, 5);
+      void'(gy_env_peer_segment(0, 120 + round * 40, 1));
+      void'(gy_env_peer_segment(0, 200, 0));
+      void'(gy_env_peer_segment(0, 150 + round, 0));
+      wait_cycles(3000);
+      void'(gy_env_peer_range(0, int'(off), 120 + round * 40, 0));
+      quiesce(0, 200000, 1'b1);
+      if (gy_env_peer_query(0, 5) != 0) begin
+        gy_env_peer(0, 6, 1, 1, 1460);
+        quiesce(0);
+        gy_env_peer(0, 6, 0, 1, 1460);
+      end
+    end
+    $display("MEASURE %s drained_bytes=%0d", run_name, gy_env_model_query(0, 30));
+    if (gy_env_model_query(0, 30) == 0)
+      fail("no byte came from the out-of-order store");
+    check_tcp_registers(0);
+    finish_test("retransmission,not captured,out-of-order,duplicate ack");
+  endtask
+
+  // ---- 6 Busy port ---------------------------------------------------------------------
+
+  task automatic t_busy_port();
+    ord_req_t r0, r1;
+    ord_res_t q0, q1;
+    longint   start;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 0, 1'b0);
+    setup_session(0);
+    setup_session(1, 0, 1'b0, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+
+    // behind a host frame of the largest size
+    for (int k = 0; k < 14; k++) begin
+      void'(gy_env_host_send(0, 252, 1));
+      wait_tx_start(0, start);
+      wait_cycles(k * 3 % 34);
+      r0 = new_order(0, 64'd2000 + k);
+      r0.expect_idle = 1'b0;
+      do_order(r0, q0);
+      quiesce(0);
+    end
+
+    // behind another order with go at its last cycle
+    for (int k = 0; k < 6; k++) begin
+      r0 = new_order(0, 64'd2100 + k);
+      r1 = new_order(1, 64'd2200 + k);
+      r1.expect_idle = 1'b0;
+      fork
+        do_order(r0, q0);
+        begin
+          wait_cycles(6 + k * 2);
+          do_order(r1, q1);
+        end
+      join
+      quiesce(0);
+      quiesce(1);
+    end
+    print_arm_to_wire();
+    finish_test("");
+  endtask
+
+  // ---- 7 Deadlines -----------------------------------------------------------------
+
+  int lane4_cases;
+
+  task automatic deadline_case(input int s, input int variant, input bit busy,
+                               input longint unsigned clid);
+    ord_req_t r;
+    ord_res_t res;
+    longint   start;
+    r = new_order(s, clid);
+    r.expect_idle = !busy;
+    case (variant)
+      0: begin r.late_off = 3; r.go_mode = GO_FROM_FCS; r.go_off = -2; r.expect_status = 0; end
+      1: begin r.late_off = 4; r.go_mode = GO_FROM_FCS; r.go_off = -2; r.expect_status = 2; end
+      2: begin r.late_off = 1; r.go_mode = GO_FROM_FCS; r.go_off = -1; r.expect_status = 3; end
+      3: begin r.late_off = 2; r.go_mode = GO_FROM_FCS; r.go_off = -2; r.abort = 1'b1;
+               r.expect_status = 1; end
+      4: begin r.late_off = 2; r.go_mode = GO_NONE; r.expect_status = 3; end
+      6: begin r.late_off = 3; r.go_mode = GO_FROM_FCS; r.go_off = -2; r.abort = 1'b1;
+               r.expect_status = 1; r.expect_idle = 1'b0; end
+      default: begin r.late_mode = LATE_NONE; r.go_mode = GO_FROM_FCS; r.go_off = -2;
+                     r.expect_status = 2; end
+    endcase
+    if (variant == 6) begin
+      // a venue heartbeat just ahead of the arm leaves an ACK queued
+      gy_env_peer(s, 0, 0, 0, 0);
+      wait_cycles(24);
+    end
+    if (busy) begin
+      // a host frame whose length moves the order's start lane
+      void'(gy_env_host_send(0, 60 + int'(clid % 12), 1));
+      wait_tx_start(0, start);
+      wait_cycles(1);
+    end
+    do_order(r, res);
+    if (res.lane4) lane4_cases++;
+    quiesce(s);
+  endtask
+
+  task automatic t_deadlines();
+    logic [31:0] aborts;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 0, 1'b1);
+    setup_session(0);
+    setup_session(1, 0, 1'b1, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+    for (int s = 0; s < 2; s++)
+      for (int v = 0; v < 7; v++) deadline_case(s, v, 1'b0, 64'd3000 + s * 100 + v);
+    for (int s = 0; s < 2; s++)
+      for (int v = 0; v < 4; v++)
+        for (int k = 0; k < 3; k++)
+          deadline_case(s, v, 1'b1, 64'd4000 + s * 100 + v * 10 + k);
+    check_tx_counters(0);
+    $display("MEASURE %s lane4_start_orders=%0d", run_name, lane4_cases);
+    if (lane4_cases == 0) fail("no order started on lane 4");
+    csr_write(R_SESSION_SELECT, 32'd0);
+    csr_read(R_CNT_ABORT, aborts);
+    $display("MEASURE %s session0_aborts=%0d", run_name, aborts);
+    print_arm_to_wire();
+    finish_test("");
+  endtask
+
+  // ---- 8 Reset under traffic ---------------------------------------------------------
+
+  task automatic t_reset_traffic();
+    ord_req_t r;
+    ord_res_t res;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    for (int round = 0; round < 2; round++) begin
+      gy_env_peer(0, 6, 1, 1, 1460);
+      for (int i = 0; i < 30; i++) gy_env_peer(0, 3, i, 0, 0);
+      r = new_order(0, 64'd5000 + round * 10);
+      do_order(r, res);
+      wait_cycles($urandom_range(400, 40));
+      reset_with_access(1'b0);
+      mtpl_loaded = 1'b0;
+      setup_session(0, 0, 1'b0, 32'h1000_0000 + round * 32'h100_0000, 32'h7000_0000);
+      quiesce(0);
+      r = new_order(0, 64'd5001 + round * 10);
+      do_order(r, res);
+      quiesce(0);
+    end
+    check_tcp_registers(0);
+    finish_test("retransmission,same ports,not captured,ACKed segment,out-of-order,duplicate ack");
+  endtask
+
+  // ---- 9 Both ports --------------------------------------------------------------------
+
+  task automatic t_two_ports();
+    ord_req_t r0, r1;
+    ord_res_t q0, q1;
+    if (PORTS < 2) begin
+      fail("two_ports needs the large build");
+      return;
+    end
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 1, 1'b0);
+    note_session(2, 1, 1'b1);
+    csr_write(R_TIME_RX_NS_0 + 16'h10, 32'd17);
+    csr_write(R_TIME_RX_NS_0 + 16'h14, 32'd300);
+    csr_write(R_TIME_RX_NS_0 + 16'h18, 32'd999_999_990);
+    csr_write(R_TIME_RX_NS_0 + 16'h1C, 32'd65535);
+    gy_env_time_offset(1, 0, 17, 300);
+    gy_env_time_offset(1, 1, 999_999_990, 65535);
+    setup_session(0);
+    setup_session(1, 1, 1'b0, 32'h2000_0000, 32'h7100_0000);
+    setup_session(2, 1, 1'b1, 32'h3000_0000, 32'h7200_0000);
+    quiesce(0);
+    quiesce(1);
+    quiesce(2);
+    gy_env_peer(0, 6, 1, 1, 1460);
+    gy_env_peer(1, 6, 1, 1, 700);
+    gy_env_peer(2, 6, 1, 1, 64);
+    venue_mix(0, 40);
+    venue_mix(1, 40);
+    venue_mix(2, 40);
+    quiesce(0);
+    quiesce(1);
+    quiesce(2);
+    for (int k = 0; k < 6; k++) begin
+      r0 = new_order(0, 64'd6000 + k);
+      r1 = new_order(1 + k % 2, 64'd6100 + k);
+      fork
+        do_order(r0, q0);
+        do_order(r1, q1);
+      join
+      quiesce(0);
+      quiesce(1 + k % 2);
+    end
+    for (int s = 0; s < 3; s++) check_tcp_registers(s);
+    print_arm_to_wire();
+    finish_test("");
+  endtask
+
+  // ---- 10 Sequence wraparound -------------------------------------------------------------
+
+  task automatic t_seq_wrap();
+    ord_req_t r;
+    ord_res_t res;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0, 0, 1'b0, 32'hFFFF_FF00, 32'hFFFF_FE80);
+    quiesce(0);
+    gy_env_peer(0, 6, 1, 1, 1000);
+    for (int i = 0; i < 12; i++) begin
+      r = new_order(0, 64'd7000 + i);
+      do_order(r, res);
+      venue_mix(0, 3);
+      quiesce(0);
+    end
+    check_tcp_registers(0);
+    print_arm_to_wire();
+    finish_test("");
+  endtask
+
+  // ---- Arm refusals ------------------------------------------------------------------
+
+  task automatic t_arm_refusals();
+    ord_req_t r0, r1;
+    ord_res_t q0, q1;
+    longint   start;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 0, 1'b0);
+    note_session(2, 0, 1'b0);
+    setup_session(0);
+    setup_session(1, 0, 1'b0, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+
+    // session not open, template of the wrong type
+    r0 = new_order(2, 64'd8000);
+    do_order(r0, q0);
+    if (q0.cause != int'(GY_REFUSE_SESSION)) fail($sformatf("closed session: cause %0d", q0.cause));
+    r0 = new_order(0, 64'd8001, 3);
+    do_order(r0, q0);
+    if (q0.cause != int'(GY_REFUSE_TEMPLATE)) fail($sformatf("template: cause %0d", q0.cause));
+
+    // undecided: a second arm of the session after the first one's start
+    r0 = new_order(0, 64'd8002);
+    r1 = new_order(0, 64'd8003);
+    fork
+      do_order(r0, q0);
+      begin
+        wait_cycles(6);
+        do_order(r1, q1);
+      end
+    join
+    if (q1.cause != int'(GY_REFUSE_UNDECIDED)) fail($sformatf("undecided: cause %0d", q1.cause));
+    quiesce(0);
+
+    // port busy: a waiting order holds the port for the other session
+    void'(gy_env_host_send(0, 252, 1));
+    wait_tx_start(0, start);
+    r0 = new_order(0, 64'd8004);
+    r0.expect_idle = 1'b0;
+    r1 = new_order(1, 64'd8005);
+    fork
+      do_order(r0, q0);
+      begin
+        wait_cycles(5);
+        do_order(r1, q1);
+      end
+    join
+    if (q1.cause != int'(GY_REFUSE_PORT_BUSY)) fail($sformatf("port busy: cause %0d", q1.cause));
+    quiesce(0);
+
+    // duplicate ID, unknown original, cancel and replace of a live order
+    r0 = new_order(0, 64'd8004);
+    do_order(r0, q0);
+    if (q0.cause != int'(GY_REFUSE_DUP_ID)) fail($sformatf("duplicate: cause %0d", q0.cause));
+    r0 = new_order(0, 64'd8010, 1);
+    r0.orig = 64'd9999;
+    do_order(r0, q0);
+    if (q0.cause != int'(GY_REFUSE_UNKNOWN_ORIG))
+      fail($sformatf("unknown original: cause %0d", q0.cause));
+    r0 = new_order(0, 64'd8011, 2);
+    r0.orig = 64'd8002;
+    do_order(r0, q0);
+    quiesce(0);
+    r0 = new_order(0, 64'd8012, 1);
+    r0.orig = 64'd8011;
+    do_order(r0, q0);
+    quiesce(0);
+
+    // send limit: the venue closes its window
+    gy_env_peer(0, 10, 0, 0, 0);
+    gy_env_peer(0, 0, 0, 0, 0);
+    quiesce(0);
+    r0 = new_order(0, 64'd8013);
+    do_order(r0, q0);
+    if (q0.cause != int'(GY_REFUSE_SEND_LIMIT)) fail($sformatf("send limit: cause %0d", q0.cause));
+    gy_env_peer(0, 10, 1 << 20, 0, 0);
+    gy_env_peer(0, 0, 0, 0, 0);
+    quiesce(0);
+    r0 = new_order(0, 64'd8014);
+    do_order(r0, q0);
+    quiesce(0);
+    finish_test("Zero Window,Zero window,ZeroWindow,window full,completely full");
+  endtask
+
+  // ---- Throttle -------------------------------------------------------------------------
+
+  task automatic t_throttle();
+    ord_req_t r;
+    ord_res_t res;
+    longint   first;
+    int       admitted = 0, refused = 0;
+    localparam int N = 3;
+    localparam int W = 600;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, N, W);
+    quiesce(0);
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < N + 1; i++) begin
+        r = new_order(0, 64'd9000 + round * 20 + i);
+        r.late_mode = LATE_FROM_ARM;
+        r.late_off = 1;
+        r.go_mode = GO_FROM_ARM;
+        r.go_off = 2;
+        if (round == 1 && i == 1) begin
+          r.abort = 1'b1;
+          r.expect_status = int'(GY_OSTAT_ABORT_STRATEGY);
+        end
+        do_order(r, res);
+        if (i == 0) first = res.arm_cycle;
+        if (res.cause == int'(GY_REFUSE_THROTTLE)) refused++;
+        else if (res.cause == 0) admitted++;
+      end
+      // probes at one cycle before the window edge, at it and one after
+      wait_until(first + W - 1 + round);
+      r = new_order(0, 64'd9000 + round * 20 + 10);
+      r.late_mode = LATE_FROM_ARM;
+      r.late_off = 1;
+      r.go_mode = GO_FROM_ARM;
+      r.go_off = 2;
+      do_order(r, res);
+      if (res.cause == int'(GY_REFUSE_THROTTLE)) refused++;
+      else if (res.cause == 0) admitted++;
+      quiesce(0);
+      wait_until(res.arm_cycle + W + 5);
+    end
+    $display("MEASURE %s throttle N=%0d W=%0d admitted=%0d refused=%0d", run_name, N, W,
+             admitted, refused);
+    finish_test("");
+  endtask
+
+  // ---- Receive impairments -------------------------------------------------------------
+
+  task automatic t_rx_impair();
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    gy_env_peer(0, 8, 50000, 0, 0);
+    gy_env_peer(0, 6, 1, 1, 1460);
+    gy_env_peer(0, 7, 30, 30, 60);
+    venue_mix(0, 150);
+    quiesce(0, 1500000);
+    gy_env_peer(0, 7, 0, 0, 0);
+    gy_env_peer(0, 6, 1, 1, 40);
+    gy_env_peer(0, 7, 20, 20, 100);
+    venue_mix(0, 100, 1'b0);
+    quiesce(0, 1500000);
+    gy_env_peer(0, 7, 0, 0, 0);
+    check_tcp_registers(0);
+    finish_test("retransmission,not captured,out-of-order,duplicate ack,ACKed segment");
+  endtask
+
+  // ---- Order events ---------------------------------------------------------------------
+
+  task automatic t_order_events();
+    ord_req_t r;
+    ord_res_t res;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    // new order, partial and final fills
+    r = new_order(0, 64'd100);
+    r.qty = 500;
+    do_order(r, res);
+    quiesce(0);
+    gy_env_peer(0, 17, 100, 200, 300);
+    gy_env_peer(0, 17, 100, 300, 0);
+    quiesce(0);
+    // cancel with the venue's cancel ack
+    r = new_order(0, 64'd101);
+    do_order(r, res);
+    quiesce(0);
+    r = new_order(0, 64'd102, 1);
+    r.orig = 64'd101;
+    do_order(r, res);
+    quiesce(0);
+    // replace: the venue acks the new ID, which retires the original
+    r = new_order(0, 64'd103);
+    do_order(r, res);
+    quiesce(0);
+    r = new_order(0, 64'd104, 2);
+    r.orig = 64'd103;
+    do_order(r, res);
+    quiesce(0);
+    // reject, overfill and unknown ID
+    gy_env_peer(0, 9, 0, 0, 0);
+    r = new_order(0, 64'd105);
+    do_order(r, res);
+    gy_env_peer(0, 4, 105, 1, 0);
+    quiesce(0);
+    r = new_order(0, 64'd106);
+    r.qty = 50;
+    do_order(r, res);
+    gy_env_peer(0, 1, 106, 50, 0);
+    gy_env_peer(0, 17, 106, 80, 0);
+    gy_env_peer(0, 1, 64'd424242, 5, 0);
+    quiesce(0);
+    $display("MEASURE %s order_events=%0d", run_name, evt_count);
+    finish_test("");
+  endtask
+
+  // ---- Malformed and boundary frames -------------------------------------------------
+
+  task automatic t_rx_cases();
+    string dir;
+    int    n;
+    int    runts[2], oversize[2], hosts[2];
+    int    ipcsum_case;
+    if (!$value$plusargs("CASES=%s", dir)) dir = "dv/tests/cases";
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    n = gy_env_case_load({dir, "/rx_cases.txt"});
+    if (n == 0) fail("no receive cases loaded");
+    ipcsum_case = gy_env_case_find("ipcsum");
+    for (int p = 0; p < PORTS; p++) begin
+      runts[p] = 0;
+      oversize[p] = 0;
+      hosts[p] = 0;
+      for (int i = 0; i < n; i++) begin
+        // The bad IP checksum case matches session 0 only on its own port.
+        // On another port it matches nothing, and the specification does not
+        // say whether such a frame is dropped or queued for the host.
+        if (p != 0 && i == ipcsum_case) continue;
+        case (gy_env_case_inject(i, p))
+          0: hosts[p]++;
+          1: runts[p]++;
+          2: oversize[p]++;
+          3: ;
+          default: fail($sformatf("receive case %0d has an unknown outcome", i));
+        endcase
+        wait_cycles(400);
+      end
+    end
+    // the session still delivers after the cases
+    gy_env_peer(0, 1, 64'd77, 1, 0);
+    quiesce(0);
+    for (int k = 0; k < 100 && gy_env_host_rx_outstanding() != 0; k++) wait_cycles(100);
+    for (int p = 0; p < PORTS; p++) begin
+      logic [15:0] base = R_PORT_BASE + 16'(p * 'h40);
+      csr_expect(base + 16'h04, 32'(runts[p]));
+      csr_expect(base + 16'h08, 32'(oversize[p]));
+      csr_expect(base + 16'h14, 32'(hosts[p]));
+      csr_expect(base + 16'h18, 32'd0);
+    end
+    finish_test("");
+  endtask
+
+  // ---- Session commands ---------------------------------------------------------------
+
+  task automatic t_session_cmds();
+    ord_req_t    r;
+    ord_res_t    res;
+    bit          ok;
+    int          n;
+    logic [31:0] state;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 0, 1'b0);
+    setup_session(0);
+    setup_session(1, 0, 1'b0, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+    r = new_order(0, 64'd10100);
+    do_order(r, res);
+    quiesce(0);
+
+    // the venue loses the next order, then the session is reset alone
+    gy_env_peer(0, 19, 1, 0, 0);
+    r = new_order(0, 64'd10101);
+    do_order(r, res);
+    wait_cycles(100);
+    // The specification does not say when the command takes effect, so the
+    // arm waits for the state register to show CLOSED.
+    csr_write(R_SESSION_CMD, 32'd0 | (32'd3 << 8));
+    csr_write(R_SESSION_SELECT, 32'd0);
+    n = 0;
+    do begin
+      csr_read(R_SESSION_STATE, state);
+      if (n++ > 500) begin
+        fail("session 0 not CLOSED after the reset command");
+        break;
+      end
+    end while (state[3:0] != 4'(GY_TCP_CLOSED) || state[8]);
+    gy_env_set_live(0, 0);
+    r = new_order(0, 64'd10102);
+    do_order(r, res);
+    if (res.cause != int'(GY_REFUSE_SESSION))
+      fail($sformatf("arm after the session reset: cause %0d", res.cause));
+    n = 0;
+    while (gy_env_peer_query(0, 6) == 0 && n++ < 2000) @(posedge clk);
+    if (gy_env_peer_query(0, 6) == 0) fail("no RST after the session reset");
+    csr_write(R_SESSION_SELECT, 32'd0);
+    csr_expect(R_SESSION_STATE, 32'(GY_TCP_CLOSED), 32'h10F);
+    wait_cycles(100);
+    r = new_order(1, 64'd10103);
+    do_order(r, res);
+    quiesce(1);
+
+    // reopen: the venue's accept names order 2 as the next, so 10101 is lost
+    gy_env_peer(0, 19, 0, 0, 0);
+    open_session(0, ok);
+    quiesce(0);
+    if (gy_env_peer_query(0, 11) != gy_env_model_query(0, 2) + 1)
+      fail($sformatf("login after the reset asks for %0d, %0d messages were received",
+                     gy_env_peer_query(0, 11), gy_env_model_query(0, 2)));
+    r = new_order(0, 64'd10104);
+    do_order(r, res);
+    quiesce(0);
+
+    // close: logout, then FIN
+    csr_write(R_SESSION_CMD, 32'd1 | (32'd2 << 8));
+    gy_env_set_live(1, 0);
+    n = 0;
+    while ((gy_env_peer_query(1, 12) == 0 || gy_env_peer_query(1, 13) == 0) && n++ < 20000)
+      @(posedge clk);
+    if (gy_env_peer_query(1, 12) == 0) fail("no logout after the close command");
+    if (gy_env_peer_query(1, 13) == 0) fail("no FIN after the close command");
+    wait_cycles(500);
+    finish_test("same ports,ACKed segment,not captured");
+  endtask
+
+  // ---- Window closing under an armed order -----------------------------------------
+
+  // The order waits behind a host frame of the largest size, so its go
+  // deadline falls about 45 cycles after the arm. The venue's zero window
+  // leaves the peer before the arm and reaches the engine about 30 cycles
+  // later, after the arm check and before the go deadline.
+  task automatic t_window_close();
+    ord_req_t r;
+    ord_res_t res;
+    longint   start;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    setup_session(0);
+    quiesce(0);
+    for (int k = 0; k < 3; k++) begin
+      void'(gy_env_host_send(0, 252, 1));
+      wait_tx_start(0, start);
+      gy_env_peer(0, 10, 0, 0, 0);
+      gy_env_peer(0, 0, 0, 0, 0);
+      r = new_order(0, 64'd11000 + k);
+      r.expect_idle = 1'b0;
+      r.expect_status = int'(GY_OSTAT_ABORT_SEND_LIMIT);
+      do_order(r, res);
+      gy_env_peer(0, 10, 1 << 20, 0, 0);
+      gy_env_peer(0, 0, 0, 0, 0);
+      quiesce(0);
+      r = new_order(0, 64'd11100 + k);
+      do_order(r, res);
+      quiesce(0);
+    end
+    finish_test("Zero Window,Zero window,ZeroWindow,window full,completely full");
+  endtask
+
+  // ---- Heartbeats ---------------------------------------------------------------------
+
+  // One millisecond is 390,625 cycles. A timer kept in whole milliseconds can
+  // be early or late by one tick, which the specification does not bound, so
+  // the test takes half to twice the interval.
+  task automatic t_heartbeat();
+    localparam longint MS = 390625;
+    bit     ok;
+    longint gap_min, gap_max;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 1);
+    open_session(0, ok);
+    quiesce(0);
+    wait_cycles(int'(4 * MS));
+    gap_min = gy_env_peer_query(0, 18);
+    gap_max = gy_env_peer_query(0, 19);
+    $display("MEASURE %s heartbeats=%0d gap_cycles min=%0d max=%0d interval=%0d", run_name,
+             gy_env_peer_query(0, 3), gap_min, gap_max, MS);
+    if (gy_env_peer_query(0, 3) < 3) fail("fewer than three heartbeats in four intervals");
+    else if (gap_min < MS / 2 || gap_max > 2 * MS)
+      fail("heartbeat spacing outside half to twice the interval");
+    quiesce(0);
+    finish_test("");
+  endtask
+
+  // ---- Dispatch ----------------------------------------------------------------------------
+
+  task automatic run_test(input string name);
+    case (name)
+      "reset_access":  t_reset_access();
+      "session_open":  t_session_open();
+      "order_idle":    t_order_idle();
+      "rx_deframe":    t_rx_deframe();
+      "rx_kill":       t_rx_kill();
+      "busy_port":     t_busy_port();
+      "deadlines":     t_deadlines();
+      "reset_traffic": t_reset_traffic();
+      "two_ports":     t_two_ports();
+      "seq_wrap":      t_seq_wrap();
+      "arm_refusals":  t_arm_refusals();
+      "throttle":      t_throttle();
+      "rx_impair":     t_rx_impair();
+      "order_events":  t_order_events();
+      "rx_cases":      t_rx_cases();
+      "session_cmds":  t_session_cmds();
+      "window_close":  t_window_close();
+      "heartbeat":     t_heartbeat();
+      "rx_reorder":    t_rx_reorder();
+      default:         fail({"unknown test ", name});
+    endcase
+  endtask

@@ -1,0 +1,88 @@
+# =============================================================================
+# test.mk : Reference model, venue peer and top-level tests
+# =============================================================================
+
+TOP_DIR       := $(BUILD_DIR)/dv_top
+TOP_SEED      ?= 1
+TOP_TIME      ?= 900
+TOP_INC       := $(abspath dv/model) $(abspath dv/peer) $(abspath dv/pcs)
+TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
+TOP_MODEL_C   := dv/model/gy_model.c
+TOP_PEER_C    := dv/peer/gy_net.c dv/peer/gy_peer.c dv/pcs/gy_pcs.c
+TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/gy_pcs.h
+TOP_ENV_C     := $(TOP_MODEL_C) $(TOP_PEER_C) dv/top/gy_env.c
+TOP_SV        := dv/top/tb_top.sv dv/top/tb_dpi.svh dv/top/tb_tests.svh
+TOP_RTL       := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/*.vlt)
+
+MODEL_TESTS   := model_timestamps model_deframer model_stream model_kill model_orders \
+                 model_tcp
+PEER_TESTS    := peer_handshake peer_order_reply peer_split_and_impair peer_bad_fcs
+
+TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_port \
+                 deadlines reset_traffic seq_wrap arm_refusals throttle rx_impair \
+                 order_events rx_cases session_cmds window_close heartbeat rx_reorder
+TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadlines \
+                 reset_traffic seq_wrap rx_cases rx_reorder
+TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
+
+TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)
+
+# ---- C self-tests -------------------------------------------------------------
+$(TOP_DIR)/test_model: dv/model/test/test_model.c $(TOP_MODEL_C) $(TOP_HEADERS)
+	@mkdir -p $(@D)
+	@$(CC) $(TOP_CFLAGS) -o $@ dv/model/test/test_model.c $(TOP_MODEL_C) \
+	  > $(TOP_DIR)/test_model.log 2>&1 || echo "FAIL: model self-test build"
+
+$(TOP_DIR)/test_peer: dv/peer/test/test_peer.c $(TOP_PEER_C) $(TOP_HEADERS)
+	@mkdir -p $(@D)
+	@$(CC) $(TOP_CFLAGS) -o $@ dv/peer/test/test_peer.c $(TOP_PEER_C) -lz \
+	  > $(TOP_DIR)/test_peer.log 2>&1 || echo "FAIL: peer self-test build"
+
+$(MODEL_TESTS): $(TOP_DIR)/test_model
+	@$(RUN_TEST) $@ $(RESULT_DIR) 60 $(TOP_DIR)/test_model $@
+
+$(PEER_TESTS): $(TOP_DIR)/test_peer
+	@$(RUN_TEST) $@ $(RESULT_DIR) 120 $(TOP_DIR)/test_peer $@
+
+# ---- Top-level simulators, one per build ----------------------------------------
+# The environment is plain C, so it is built apart from the C++ that
+# Verilator generates and linked in as a library.
+TOP_LIB  := $(TOP_DIR)/libgy_env.a
+TOP_SIMS := $(TOP_DIR)/sim_small $(TOP_DIR)/sim_large
+
+$(TOP_LIB): $(TOP_ENV_C) $(TOP_HEADERS)
+	@mkdir -p $(TOP_DIR)/lib
+	@rm -f $@
+	@for c in $(TOP_ENV_C); do \
+	  $(CC) $(TOP_CFLAGS) -c $$c -o $(TOP_DIR)/lib/$$(basename $$c .c).o || exit 1; \
+	done > $(TOP_DIR)/lib.log 2>&1 \
+	  && ar rcs $@ $(TOP_DIR)/lib/*.o \
+	  || echo "FAIL: dv/top environment build, see $(TOP_DIR)/lib.log"
+
+# A failed build leaves no simulator, so every test of that build fails.
+$(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
+	@mkdir -p $(TOP_DIR)/pcap
+	@rm -f $@
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique --build-jobs 2 \
+	  --top-module tb_top -GSMALL=$(small_$*) -Idv/top -Mdir $(TOP_DIR)/obj_$* \
+	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
+	  $(WAIVERS) -f $(MACRO_F) -f $(flist_$*) dv/top/tb_top.sv \
+	  > $(TOP_DIR)/build_$*.log 2>&1 \
+	  && cp $(TOP_DIR)/obj_$*/Vtb_top $@ \
+	  || echo "FAIL: dv/top $* build, see $(TOP_DIR)/build_$*.log"
+
+# ---- Top-level tests ----------------------------------------------------------------
+TOP_RUN_ARGS = +SEED=$(TOP_SEED) +OUTDIR=$(TOP_DIR)/pcap +CASES=dv/tests/cases \
+               +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+$(addprefix top_small_,$(TOP_SMALL)): top_small_%: $(TOP_DIR)/sim_small
+	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $(TOP_DIR)/sim_small +TEST=$* $(TOP_RUN_ARGS)
+
+$(addprefix top_large_,$(TOP_LARGE)): top_large_%: $(TOP_DIR)/sim_large
+	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $(TOP_DIR)/sim_large +TEST=$* $(TOP_RUN_ARGS)
+
+.PHONY: test-top test-top-small test-top-large
+test-top-small: $(addprefix top_small_,$(TOP_SMALL))
+test-top-large: $(addprefix top_large_,$(TOP_LARGE))
+test-top: $(MODEL_TESTS) $(PEER_TESTS) test-top-small test-top-large
