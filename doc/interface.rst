@@ -86,7 +86,7 @@ ord_go            in    ``session`` [6], ``abort`` [1]
 ord_refuse_valid  out   Arm refused, one cycle
 ord_refuse        out   ``session`` [6], ``cause`` [4]
 ord_start_valid   out   Start character of an order is on the wire
-ord_start         out   ``session``, ``port``, ``lane4``, ``tagged``, ``ts`` [94]
+ord_start         out   ``session``, ``port``, ``lane4``, ``vlan``, ``ts`` [94]
 ord_status_valid  out   Order committed or aborted, one cycle
 ord_status        out   ``session``, ``status`` [3], ``clid``, ``vseq`` [32],
                         ``ts`` [94]
@@ -108,7 +108,7 @@ dec_tvalid   out   P        Transfer valid
 dec_tdata    out   P x 64   Payload bytes in their wire lanes
 dec_tkeep    out   P x 8    Lanes holding delivered payload bytes
 dec_tlast    out   P        Last transfer of a delivered segment
-dec_tuser    out   P x 145  See section 4.3
+dec_tuser    out   P x 145  See section 4.7
 ============ ===== ======== ====================================================
 
 2.5 Host queues
@@ -246,7 +246,64 @@ reach the stream. The mark is carried on the segment's last data transfer
 when the result is known in time, and otherwise on one null transfer
 (TKEEP zero, TLAST high).
 
-4.3 Decoded-message TUSER
+4.3 Record room and refusal
+---------------------------
+
+The deframer keeps two commit FIFOs per port, one of 128 application
+records and one of 8 session records. A segment with payload length L
+delivers new data only when, at its header, the application FIFO has room
+for ceil(L/12) records and the session FIFO room for min(4, ceil(L/3))
+records, counting every record already written and one entry (three session
+entries) for each payload beat accepted in the previous four cycles. A
+segment that fails this rule delivers no byte, counts as dropped and is
+acknowledged at once with the current RCV.NXT, and a FIN in it is not taken.
+The venue's retransmission delivers the bytes later. A segment of a session
+whose SYN-ACK has not yet cleared the deframer state is refused the same way.
+
+4.4 Framing errors
+------------------
+
+A length field of 0 or above 510 is a framing error found at its second
+byte. An unknown type, or a type whose fixed length differs from the length
+field, is a framing error found at the type byte. A LOGIN_ACCEPT,
+LOGIN_REJECT or LOGOUT that would be the fifth session message ending in
+one segment is a framing error found at its last byte. Engine message types
+that arrive from the venue count as unknown.
+
+No byte from the error lane on is delivered. Messages that end before it
+keep their marks, records and sequence count. ``frame_err`` is set on every
+transfer of the segment from the one covering the error lane, including the
+transfer that carries the mark. The error is reported to the session only
+when the segment commits, so a killed segment leaves the session unchanged
+and its retransmission is decoded afresh. After a committed framing error
+the session delivers nothing more until its deframer state is cleared by a
+session reset or by a SYN-ACK in SYN-SENT, and the session logs out and
+resets the connection.
+
+4.5 Session reset during a frame
+--------------------------------
+
+A session reset from a frame's header up to the cycle before its verdict
+cancels the frame. RCV.NXT and the ACK state are not updated and the
+segment is killed on the stream. A reset in the verdict cycle or later
+follows the frame, which commits without writing back its deframer state.
+
+4.6 Receive window and acknowledgments
+--------------------------------------
+
+The engine consumes received data at line rate, so it advertises a window
+field of 0xFFFF. The field stands for 0xFFFF << S, where S is the configured
+receive window scale once the SYN-ACK carried a window-scale option, and 0
+otherwise. A segment is in the window when 0 <= SEG.SEQ - RCV.NXT <
+0xFFFF << S. An ACK is sent at once for a SYN-ACK in SYN-SENT, for any
+unacceptable or duplicate segment, for data or a FIN above RCV.NXT, for an
+accepted FIN and for every second segment of at least the MSS. Other data
+is acknowledged by a delayed ACK 20 to 40 us later. The MSS and scale are
+taken from a configuration commit to a CLOSED session (536 and 0 after
+reset), and the host must write the same values to template word 10, which
+the SYN carries.
+
+4.7 Decoded-message TUSER
 -------------------------
 
 TUSER is the packed structure below, listed from the most significant bit.
@@ -267,7 +324,7 @@ frame_err     1       A framing error was found in this segment
 ts            94      Receive timestamp of the frame
 ============= ======= ==========================================================
 
-4.4 Timestamps
+4.8 Timestamps
 --------------
 
 A frame's timestamp is the value of ``time_in`` in the cycle of its start
