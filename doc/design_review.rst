@@ -30,7 +30,7 @@ The findings of the first review are listed in the following table.
        the exact 4-cycle arm-to-wire figure.
      - The port is reserved from the arm cycle. No lower class is granted
        until the arm is granted or refused.
-     - @DR01@
+     - ``tx_order_idle_ack`` (an ACK, retransmission or host frame arriving in arm cycles 0 to 2), ``top_small_order_idle`` (arm to wire measured)
    * - DR-02
      - serious
      - A ring with 40 free bytes passes a 40-byte order at arm. A heartbeat
@@ -38,21 +38,21 @@ The findings of the first review are listed in the following table.
        unacknowledged bytes.
      - The send limit SND.UNA + min(cwnd, SND.WND, 4064) is checked again at
        the go deadline, and every new-data frame must fit it at grant.
-     - @DR02@
+     - ``tx_send_limit_go``
    * - DR-03
      - serious
      - Applying the go-deadline window check to every frame blocks the SYN,
        a retransmitted FIN, keepalives and zero-window probes.
      - Checks depend on the kind of frame. Control segments follow their
        state rules and are exempt from the window invariant.
-     - @DR03@
+     - ``tx_exempt``, ``top_small_session_open``
    * - DR-04
      - serious
      - A refused arm keeps its order-table way or its throttle slot, so IDs
        are later refused as duplicates and the throttle admits fewer than N.
      - A refusal releases every reservation in its own cycle. The order
        table reserves only when the arm is accepted overall.
-     - @DR04@
+     - ``tx_refuse_release``, ``top_small_arm_refusals``
    * - DR-05
      - serious
      - A duplicated or overlapping stored segment drains twice or never, and
@@ -74,35 +74,35 @@ The findings of the first review are listed in the following table.
        cannot be resolved by a two-stage chain in one cycle.
      - A precompute stage gives, for every lane, where a message starting
        there ends. The deframe stage only selects along the chain.
-     - @DR07@
+     - ``frame_three_ends``, ``frame_smoke_three_ends``
    * - DR-08
      - serious
      - A segment of heartbeats makes hundreds of records and overflows the
        commit FIFOs.
      - Heartbeats and sequence counting make no records. A frame whose
        records do not fit the commit FIFO is killed.
-     - @DR08@
+     - ``frame_heartbeat_flood``, ``frame_fifo_full_kill``, ``tcprx_room_refuse``, ``rx_pair_room``, ``rx_pair_lag``
    * - DR-09
      - serious
      - A single-port RAM retires a read-modify-write only every second cycle,
        below the record and event rates of two ports.
      - The order table and session context use 1R1W RAMs or banks that
        retire one event per cycle.
-     - @DR09@
+     - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``
    * - DR-10
      - serious
      - The throttle ring is larger than 4,096 bits, so it maps to a
        single-port macro that cannot serve an arm every cycle.
      - The oldest admission time per session is held in flops. The RAM ring
        is touched on admission and restore only.
-     - @DR10@
+     - ``tx_throttle``, ``top_small_throttle``
    * - DR-11
      - serious
      - A replace creates no entry for its new ID, so the venue's ack and
        fills for it are flagged unknown and the original is never freed.
      - A replace reserves a way for the new ID and checks the original. The
        venue's ack of the replace retires the original.
-     - @DR11@
+     - ``ordtab_replace_large``, ``ordtab_replace_small``
    * - DR-12
      - serious
      - Orders sent before a reconnect are never freed, and numbering after
@@ -110,33 +110,105 @@ The findings of the first review are listed in the following table.
      - Entries keep their outbound sequence. Login accept carries the
        venue's expected number, entries at or above it are reported lost
        and numbering resumes from it.
-     - @DR12@
+     - ``ordtab_sweep_large``, ``session_open``
    * - DR-13
      - minor
      - The SYN-ACK does not match RCV.NXT in SYN-SENT and is dropped.
      - A SYN-ACK in SYN-SENT bypasses the check and loads RCV.NXT.
-     - @DR13@
+     - ``tcprx_synack``, ``top_small_session_open``
    * - DR-14
      - minor
      - A tagged frame that starts in lane 4 carries its TCP checksum one
        wire beat later than the other cases.
      - The deadline table is keyed by tag and start lane.
-     - @DR14@
+     - ``tx_late_deadline``, ``tx_go_deadline_lane0``, ``tx_go_deadline_lane4``, ``top_small_deadlines``
    * - DR-15
      - minor
      - A 512-byte order ahead of a waiting order breaks the 40-cycle bound.
      - Order messages are at most 230 bytes.
-     - @DR15@
+     - ``tx_order_busy`` (a waiting order behind a 292-byte order)
    * - DR-16
      - minor
      - A stream mark cannot follow the terminate at the XGMII input within
        3 cycles when the last payload byte sits in the terminate beat.
      - The stream figure is measured from the cycle in which the terminate
        beat's lanes reach the stream.
-     - @DR16@
+     - ``frame_commit_mark``, ``top_small_rx_deframe``
    * - DR-17
      - minor
      - Shadow writes issued while a commit waits are applied to the waiting
        session.
      - Shadow writes are held off while a commit is pending.
-     - @DR17@
+     - ``csr_shadow_large``, ``csr_shadow_small``
+
+The second review read the plan and the requirements again and found the
+cases below. Each was checked against the design as built.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-18
+     - serious
+     - With 4,096 bytes allowed in flight and SND.UNA not on a 32-byte
+       boundary, the whole-word tail write of an append that ends at the
+       limit lands in the RAM word that holds SND.UNA and overwrites
+       unacknowledged bytes. A retransmission of them then carries wrong
+       data under a good checksum.
+     - The ring term of the send limit is 4,064 bytes, one RAM word short
+       of the ring, for the arm check, the go check and the grant check.
+     - Murphi runs ``tcp_seq_ring_full`` (the fault found at 4,096) and
+       ``tcp_seq`` (none at 4,064), ``session_ack_window``
+   * - DR-19
+     - serious
+     - After login accept the lost-order sweep takes hundreds of cycles. An
+       order committed meanwhile takes the venue's expected number, lands in
+       a set not yet swept and is reported lost and freed while live.
+     - Arms for the session are refused from login accept until the sweep
+       has visited every set.
+     - ``ordtab_sweep_large``, ``ordtab_sweep_small``, ``session_open``
+   * - DR-20
+     - serious
+     - A staged retransmission that an ACK covers before its grant fails the
+       grant check for ever, so the port's staging buffer never empties and
+       no session on the port can retransmit again.
+     - A retransmission that fails its grant check is discarded, and the
+       ring restages from the current SND.UNA if data is outstanding.
+     - ``rtx_stale_large``, ``rtx_stale_small``, ``tx_rtx``
+   * - DR-21
+     - serious
+     - A bit error in a length field makes a framing error before the FCS
+       result is known. The frame is killed, but the error resets a healthy
+       session.
+     - The framing error is held with the frame's speculative state,
+       reported only at commit and discarded at kill.
+     - ``frame_kill_framing_error``, ``frame_smoke_error_kill``
+   * - DR-22
+     - serious
+     - Admission times stored in microsecond ticks let N + 1 messages into
+       one window W, and a model using the same ticks agrees.
+     - Admission times are cycles of a free-running 48-bit counter and W is
+       given in cycles, so the limit is exact.
+     - ``tx_throttle`` (an arm W - 1 cycles after the oldest admission is
+       refused and one at W passes), ``top_small_throttle``
+   * - DR-23
+     - serious
+     - A staged retransmission passes the grant check on [SND.UNA, SND.NXT)
+       after a reordered ACK has closed the peer window, so a segment leaves
+       outside the window. Found by the Murphi run
+       ``tcp_seq_grant_range``.
+     - The grant check also requires the segment to end at or below the send
+       limit.
+     - ``tx_rtx``
+   * - DR-24
+     - serious
+     - A frame killed because its records do not fit the commit FIFO still
+       advanced RCV.NXT at the verdict, so its bytes were lost.
+     - gy_tcprx refuses, before any byte is delivered, a segment whose
+       worst-case record count does not fit the room that gy_frame reports.
+     - ``tcprx_room_refuse``, ``rx_pair_room``, ``rx_pair_lag``

@@ -23,6 +23,10 @@ module tb_frame;
   localparam int unsigned TS_DELAY      = 2;
   localparam int unsigned MAX_PRINTS    = 25;
 
+  // Payload beats counted against the room ahead of the records they make
+  localparam int unsigned ROOM_BEAT_CYCLES  = 4;
+  localparam int unsigned ROOM_SES_PER_BEAT = 3;
+
   // With +no_room the bench ignores frame_tcprx_room and delivers every
   // segment. The commit FIFO holds at least one full segment of the shortest
   // application message (12-byte reject), so a good frame may then be killed
@@ -146,6 +150,7 @@ module tb_frame;
   int unsigned last_session;
   int unsigned seg_serial;
   gy_ts_t      ts_level;
+  longint      beat_history[$];
 
   // Checker
   seg_info     expected_out[longint];
@@ -198,7 +203,8 @@ module tb_frame;
   int unsigned n_activity_no_end[2];
   int unsigned n_most_records_beat;
   int unsigned n_most_session_held;
-  int unsigned n_many_session;
+  int unsigned n_four_session;
+  int unsigned n_fifth_session;
   int unsigned n_resets;
   int unsigned n_error_at_end;
   int unsigned n_refused;
@@ -222,7 +228,8 @@ module tb_frame;
                      seg.id, seg.session, seg.conn, seg.term, seg.acc_len, seg.first_off,
                      seg.good ? "good" : "bad");
     if (seg.result.error)
-      text = {text, $sformatf(", framing error at byte %0d", seg.result.error_index)};
+      text = {text, $sformatf(", %s framing error at byte %0d", seg.result.error_kind.name(),
+                              seg.result.error_index)};
     return {text, ")"};
   endfunction
 
@@ -346,7 +353,8 @@ module tb_frame;
         if (phase == 0 && frames_started >= 24) phase = 1;
         if (frames_started % 3 == 2) plan.session = use_sessions[2];
         else if (plan.session == use_sessions[2]) plan.session = use_sessions[0];
-        plan.pay_len = (plan.session == use_sessions[2]) ? SEG_MAX : 91 * GY_VLEN_ACK;
+        plan.pay_len = (plan.session == use_sessions[2]) ? SEG_MAX :
+            (SEG_MAX / GY_VLEN_REJECT) * GY_VLEN_REJECT;
         if (shrink[plan.session] != 0 && plan.pay_len > shrink[plan.session])
           plan.pay_len = shrink[plan.session];
         plan.good    = 1'b1;
@@ -515,46 +523,62 @@ module tb_frame;
       error_kills[session]++;
     end
 
-    // gy_tcprx accepts a segment only when its records fit the room. The
-    // reference gives the exact counts, the smallest bound it can use.
+    // gy_tcprx accepts a segment only when the most records its payload
+    // length can make fit the room, less the entries of the payload beats of
+    // the last four cycles whose records may not be counted yet.
     if (room_check) begin
-      int unsigned ses_new = session_records(seg);
-      int unsigned app_new = seg.result.records.size() - ses_new;
-      if (app_new > frame_tcprx_room.app || ses_new > frame_tcprx_room.ses) begin
+      int unsigned ses_new  = session_records(seg);
+      int unsigned app_new  = seg.result.records.size() - ses_new;
+      int unsigned app_need = (plan.pay_len + GY_VLEN_REJECT - 1) / GY_VLEN_REJECT;
+      int unsigned ses_need = (plan.pay_len + GY_VLEN_LOGOUT - 1) / GY_VLEN_LOGOUT;
+      int unsigned recent   = 0;
+      int          app_free;
+      int          ses_free;
+      if (ses_need > SESSION_ENDS_MAX) ses_need = SESSION_ENDS_MAX;
+      foreach (beat_history[i])
+        if (beat_history[i] + ROOM_BEAT_CYCLES >= now && beat_history[i] < now) recent++;
+      app_free = int'(frame_tcprx_room.app) - int'(recent);
+      ses_free = int'(frame_tcprx_room.ses) - int'(ROOM_SES_PER_BEAT * recent);
+      if (int'(app_need) > app_free || int'(ses_need) > ses_free) begin
         if (debug)
-          $display("DBG refused %s app %0d/%0d session %0d/%0d", seg_name(seg), app_new,
-                   frame_tcprx_room.app, ses_new, frame_tcprx_room.ses);
+          $display("DBG refused %s need app %0d session %0d, room %0d/%0d less %0d beats",
+                   seg_name(seg), app_need, ses_need, frame_tcprx_room.app,
+                   frame_tcprx_room.ses, recent);
         plan.beat_cycle.delete();
         plan.beat_keep.delete();
         plan.beat_data.delete();
         shrink[session] = (plan.pay_len > 1) ? plan.pay_len / 2 : 1;
-        // The record-FIFO test fills the room exactly with whole acks
+        // The record-FIFO test fills the free application room with rejects
         if (test_name == "frame_fifo_full_kill")
-          shrink[session] = (frame_tcprx_room.app != 0) ? frame_tcprx_room.app * GY_VLEN_ACK : 1;
+          shrink[session] = (app_free > 0) ? app_free * GY_VLEN_REJECT : 1;
         n_refused++;
         return;
       end
       if (debug)
-        $display("DBG accepted %s app %0d/%0d session %0d/%0d held %0d/%0d", seg_name(seg),
-                 app_new, frame_tcprx_room.app, ses_new, frame_tcprx_room.ses,
+        $display("DBG accepted %s app %0d need %0d free %0d, session %0d need %0d free %0d, held %0d/%0d",
+                 seg_name(seg), app_new, app_need, app_free, ses_new, ses_need, ses_free,
                  seg.pending_at_start - seg.pending_session, seg.pending_session);
-      if (app_new == frame_tcprx_room.app && app_new != 0) n_room_exact++;
+      if (int'(app_new) == app_free && app_new != 0) n_room_exact++;
       shrink[session] = 0;
     end
 
-    note_index = 0;
+    note_index     = 0;
+    seg.error_beat = -1;
     foreach (plan.beat_cycle[b]) begin
       logic [7:0]  starts   = '0;
       logic [7:0]  finishes = '0;
       logic [7:0]  checked  = '0;
+      logic [7:0]  deliver  = '0;
       logic [23:0] types    = '0;
       int unsigned count    = 0;
       int unsigned record_ends = 0;
       for (int lane = 0; lane < 8; lane++) begin
         if (plan.beat_keep[b][lane]) begin
           byte_note_t note = seg.result.notes[note_index];
+          if (int'(note_index) == seg.result.error_index) seg.error_beat = b;
           note_index++;
           checked[lane]  = note.checked;
+          deliver[lane]  = note.deliver;
           starts[lane]   = note.start;
           finishes[lane] = note.finish;
           if (note.finish) begin
@@ -576,6 +600,7 @@ module tb_frame;
       seg.mark_start.push_back(starts);
       seg.mark_end.push_back(finishes);
       seg.checked.push_back(checked);
+      seg.deliver.push_back(deliver);
       seg.end_types.push_back(types);
       seg.end_count.push_back(count);
       expected_out[seg.out_cycle[b]]  = seg;
@@ -585,9 +610,9 @@ module tb_frame;
     if (debug) begin
       $display("DBG %s records %0d", seg_name(seg), seg.result.records.size());
       foreach (seg.out_cycle[b])
-        $display("DBG   out %0d keep %08b checked %08b start %08b end %08b types %06h data %016h",
-                 seg.out_cycle[b], seg.keep[b], seg.checked[b], seg.mark_start[b], seg.mark_end[b],
-                 seg.end_types[b], seg.data[b]);
+        $display("DBG   out %0d keep %08b deliver %08b checked %08b start %08b end %08b types %06h data %016h",
+                 seg.out_cycle[b], seg.keep[b], seg.deliver[b], seg.checked[b], seg.mark_start[b],
+                 seg.mark_end[b], seg.end_types[b], seg.data[b]);
     end
 
     plan.seg = seg;
@@ -693,6 +718,10 @@ module tb_frame;
 
     issue_clears(clear_valid, clear_session);
 
+    if (beat.valid) beat_history.push_back(n);
+    while (beat_history.size() != 0 && beat_history[0] + 2 * ROOM_BEAT_CYCLES < n)
+      void'(beat_history.pop_front());
+
     tcprx_frame_beat          <= beat;
     rxparse_verdict           <= verdict;
     tcprx_frame_clear_valid   <= clear_valid;
@@ -749,16 +778,26 @@ module tb_frame;
     else n_mark_null++;
   endfunction
 
-  // Beats past a framing error may be withheld, so a beat holding unchecked
-  // lanes is optional and the mark may follow its last delivered beat.
+  // Beats that deliver nothing past a framing error are not sent, so the mark
+  // may follow the last beat that delivers a byte.
   function automatic bit rest_optional(seg_info seg, int unsigned from);
     for (int unsigned b = from; b < seg.out_cycle.size(); b++)
-      if (seg.checked[b] == seg.keep[b]) return 1'b0;
+      if (seg.deliver[b] != 0) return 1'b0;
     return 1'b1;
   endfunction
 
+  // frame_err is set from the transfer covering the error lane on, and on the
+  // transfer that carries the mark
+  function automatic void check_error_flag(seg_info seg, int b, bit mark, string what);
+    bit want = seg.result.error && (mark || b >= seg.error_beat);
+    if (dec_tuser.frame_err) seg.error_flag_seen = 1'b1;
+    if (dec_tuser.frame_err != want)
+      fail($sformatf("%s: %s frame_err %0b, expected %0b (error beat %0d)", seg_name(seg), what,
+                     dec_tuser.frame_err, want, seg.error_beat));
+  endfunction
+
   function automatic void check_user(seg_info seg, int unsigned b);
-    logic [7:0] keep = seg.keep[b];
+    logic [7:0] keep = seg.deliver[b];
     if (dec_tuser.session != gy_sess_t'(seg.session))
       fail($sformatf("%s: beat %0d TUSER session %0d", seg_name(seg), b, dec_tuser.session));
     if (dec_tuser.seg_first != (b == 0))
@@ -781,11 +820,7 @@ module tb_frame;
       if (dec_tuser.ts != seg.ts)
         fail($sformatf("%s: ts %h, expected %h", seg_name(seg), dec_tuser.ts, seg.ts));
     end
-    if (dec_tuser.frame_err) begin
-      seg.error_flag_seen = 1'b1;
-      if (!seg.result.error)
-        fail($sformatf("%s: beat %0d frame_err without a framing error", seg_name(seg), b));
-    end
+    check_error_flag(seg, b, dec_tlast, $sformatf("beat %0d", b));
   endfunction
 
   function automatic void check_null_mark(seg_info seg);
@@ -801,11 +836,7 @@ module tb_frame;
       fail($sformatf("%s: null mark with msg_start %02h msg_end %02h drained %0b seg_first %0b",
                      seg_name(seg), dec_tuser.msg_start, dec_tuser.msg_end, dec_tuser.drained,
                      dec_tuser.seg_first));
-    if (dec_tuser.frame_err) begin
-      seg.error_flag_seen = 1'b1;
-      if (!seg.result.error)
-        fail($sformatf("%s: frame_err without a framing error", seg_name(seg)));
-    end
+    check_error_flag(seg, seg.out_cycle.size(), 1'b1, "null mark");
   endfunction
 
   function automatic void check_transfer(longint m);
@@ -822,7 +853,7 @@ module tb_frame;
     if (expected_out.exists(m)) begin
       seg_info     seg      = expected_out[m];
       int unsigned b        = expected_beat[m];
-      bit          optional = seg.checked[b] != seg.keep[b];
+      bit          optional = seg.deliver[b] == 0;
       expected_out.delete(m);
       expected_beat.delete(m);
 
@@ -846,11 +877,11 @@ module tb_frame;
       end
 
       seg.delivered++;
-      if ((dec_tkeep & ~seg.keep[b]) != 0 || (dec_tkeep & seg.checked[b]) != seg.checked[b])
-        fail($sformatf("%s: beat %0d TKEEP %02h, expected %02h (checked lanes %02h)",
-                       seg_name(seg), b, dec_tkeep, seg.keep[b], seg.checked[b]));
+      if (dec_tkeep != seg.deliver[b])
+        fail($sformatf("%s: beat %0d TKEEP %02h, expected %02h (sent lanes %02h)", seg_name(seg), b,
+                       dec_tkeep, seg.deliver[b], seg.keep[b]));
       for (int lane = 0; lane < 8; lane++) begin
-        if (dec_tkeep[lane] && seg.keep[b][lane] &&
+        if (dec_tkeep[lane] && seg.deliver[b][lane] &&
             dec_tdata[8*lane+:8] != seg.data[b][8*lane+:8]) begin
           fail($sformatf("%s: beat %0d lane %0d data %02h, expected %02h", seg_name(seg), b, lane,
                          dec_tdata[8*lane+:8], seg.data[b][8*lane+:8]));
@@ -1091,14 +1122,17 @@ module tb_frame;
       end
       committed_records += seg.result.records.size();
       n_commits++;
-      if (session_records(seg) >= 5) n_many_session++;
+      if (session_records(seg) == SESSION_ENDS_MAX) n_four_session++;
       n_split3 += seg.result.header_split3;
       n_end_pos1 += seg.result.end_pos1;
       n_end_pos2 += seg.result.end_pos2;
       n_bulletin_spans += seg.result.bulletin_spans;
       if (seg.result.error) begin
         n_error_commits++;
-        if (seg.result.error_index == int'(seg.acc_len) - 2) n_error_at_end++;
+        if (seg.result.error_kind == ERR_LENGTH &&
+            seg.result.error_index == int'(seg.acc_len) - 1)
+          n_error_at_end++;
+        if (seg.result.error_kind == ERR_SESSION) n_fifth_session++;
         dead[s] = 1'b1;
         clear_wanted[s] = 1'b1;
       end else if (seg.acc_len >= 1400 && seg.result.records.size() == 0 &&
@@ -1268,7 +1302,7 @@ module tb_frame;
           ready_session_pct = 50;
           ready_ordtab_pct  = 60;
           ready_burst_pct   = 0;
-          set_weights(0, 0, 0, 0, 1, 0, 0, 0, 0);
+          set_weights(0, 0, 0, 0, 0, 0, 1, 0, 0);
           pick_sessions(3);
         end
         "frame_kill_framing_error": begin
@@ -1345,9 +1379,9 @@ module tb_frame;
           why = $sformatf("resets %0d, commits after the reset %0d", n_resets,
                           n_commits - n_commits_at_reset);
       "frame_session_records":
-        if (n_many_session < 10)
-          why = $sformatf("segments with five or more session records committed %0d",
-                          n_many_session);
+        if (n_four_session < 10 || n_fifth_session < 3)
+          why = $sformatf("committed segments with four session records %0d, ending on a fifth %0d",
+                          n_four_session, n_fifth_session);
       "frame_commit_mark":
         if (n_tail_gap[0] == 0 || n_tail_gap[1] == 0 || n_tail_gap[2] + n_tail_gap[3] == 0)
           why = $sformatf("terminate to last payload gaps 0:%0d 1:%0d 2:%0d 3+:%0d", n_tail_gap[0],
@@ -1529,6 +1563,8 @@ module tb_frame;
              n_activity_no_end[0], n_activity_no_end[1]);
     $display("most records ending in one beat of a committed segment %0d, most session records held at a commit %0d",
              n_most_records_beat, n_most_session_held);
+    $display("committed segments with four session records %0d, ending on a fifth session message %0d, on an out-of-range length %0d",
+             n_four_session, n_fifth_session, n_error_at_end);
     $display("timestamps checked %0d, vseq numbering from 1 in %0d connections, other base in %0d",
              n_ts_checked, n_vseq_base[0], n_vseq_base[1]);
     $display("cycles %0d", now);

@@ -69,6 +69,13 @@ package tb_frame_ref;
     return kind inside {8'h4B, 8'h46, 8'h55, 8'h43, 8'h42};
   endfunction
 
+  function automatic bit venue_session_type(byte unsigned kind);
+    return kind inside {8'h41, 8'h4A, 8'h4F};
+  endfunction
+
+  // Session messages ending in one segment, the next one is a framing error
+  localparam int unsigned SESSION_ENDS_MAX = 4;
+
   localparam int unsigned TYPE_COUNT = 9;
   localparam byte unsigned TYPE_LIST[TYPE_COUNT] = '{
     8'h41, 8'h4A, 8'h4F, 8'h48, 8'h4B, 8'h46, 8'h55, 8'h43, 8'h42
@@ -92,9 +99,11 @@ package tb_frame_ref;
     int unsigned segment;
   } exp_rec_t;
 
-  // Per byte of a segment, in the order delivered
+  // Per byte of a segment, in the order sent. A byte from the error lane on
+  // is not delivered, and the faulty message keeps no marks.
   typedef struct {
     bit          checked;
+    bit          deliver;
     bit          start;
     bit          finish;
     byte unsigned kind;
@@ -168,8 +177,8 @@ package tb_frame_ref;
           do length = rng.range(1, 40); while (length + 2 == venue_total(kind));
         end
         1: begin
-          do kind = rng.octet();
-          while (venue_total(kind) != 0 || kind inside {8'h4C, 8'h4E, 8'h58, 8'h52});
+          // Engine types count as unknown when they come from the venue
+          do kind = rng.octet(); while (venue_total(kind) != 0);
           length = rng.range(1, 40);
         end
         2: begin
@@ -234,6 +243,13 @@ package tb_frame_ref;
     return value;
   endfunction
 
+  typedef enum int {
+    ERR_NONE,
+    ERR_LENGTH,
+    ERR_TYPE,
+    ERR_SESSION
+  } err_kind_e;
+
   // Result of one segment through the deframer
   class ref_result;
     byte_note_t  notes[$];
@@ -241,7 +257,10 @@ package tb_frame_ref;
     int unsigned seq_count;
     int unsigned ends;
     bit          error;
+    err_kind_e   error_kind;
     int          error_index;
+    int          error_first;
+    int unsigned session_ends;
     int unsigned header_split3;
     int unsigned end_pos1;
     int unsigned end_pos2;
@@ -314,48 +333,67 @@ package tb_frame_ref;
     records.push_back(want);
   endfunction
 
-  // Runs the delivered bytes of one segment through a session's state. The
+  // Runs the accepted bytes of one segment through a session's state. The
   // state is updated in place, so the caller passes a copy and keeps it only
   // if the segment commits. Messages that end before a framing error keep
-  // their records and count in seq_count, and nothing after it is decoded.
+  // their records and count in seq_count. The error lane and every byte after
+  // it are not delivered, and the bytes of the faulty message before it are
+  // delivered without marks.
   function automatic ref_result deframe(ref_state st, input byte unsigned data[$],
                                         input int unsigned session, input int unsigned conn,
                                         input int unsigned segment);
     ref_result result = new();
     int unsigned length;
-    result.error       = 1'b0;
-    result.error_index = -1;
+    result.error        = 1'b0;
+    result.error_kind   = ERR_NONE;
+    result.error_index  = -1;
+    result.error_first  = -1;
+    result.session_ends = 0;
     foreach (data[i]) begin
       byte_note_t note;
-      note = '{default: '0};
+      err_kind_e  found;
+      note  = '{default: '0};
+      found = ERR_NONE;
       if (!st.error) begin
         note.checked = 1'b1;
+        note.deliver = 1'b1;
         if (st.pos == 0) note.start = 1'b1;
         if (st.pos < 3) st.header_segment[st.pos] = segment;
         st.message[st.pos] = data[i];
         st.pos++;
         if (st.pos == 2) begin
           length = {st.message[0], st.message[1]};
-          if (length < 1 || length > GY_MSG_MAX - 2) st.error = 1'b1;
+          if (length < 1 || length > GY_MSG_MAX - 2) found = ERR_LENGTH;
           st.total = length + 2;
         end else if (st.pos == 3) begin
-          if (venue_total(st.message[2]) != st.total) st.error = 1'b1;
+          if (venue_total(st.message[2]) != st.total) found = ERR_TYPE;
           else if (st.header_segment[0] != st.header_segment[1] &&
                    st.header_segment[1] != st.header_segment[2])
             result.header_split3++;
         end
-        if (st.error) begin
-          // Bytes of the faulty message in this segment are left unchecked
+        if (found == ERR_NONE && st.pos >= 3 && st.pos == st.total &&
+            venue_session_type(st.message[2]) && result.session_ends == SESSION_ENDS_MAX)
+          found = ERR_SESSION;
+        if (found != ERR_NONE) begin
+          // Faulty message bytes before the error lane carry no marks
           int first = int'(i) - int'(st.pos) + 1;
           if (first < 0) first = 0;
-          for (int j = first; j < int'(i); j++) result.notes[j] = '{default: '0};
+          for (int j = first; j < int'(i); j++) begin
+            result.notes[j].checked = 1'b0;
+            result.notes[j].start   = 1'b0;
+            result.notes[j].finish  = 1'b0;
+          end
           note = '{default: '0};
+          st.error           = 1'b1;
           result.error       = 1'b1;
-          result.error_index = first;
+          result.error_kind  = found;
+          result.error_index = int'(i);
+          result.error_first = first;
         end else if (st.pos >= 3 && st.pos == st.total) begin
           note.finish = 1'b1;
           note.kind   = st.message[2];
           result.ends++;
+          if (venue_session_type(st.message[2])) result.session_ends++;
           if (venue_sequenced(st.message[2])) begin
             st.seq_index++;
             result.seq_count++;
@@ -416,6 +454,8 @@ package tb_frame_ref;
     logic [7:0]  mark_start[$];
     logic [7:0]  mark_end[$];
     logic [7:0]  checked[$];
+    logic [7:0]  deliver[$];
+    int          error_beat;
     logic [23:0] end_types[$];
     int unsigned end_count[$];
 
