@@ -471,8 +471,9 @@ of the session's undecided order, and the assembler holds an arrival for an
 order not yet granted. ``ord_start`` follows the start pulse of gy_mac by one
 cycle and ``ord_status`` the commit broadcast by one cycle. When both ports
 report in one cycle, port 1 waits one cycle in a holding register. The
-``lane4`` and ``vlan`` fields of ``ord_start`` read as zero, because the start
-lane and the tag are held in the assembler.
+``lane4`` field of ``ord_start`` is the lane that gy_mac reports with the
+start pulse, and ``vlan`` is the session's VLAN enable snooped from header
+template word 3.
 
 4.3 Throttle
 ------------

@@ -172,7 +172,10 @@ port until the order is granted. On a busy port the start character leaves
 within 40 cycles of cycle 0.
 
 Let ``s`` be the cycle in which the start character is on ``xgmii_tx``.
-``ord_start`` is reported in cycle ``s + 1`` with the transmit timestamp.
+``ord_start`` is reported in cycle ``s + 1`` with the transmit timestamp,
+the start lane and the VLAN flag. When orders start on both ports in one
+cycle, port 1 is reported one cycle later. ``ord_status`` follows the same
+rule one cycle after the decision.
 
 3.3 Late fields, go and abort
 -----------------------------

@@ -55,9 +55,11 @@ module gy_txsched
     // ---- Commit, time and configuration ------------------------------------------
     input gy_tx_commit_t   [PORTS-1:0] txspec_commit,
     input logic            [PORTS-1:0] mac_time_tx_start,
+    input logic            [PORTS-1:0] mac_time_tx_lane4,
     input gy_ts_t          [PORTS-1:0] time_txsched_tx_ts,
     input gy_cyc_t                     time_cycle,
     input gy_sess_cfg_wr_t             csr_session_cfg,
+    input gy_tpl_wr_t                  csr_tpl_wr,
     input gy_mtpl_wr_t                 csr_mtpl_wr
 );
 
@@ -127,12 +129,14 @@ module gy_txsched
       .ord_status_valid             (ord_status_valid),
       .ord_status                   (ord_status),
       .session_hot                  (session_hot),
+      .csr_tpl_wr                   (csr_tpl_wr),
       .csr_mtpl_wr                  (csr_mtpl_wr),
       .txsched_ordtab_arm_req       (txsched_ordtab_arm_req),
       .ordtab_txsched_arm_rsp       (ordtab_txsched_arm_rsp),
       .txsched_ordtab_arm_take      (txsched_ordtab_arm_take),
       .txspec_commit                (txspec_commit),
       .mac_time_tx_start            (mac_time_tx_start),
+      .mac_time_tx_lane4            (mac_time_tx_lane4),
       .time_txsched_tx_ts           (time_txsched_tx_ts),
       .txsched_txspec_late_valid    (txsched_txspec_late_valid),
       .txsched_txspec_late          (txsched_txspec_late),

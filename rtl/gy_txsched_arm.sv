@@ -31,6 +31,7 @@ module gy_txsched_arm
 
     // ---- Session, templates and order table ------------------------------------
     input  gy_sess_hot_t   [SESSIONS-1:0] session_hot,
+    input  gy_tpl_wr_t                    csr_tpl_wr,
     input  gy_mtpl_wr_t                   csr_mtpl_wr,
     output gy_ot_arm_req_t                txsched_ordtab_arm_req,
     input  gy_ot_arm_rsp_t                ordtab_txsched_arm_rsp,
@@ -39,6 +40,7 @@ module gy_txsched_arm
     // ---- Transmit path ---------------------------------------------------------
     input  gy_tx_commit_t [PORTS-1:0] txspec_commit,
     input  logic          [PORTS-1:0] mac_time_tx_start,
+    input  logic          [PORTS-1:0] mac_time_tx_lane4,
     input  gy_ts_t        [PORTS-1:0] time_txsched_tx_ts,
     output logic          [PORTS-1:0] txsched_txspec_late_valid,
     output gy_late_t      [PORTS-1:0] txsched_txspec_late,
@@ -466,6 +468,23 @@ module gy_txsched_arm
     end
   end
 
+  // ---- VLAN enable per session ---------------------------------------------------------
+  // Snooped from header template word 3, the same write the assemblers take
+
+  localparam int unsigned TplVlanWord = 3;
+  localparam int unsigned TplVlanBit = 31;
+
+  logic [SESSIONS-1:0] vlan_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vlan_q <= '0;
+    end else if (csr_tpl_wr.valid && (32'(csr_tpl_wr.word) == TplVlanWord)
+                 && (32'(csr_tpl_wr.session) < SESSIONS)) begin
+      vlan_q[csr_tpl_wr.session[SESS_IDX_W-1:0]] <= csr_tpl_wr.data[TplVlanBit];
+    end
+  end
+
   // ---- Start and status reports ------------------------------------------------------------
   // Each port reports at most one start and one status in any eight cycles,
   // so a report that meets the other port's in the same cycle waits one
@@ -473,6 +492,8 @@ module gy_txsched_arm
 
   logic           [PORTS-1:0] start_hit_q;
   gy_sess_t       [PORTS-1:0] start_session_q;
+  logic           [PORTS-1:0] start_lane4_q;
+  logic           [PORTS-1:0] start_vlan_q;
   logic           [PORTS-1:0] status_hit_q;
   gy_ord_status_t [PORTS-1:0] status_q;
 
@@ -490,6 +511,8 @@ module gy_txsched_arm
     always_ff @(posedge clk) begin
       if (mac_time_tx_start[p] && flight_start_q[p]) begin
         start_session_q[p] <= flight_q[p].session;
+        start_lane4_q[p]   <= mac_time_tx_lane4[p];
+        start_vlan_q[p]    <= vlan_q[flight_q[p].session[SESS_IDX_W-1:0]];
       end
       if (order_decided[p]) begin
         status_q[p].session <= txspec_commit[p].session;
@@ -503,14 +526,12 @@ module gy_txsched_arm
 
   gy_ord_start_t [PORTS-1:0] start_event;
 
-  // The assembler holds the lane and the VLAN flag, which do not reach this
-  // unit, so they read as zero here.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       start_event[p].session = start_session_q[p];
       start_event[p].port    = gy_port_t'(p);
-      start_event[p].lane4   = 1'b0;
-      start_event[p].vlan    = 1'b0;
+      start_event[p].lane4   = start_lane4_q[p];
+      start_event[p].vlan    = start_vlan_q[p];
       start_event[p].ts      = time_txsched_tx_ts[p];
     end
   end
@@ -571,6 +592,7 @@ module gy_txsched_arm
 
   logic unused_arm;
   assign unused_arm = ^{s1_hot.tcp_state, s1_hot.ven_state, s1_hot.snd_una,
-                        s1_hot.out_vseq, s1_hot.in_vseq, csr_mtpl_wr.data[7:0]};
+                        s1_hot.out_vseq, s1_hot.in_vseq, csr_mtpl_wr.data[7:0],
+                        csr_tpl_wr.data[TplVlanBit-1:0]};
 
 endmodule

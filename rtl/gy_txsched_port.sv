@@ -287,9 +287,11 @@ module gy_txsched_port
 
   // ---- Retransmission --------------------------------------------------------------------
   // The range check takes three cycles: capture, offsets from SND.UNA and
-  // compare. A result is used only while the staged segment is unchanged and
-  // SND.UNA was still the captured value in the cycle before, and a staging
-  // buffer is taken again only after it drops or changes.
+  // compare. A segment must start in [SND.UNA, SND.NXT) and end at or below
+  // both SND.NXT and the send limit. A result is used only while the staged
+  // segment is unchanged and SND.UNA and the send limit were still the
+  // captured values in the cycle before, and a staging buffer is taken again
+  // only after it drops or changes.
 
   gy_rtx_stage_t stage;
   index_t        stage_index;
@@ -325,6 +327,7 @@ module gy_txsched_port
   logic     rtx_c_valid_q;
   rtx_seg_t rtx_c_seg_q;
   gy_seq_t  rtx_c_nxt_q;
+  gy_seq_t  rtx_c_limit_q;
 
   // Offsets from SND.UNA, cycle A
   logic     rtx_a_valid_q;
@@ -332,17 +335,20 @@ module gy_txsched_port
   gy_seq_t  rtx_a_start_q;
   gy_seq_t  rtx_a_end_q;
   gy_seq_t  rtx_a_span_q;
+  gy_seq_t  rtx_a_room_q;
+  gy_seq_t  rtx_a_limit_q;
 
   // Range result, cycle B
   logic     rtx_b_valid_q;
   logic     rtx_b_ok_q;
   logic     rtx_b_una_same_q;
+  logic     rtx_b_limit_same_q;
   rtx_key_t rtx_b_key_q;
 
   logic     rtx_fresh;
 
-  assign rtx_fresh = rtx_armed_q && rtx_b_valid_q && rtx_b_una_same_q && stage.valid
-                  && (stage_key == rtx_b_key_q);
+  assign rtx_fresh = rtx_armed_q && rtx_b_valid_q && rtx_b_una_same_q && rtx_b_limit_same_q
+                  && stage.valid && (stage_key == rtx_b_key_q);
 
   assign rtx_eligible = rtx_fresh && rtx_b_ok_q && !inflight[rtx_b_key_q.session[SESS_IDX_W-1:0]];
   assign txsched_rtx_discard = rtx_fresh && !rtx_b_ok_q;
@@ -373,17 +379,22 @@ module gy_txsched_port
     rtx_c_seg_q.key <= stage_key;
     rtx_c_seg_q.una <= stage_hot.snd_una;
     rtx_c_nxt_q <= stage_hot.snd_nxt;
+    rtx_c_limit_q <= stage_hot.send_limit;
 
     rtx_a_seg_q <= rtx_c_seg_q;
     rtx_a_start_q <= rtx_c_seg_q.key.seq - rtx_c_seg_q.una;
     rtx_a_end_q <= rtx_c_seg_q.key.seq + gy_seq_t'(rtx_c_seg_q.key.len) - rtx_c_seg_q.una;
     rtx_a_span_q <= rtx_c_nxt_q - rtx_c_seg_q.una;
+    rtx_a_room_q <= rtx_c_limit_q - rtx_c_seg_q.una;
+    rtx_a_limit_q <= rtx_c_limit_q;
 
     rtx_b_key_q <= rtx_a_seg_q.key;
     rtx_b_una_same_q <= (session_hot[rtx_a_seg_q.key.session[SESS_IDX_W-1:0]].snd_una
                          == rtx_a_seg_q.una);
-    rtx_b_ok_q  <= (rtx_a_start_q <= rtx_a_span_q) && (rtx_a_end_q <= rtx_a_span_q)
-                 && (rtx_a_seg_q.key.len != '0);
+    rtx_b_limit_same_q <= (session_hot[rtx_a_seg_q.key.session[SESS_IDX_W-1:0]].send_limit
+                           == rtx_a_limit_q);
+    rtx_b_ok_q  <= (rtx_a_start_q < rtx_a_span_q) && (rtx_a_end_q <= rtx_a_span_q)
+                 && (rtx_a_end_q <= rtx_a_room_q) && (rtx_a_seg_q.key.len != '0);
   end
 
   // ---- Grant to the assembler --------------------------------------------------------------
@@ -412,7 +423,7 @@ module gy_txsched_port
 
   logic unused_port;
   assign unused_port = ^{arm_port_order.kind, stage.pay_sum, stage_hot.tcp_state,
-                         stage_hot.ven_state, stage_hot.arm_ok, stage_hot.send_limit,
+                         stage_hot.ven_state, stage_hot.arm_ok,
                          stage_hot.out_vseq, stage_hot.in_vseq, msg_hot.tcp_state,
                          msg_hot.ven_state, msg_hot.port, msg_hot.arm_ok, msg_hot.snd_una,
                          msg_hot.out_vseq, msg_hot.in_vseq, rtx_last_q.valid,

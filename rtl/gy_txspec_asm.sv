@@ -90,6 +90,7 @@ module gy_txspec_asm
   logic                        host_active_q;
   logic                        host_done_q;
   logic                        committed_q;
+  logic                        lane4_q;
 
   gy_tx_grant_t                grant;
   logic                        grant_order;
@@ -130,6 +131,7 @@ module gy_txspec_asm
       rtx_seq_q <= '0;
       rtx_len_q <= '0;
       rtx_sum_q <= '0;
+      lane4_q   <= 1'b0;
     end else if (grant.valid) begin
       kind_q    <= grant.kind;
       session_q <= grant.session;
@@ -139,6 +141,7 @@ module gy_txspec_asm
       rtx_seq_q <= rtx_txsched_stage.seq;
       rtx_len_q <= rtx_txsched_stage.len;
       rtx_sum_q <= rtx_txsched_stage.pay_sum;
+      lane4_q   <= mac_txspec_lane4;
     end
   end
 
@@ -263,9 +266,9 @@ module gy_txspec_asm
       ip_len_q      <= 16'(GY_TX_IPTCP) + 16'(tail_len);
       last_step_q   <= gy_tx_step_t'((frame_len + 12'd7) >> 3);
       last_beat_q   <= gy_tx_step_t'((frame_len - 12'd1) >> 3);
-      check_step_q  <= gy_tx_step_t'(frame_len >> 3);
+      check_step_q  <= gy_tx_step_t'((frame_len + (lane4_q ? 12'd4 : 12'd0)) >> 3);
       last_bytes_q  <= (frame_len[2:0] == 3'd0) ? 4'd8 : {1'b0, frame_len[2:0]};
-      decide_step_q <= gy_tx_step_t'(12'd1 + (frame_len >> 3));
+      decide_step_q <= gy_tx_step_t'(12'd1 + ((frame_len + (lane4_q ? 12'd4 : 12'd0)) >> 3));
       words_q       <= gy_tx_step_t'((12'(tail_len) + 12'd7) >> 3);
       tail_bytes_q  <= 16'(tail_len);
       flags_q       <= flags;
@@ -773,6 +776,6 @@ module gy_txspec_asm
 
   logic unused_asm;
   assign unused_asm = ^{hot.port, hot.arm_ok, hot.snd_nxt, hot.out_vseq, rtx_txsched_stage.valid,
-                        rtx_txsched_stage.session, mac_txspec_lane4};
+                        rtx_txsched_stage.session};
 
 endmodule

@@ -183,11 +183,11 @@ module gy_txspec_order
   end
 
   // ---- Go or abort ------------------------------------------------------------------------
-  // The decision falls in the cycle in which gy_mac forms the first FCS byte,
-  // the last cycle it samples kill, which is step 1 + N/8 for either start
-  // lane. On a lane-4 start with N mod 8 of 4 or more that is F-2, not F-1,
-  // because the upper FCS lanes wait a cycle in the lane shifter. The session
-  // and send-limit checks read the state of the cycle before the decision.
+  // The decision falls in the last cycle in which gy_mac samples kill, F-1,
+  // which is step 1 + (N + 4*lane4)/8. On a lane-4 start with N mod 8 of 4 or
+  // more this is the cycle after the FCS is formed, while the upper FCS lanes
+  // wait in the lane shifter. The session and send-limit checks read the
+  // state of the cycle before the decision.
 
   logic session_ok_q;
   logic fit_q;

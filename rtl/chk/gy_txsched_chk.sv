@@ -94,12 +94,34 @@ module gy_txsched_chk
 
   // ---- Grants --------------------------------------------------------------------
 
+  gy_sess_hot_t [SESSIONS-1:0] hot_prev_q;
+
+  always_ff @(posedge clk) begin
+    hot_prev_q <= session_hot;
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     gy_tx_grant_t grant;
     logic         unused_grant;
+    gy_sess_hot_t rtx_hot;
+    gy_seq_t      rtx_start;
+    gy_seq_t      rtx_end;
+    gy_seq_t      rtx_span;
+    gy_seq_t      rtx_room;
 
     assign grant        = txsched_txspec_grant[p];
     assign unused_grant = ^{grant.tpl, grant.clid, grant.orig_clid};
+
+    // Offsets from SND.UNA of the cycle before the grant
+    assign rtx_hot      = hot_prev_q[rtx_txsched_stage[p].session[SESS_IDX_W-1:0]];
+    assign rtx_start    = rtx_txsched_stage[p].seq - rtx_hot.snd_una;
+    assign rtx_end      = rtx_start + gy_seq_t'(rtx_txsched_stage[p].len);
+    assign rtx_span     = rtx_hot.snd_nxt - rtx_hot.snd_una;
+    assign rtx_room     = rtx_hot.send_limit - rtx_hot.snd_una;
+
+    logic unused_rtx_hot;
+    assign unused_rtx_hot = ^{rtx_hot.tcp_state, rtx_hot.ven_state, rtx_hot.port,
+                              rtx_hot.arm_ok, rtx_hot.out_vseq, rtx_hot.in_vseq};
 
     a_grant_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,6 +162,11 @@ module gy_txsched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       txsched_rtx_grant[p] |-> (rtx_txsched_stage[p].valid
                                 && (rtx_txsched_stage[p].session == grant.session)));
+
+    a_rtx_grant_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      txsched_rtx_grant[p] |-> ((rtx_start < rtx_span) && (rtx_end <= rtx_span)
+                                && (rtx_end <= rtx_room)));
 
     a_rtx_discard_staged :
     assert property (@(posedge clk) disable iff (!rst_n)

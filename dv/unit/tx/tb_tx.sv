@@ -144,9 +144,11 @@ module tb_tx;
       .txsched_ordtab_arm_take  (txsched_ordtab_arm_take),
       .txspec_commit            (txspec_commit),
       .mac_time_tx_start        (mac_time_tx_start),
+      .mac_time_tx_lane4        (mac_time_tx_lane4),
       .time_txsched_tx_ts       (time_txsched_tx_ts),
       .time_cycle               (time_cycle),
       .csr_session_cfg          (csr_session_cfg),
+      .csr_tpl_wr               (csr_tpl_wr),
       .csr_mtpl_wr              (csr_mtpl_wr)
   );
 

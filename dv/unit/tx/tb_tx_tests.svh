@@ -728,6 +728,23 @@ task automatic test_rtx();
   if (rtx_discards[1] != discards + 2 || start_count[1] != frames) begin
     fail("segment past SND.NXT not discarded");
   end
+  // In range when staged, window closed before the grant: discarded
+  stage[1] = '0;
+  idle(2);
+  stage[1] = '{1'b1, gy_sess_t'(s), hot[s].snd_una + 32'd100, gy_len_t'(100), 16'h1234};
+  idle(1);
+  begin
+    gy_seq_t limit_before;
+    limit_before      = hot[s].send_limit;
+    hot[s].send_limit = hot[s].snd_una + 32'd150;
+    idle(20);
+    if (rtx_discards[1] != discards + 3 || start_count[1] != frames || rtx_grants[1] != 0) begin
+      fail("segment past the send limit not discarded");
+    end
+    hot[s].send_limit = limit_before;
+  end
+  stage[1] = '0;
+  idle(2);
   // In range: sent, committed and never appended
   begin
     bytes_t data;
@@ -835,8 +852,8 @@ endtask
 
 // ---- Append timing after a long order --------------------------------------------------------
 // A 230-byte order appends for 29 cycles. The next order of the port commits
-// about 14 cycles after it, so the rule that an append starts in the cycle
-// after its commit cannot hold for both.
+// about 14 cycles after it, so its append must start right after the first
+// one ends rather than in the cycle after its own commit.
 
 task automatic test_append_timing();
   order_t a_order;
@@ -862,9 +879,14 @@ task automatic test_append_timing();
   ai = find_append(0, b_order.session, b);
   if (ci < 0 || ai < 0) begin
     fail("second order not committed or not appended");
-  end else if (appends[0][ai].first != commits[0][ci].at + 1) begin
+  end else if (appends[0][ai].first != append_due(0, ai, commits[0][ci].at)) begin
     fail($sformatf(
-         "second order commits in %0d and appends from %0d", commits[0][ci].at, appends[0][ai].first
+         "second order commits in %0d and appends from %0d, due in %0d",
+         commits[0][ci].at,
+         appends[0][ai].first,
+         append_due(
+             0, ai, commits[0][ci].at
+         )
          ));
   end
 endtask
