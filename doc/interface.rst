@@ -555,3 +555,74 @@ SESSION_CMD naming a session of 8 or above do nothing and answer OKAY, and
 status and counter reads of such a session return zero. SHADOW_COMMIT reads
 back the pending bit and the last session written. IRQ_STATUS[0] is set by
 any session event and stays set until cleared.
+
+7 Reset
+=======
+
+``rst_n`` resets the whole engine. It is synchronized inside, asserted
+asynchronously and released on the second rising edge of ``clk`` after it
+rises. After the release the order table clears its valid bits one set per
+cycle, the deframer, session and counter RAMs are cleared in parallel, and
+every port stays closed until the longest sweep has finished. Until then:
+
+* ``ord_arm_ready``, ``host_tx_tready`` and every AXI4-Lite ready are low.
+* ``xgmii_tx`` carries idles.
+* Received frames are discarded without a count.
+* ``dec_tvalid``, ``host_rx_tvalid``, ``ord_*_valid`` and ``irq`` are low.
+
+All readies rise in the same cycle. The number of cycles from the first
+rising edge of ``clk`` with ``rst_n`` high to the first cycle in which a
+transfer is accepted is given below.
+
+======== ======================= ===================================
+Build    Cycles to first accept  Set by
+======== ======================= ===================================
+Large    1,028                   Order-table sweep of 1,024 sets
+Small    132                     Order-table sweep of 128 sets
+======== ======================= ===================================
+
+A session reset through SESSION_CMD ends that session alone. It sends an
+RST, clears the session's receive and deframer state, frees its retransmit
+ring and keeps its order-table entries. A reset during a received frame of
+the session follows section 4.5.
+
+8 Requests that meet
+====================
+
+The table below gives the outcome wherever two requests meet on one
+session, port, ring, table set or register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Arm and an ACK, retransmission or host frame on an idle port
+     - The port is reserved from cycle 0, so the order goes first and leaves in cycle 4
+   * - Second arm for a session with an undecided order
+     - Refused UNDECIDED
+   * - Arm for a port that already has a waiting order
+     - Refused PORT_BUSY
+   * - Two arms with the same new ID in consecutive cycles
+     - The second is refused DUP_ID
+   * - Late fields or go for a session without an undecided order
+     - Ignored
+   * - Arm and a commit of the same session in flight
+     - The arm's send-limit check may see SND.NXT before the commit, and the order then aborts at go with ABORT_SEND_LIMIT
+   * - Orders starting on both ports in one cycle
+     - Port 0 reported in s + 1, port 1 in s + 2
+   * - Staged retransmission and an ACK or window change before its grant
+     - Checked at grant. A segment outside [SND.UNA, SND.NXT) or past the send limit is discarded and restaged from the current SND.UNA
+   * - Appends of both ports and a staging read on the ring RAM
+     - Appends first, staging reads in free cycles
+   * - Venue record and an arm on one order-table set
+     - Both are served. An arm sees a free up to three cycles late and is then refused conservatively
+   * - Shadow write during a pending commit
+     - AWREADY low until the commit completes
+   * - CAM write and a search in the same cycle
+     - The search sees the old entry
+   * - Session reset during a received frame
+     - See section 4.5
+   * - Several session records in one segment
+     - All are kept up to four. A fifth is a framing error (section 4.4)

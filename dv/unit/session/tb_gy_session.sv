@@ -166,6 +166,7 @@ module tb_gy_session;
   // ---- Checks --------------------------------------------------------------------
 
   string test_name;
+  string case_name;
   int    errors;
 
   task automatic check(input bit cond, input string what);
@@ -1533,6 +1534,7 @@ module tb_gy_session;
     rtx_session_cmd_ready = 1'b1;
     clear_inputs();
     if (!$value$plusargs("test=%s", test_name)) test_name = "open";
+    if (!$value$plusargs("case=%s", case_name)) case_name = test_name;
 
     rst_n = 1'b0;
     tick(5);
@@ -1540,7 +1542,7 @@ module tb_gy_session;
     while (!session_init_done) tick();
     tick(2);
 
-    case (test_name)
+    case (case_name)
       "session_open":          test_open();
       "session_ack_window":    test_ack_window();
       "session_dupack":        test_dupack();
@@ -1562,7 +1564,7 @@ module tb_gy_session;
       "session_venue_errors":  test_venue_errors();
       default: begin
         errors++;
-        $display("ERROR: unknown test %s", test_name);
+        $display("ERROR: unknown test %s", case_name);
       end
     endcase
 
