@@ -8,9 +8,10 @@
 MUTANT_DIR   := $(BUILD_DIR)/mutants
 MUTANT_UNITS := dv/mutants/units.txt
 MUTANT_LIMIT ?= 900
+MUTANT_JOBS  ?= 2
 
 .PHONY: mutants
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --work $(MUTANT_DIR) \
-	  --limit $(MUTANT_LIMIT) --jobs 2 --verilator "$(VERILATOR)" --python "$(PYTHON)"
+	  --limit $(MUTANT_LIMIT) --jobs $(MUTANT_JOBS) --verilator "$(VERILATOR)" --python "$(PYTHON)"

@@ -103,3 +103,25 @@ one is named.
 
 tshark's TCP analysis of every captured frame found no bad checksum and no
 flag the test did not cause, and every FCS matched zlib's crc32.
+
+## Known issues
+
+Each line below is a feature not yet built, a missed target, a failing test
+kept in the suite or a weakness found by reasoning.
+
+| Item | Reason |
+|---|---|
+| Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
+| Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
+| MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
+| Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
+| Reconnect | No automatic reconnect with backoff. A new connection is opened by SESSION_CMD. SESSION_IN_VSEQ and SESSION_OUT_VSEQ are cleared only by reset. |
+| Fixed timers | Keepalive runs at twice the heartbeat interval, and TIME-WAIT and FIN-WAIT-2 last 1 s. No register sets them. |
+| Session event queues | Their depth rests on the event-rate bound of 0.61 events per cycle. An overflow is caught only by the bound checker. |
+| Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
+| Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
+| Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
+| Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
+| Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
+| Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
+| Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
