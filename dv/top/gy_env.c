@@ -960,6 +960,25 @@ sv_long gy_env_model_query(int s, int what) {
 
 void gy_env_set_live(int s, int live) { gym_set_live(s, live); }
 
+// A configuration commit to a live session changes its throttle in the
+// model from the cycle the commit is seen to complete.
+void gy_env_set_throttle(int s, int iss, int throttle_n, int throttle_w) {
+  gyp_sess_t *p = gyp_sess(s);
+  gym_set_session(s, p->cfg.port, p->cfg.vlan, (uint32_t)iss, throttle_n, (uint32_t)throttle_w);
+}
+
+// Segment sizes from lo to hi in turn, for the automatic segmentation
+void gy_env_peer_sweep(int s, int lo, int hi) {
+  int n = hi - lo + 1;
+  int *sizes;
+  int i;
+  if (n <= 0) return;
+  sizes = malloc(sizeof(int) * (size_t)n);
+  for (i = 0; i < n; i++) sizes[i] = lo + i;
+  gyp_set_seg_script(s, sizes, n);
+  free(sizes);
+}
+
 // ---- Orders -------------------------------------------------------------------------
 
 void gy_env_arm_predict(sv_long cycle, int s, int tpl, sv_ulong clid, sv_ulong orig, int *cause,

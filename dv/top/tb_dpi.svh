@@ -53,11 +53,14 @@ import "DPI-C" function void gy_env_mtpl_commit(input int tpl);
 import "DPI-C" function void gy_env_time_offset(input int port, input int tx, input int ns,
                                                 input int frac);
 import "DPI-C" function void gy_env_set_live(input int s, input int live);
+import "DPI-C" function void gy_env_set_throttle(input int s, input int iss,
+                                                 input int throttle_n, input int throttle_w);
 
 // ---- Peer ----------------------------------------------------------------------
 import "DPI-C" function void gy_env_peer(input int s, input int what, input longint a,
                                          input longint b, input longint c);
 import "DPI-C" function int gy_env_peer_segment(input int s, input int len, input int flags);
+import "DPI-C" function void gy_env_peer_sweep(input int s, input int lo, input int hi);
 import "DPI-C" function int gy_env_peer_range(input int s, input int off, input int len,
                                               input int flags);
 import "DPI-C" function longint gy_env_peer_query(input int s, input int what);

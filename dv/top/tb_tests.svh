@@ -926,6 +926,281 @@
     finish_test("");
   endtask
 
+  // ---- Configuration commit on a live session ------------------------------------------
+
+  // The commit is written while the venue streams long segments, so that it
+  // waits for the end of a frame. A shadow write issued right behind it must
+  // be held off until the commit completes, and the commit must apply the
+  // values written before it.
+  task automatic t_config_live();
+    localparam longint MS = 390625;
+    localparam int          N0 = 2;
+    localparam int unsigned W0 = 400;
+    localparam int          N1 = 4;
+    localparam int unsigned W1 = 1000;
+    ord_req_t    r;
+    ord_res_t    res;
+    bit          ok;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint      commit_cycle, done_cycle, aw_cycle, first;
+    longint      hb_before, hb_start;
+    int          held = 0, pending_reads = 0, admitted = 0, refused = 0, late_pending = 0;
+    bit          write_done = 1'b0;
+
+    max_cycles = 8_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, N0, W0);
+    open_session(0, ok);
+    if (!ok) finish_test("");
+    quiesce(0);
+    for (int i = 0; i < 4; i++) begin
+      r = new_order(0, 64'd12000 + i);
+      do_order(r, res);
+      venue_mix(0, 2);
+      quiesce(0);
+    end
+    wait_cycles(W0 + 10);
+
+    // venue stream in flight, then the new shadow set
+    gy_env_peer(0, 6, 1, 1000, 1460);
+    for (int i = 0; i < 40; i++) gy_env_peer(0, 3, i, 0, 0);
+    venue_mix(0, 30, 1'b0);
+    wait_cycles(300);
+    if (gy_env_peer_query(0, 4) == 0) fail("venue stream not in flight at the commit");
+    csr_write(R_SHADOW_PORT, 32'd0);
+    csr_write(R_SHADOW_ISS, 32'h1000_0000);
+    csr_write(R_SHADOW_MSS, 32'(gy_env_cfg(0, 'h48)));
+    csr_write(R_SHADOW_USER_HI, 32'(gy_env_cfg(0, 'h4C)));
+    csr_write(R_SHADOW_USER_LO, 32'(gy_env_cfg(0, 'h50)));
+    csr_write(R_SHADOW_TIMERS, 32'hFFFF_0001);
+    csr_write(R_SHADOW_THR_N, 32'(N1));
+    csr_write(R_SHADOW_THR_W, W1);
+    csr_write(R_SHADOW_RTO, 32'h0008_0001);
+    csr_write(R_SHADOW_COMMIT, 32'h8000_0000);
+    commit_cycle = cycle;
+
+    // held shadow write against pending reads
+    aw_cycle = -1;
+    done_cycle = -1;
+    fork
+      begin
+        csr_write_resp(R_SHADOW_THR_N, 32'd9, resp);
+        if (resp !== RESP_OKAY) fail($sformatf("held shadow write answered %b", resp));
+        write_done = 1'b1;
+      end
+      begin
+        while (!write_done) begin
+          @(posedge clk);
+          if (s_axil_awvalid && !s_axil_awready) held++;
+          if (s_axil_awvalid && s_axil_awready && aw_cycle < 0) aw_cycle = cycle;
+        end
+      end
+      begin
+        int n = 0;
+        do begin
+          longint issued = cycle;
+          csr_read(R_SHADOW_COMMIT, data);
+          if (data[5:0] != 6'd0)
+            fail($sformatf("SHADOW_COMMIT reads session %0d, 0 written", data[5:0]));
+          if (data[31]) begin
+            pending_reads++;
+            if (aw_cycle >= 0 && issued > aw_cycle)
+              late_pending++;
+          end
+          if (++n > 4000) begin
+            fail("shadow commit stays pending on a live session");
+            break;
+          end
+        end while (data[31]);
+        done_cycle = cycle;
+      end
+    join
+    $display("MEASURE %s commit_pending_cycles<=%0d pending_reads=%0d aw_held_cycles=%0d",
+             run_name, done_cycle - commit_cycle, pending_reads, held);
+    if (late_pending)
+      fail($sformatf("%0d reads of a pending commit after the held shadow write was taken",
+                     late_pending));
+    if (pending_reads && held == 0)
+      fail("shadow write taken while the commit was pending");
+    if (pending_reads == 0)
+      $display("NOTE %s commit completed before the first read, hold-off not exercised",
+               run_name);
+    csr_expect(R_SHADOW_THR_N, 32'd9, 32'h1F);
+    csr_expect(R_SHADOW_COMMIT, 32'h0, 32'h8000_0000);
+    gy_env_set_throttle(0, 32'h1000_0000, N1, W1);
+    quiesce(0, 400000);
+    gy_env_peer(0, 6, 1, 1, 1460);
+
+    // throttle of the first configuration: N1 in W1 cycles, the next refused
+    wait_cycles(int'(W0 + W1) + 10);
+    for (int i = 0; i < N1 + 1; i++) begin
+      r = new_order(0, 64'd12100 + i);
+      r.late_mode = LATE_FROM_ARM;
+      r.late_off = 1;
+      r.go_mode = GO_FROM_ARM;
+      r.go_off = 2;
+      do_order(r, res);
+      if (i == 0) first = res.arm_cycle;
+      if (res.cause == int'(GY_REFUSE_THROTTLE)) refused++;
+      else if (res.cause == 0) admitted++;
+      if (i == N1 && res.cause != int'(GY_REFUSE_THROTTLE))
+        fail($sformatf("arm %0d in %0d cycles not refused by the throttle, cause %0d", N1 + 1,
+                       res.arm_cycle - first + 1, res.cause));
+    end
+    if (cycle - first >= W1) fail("throttle burst longer than the window");
+    wait_until(first + W1 + 1);
+    r = new_order(0, 64'd12110);
+    r.late_mode = LATE_FROM_ARM;
+    r.late_off = 1;
+    r.go_mode = GO_FROM_ARM;
+    r.go_off = 2;
+    do_order(r, res);
+    if (res.cause == int'(GY_REFUSE_THROTTLE)) refused++;
+    else if (res.cause == 0) admitted++;
+    $display("MEASURE %s throttle N=%0d W=%0d admitted=%0d refused=%0d", run_name, N1, W1,
+             admitted, refused);
+    if (admitted != N1 + 1 || refused != 1)
+      fail($sformatf("throttle after the commit: admitted %0d refused %0d, expected %0d and 1",
+                     admitted, refused, N1 + 1));
+    quiesce(0);
+
+    // heartbeats at the new interval, venue traffic alongside
+    hb_before = gy_env_peer_query(0, 3);
+    hb_start = cycle;
+    venue_mix(0, 20);
+    wait_cycles(int'(4 * MS));
+    $display("MEASURE %s heartbeats=%0d before=%0d gap_cycles min=%0d max=%0d interval=%0d",
+             run_name, gy_env_peer_query(0, 3) - hb_before, hb_before,
+             gy_env_peer_query(0, 18), gy_env_peer_query(0, 19), MS);
+    if (gy_env_peer_query(0, 3) - hb_before < 3)
+      fail("fewer than three heartbeats in four intervals after the commit");
+    else if (gy_env_peer_query(0, 18) < MS / 2 || gy_env_peer_query(0, 19) > 2 * MS)
+      fail("heartbeat spacing outside half to twice the committed interval");
+
+    // orders and venue data still flow
+    for (int i = 0; i < 4; i++) begin
+      wait_cycles(int'(W1));
+      r = new_order(0, 64'd12200 + i);
+      do_order(r, res);
+      venue_mix(0, 5);
+    end
+    quiesce(0);
+    check_tcp_registers(0);
+    print_arm_to_wire();
+    finish_test("");
+  endtask
+
+  // ---- Receive at line rate on both ports ----------------------------------------------
+
+  // Every payload length from 1 byte to the MSS in turn, at the shortest
+  // gap and on both start lanes, on both ports at once
+  task automatic t_rx_line_rate();
+    localparam int BULLETINS = 2500;
+    longint frames[2], starts4[2], gap_min[2], idle[2], bytes0[2], t0, tight[2], flen[2];
+    int     lengths[2];
+    bit     after_term[2];
+    bit     seen_len[2][2048];
+    bit     watching = 1'b1;
+    if (PORTS < 2) begin
+      fail("rx_line_rate needs the large build");
+      return;
+    end
+    max_cycles = 4_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 1, 1'b0);
+    setup_session(0);
+    setup_session(1, 1, 1'b0, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+    for (int p = 0; p < 2; p++) begin
+      frames[p] = 0;
+      starts4[p] = 0;
+      gap_min[p] = 1 << 30;
+      idle[p] = 0;
+      after_term[p] = 1'b0;
+      tight[p] = 0;
+      flen[p] = -1;
+      lengths[p] = 0;
+      for (int k = 0; k < 2048; k++) seen_len[p][k] = 1'b0;
+      bytes0[p] = gy_env_model_query(p, 0);
+    end
+
+    fork
+      begin
+        while (watching) begin
+          @(posedge clk);
+          for (int p = 0; p < 2; p++)
+            for (int lane = 0; lane < 8; lane++) begin
+              logic [7:0] b = xgmii_rx_data[p][8*lane+:8];
+              if (!xgmii_rx_ctrl[p][lane]) begin
+                if (flen[p] >= 0) flen[p]++;
+                continue;
+              end
+              if (b == GY_XGMII_TERM) begin
+                // Ethernet length with the FCS, less the preamble and SFD
+                if (flen[p] >= 7 && flen[p] - 7 < 2048) seen_len[p][flen[p] - 7] = 1'b1;
+                flen[p] = -1;
+                after_term[p] = 1'b1;
+                idle[p] = 0;
+              end else if (b == GY_XGMII_IDLE) begin
+                if (after_term[p]) idle[p]++;
+              end else if (b == GY_XGMII_START) begin
+                frames[p]++;
+                if (lane == 4) starts4[p]++;
+                if (after_term[p] && idle[p] < gap_min[p]) gap_min[p] = idle[p];
+                if (after_term[p] && idle[p] <= 8) tight[p]++;
+                flen[p] = 0;
+                after_term[p] = 1'b0;
+              end
+            end
+        end
+      end
+    join_none
+
+    t0 = cycle;
+    for (int s = 0; s < 2; s++) begin
+      gy_env_peer(s, 16, 5, 5, 500);
+      gy_env_peer(s, 6, 1, 1, 1460);
+      gy_env_peer_sweep(s, 1, 1460);
+      for (int i = 0; i < BULLETINS; i++) gy_env_peer(s, 3, i, 0, 0);
+    end
+    quiesce(0, 2_000_000);
+    quiesce(1, 2_000_000);
+    watching = 1'b0;
+    wait_cycles(2);
+    for (int p = 0; p < 2; p++) begin
+      int missing = 0;
+      // every payload length from 1 byte to the MSS, 60-byte frames padded
+      for (int k = 64; k <= 1518; k++) begin
+        if (seen_len[p][k]) lengths[p]++;
+        else missing++;
+      end
+      $display("MEASURE %s port%0d frame_lengths_64_to_1518=%0d missing=%0d gaps_of_8_or_less=%0d",
+               run_name, p, lengths[p], missing, tight[p]);
+      if (missing) fail($sformatf("port %0d: %0d frame lengths from 64 to 1518 bytes not sent",
+                                  p, missing));
+      $display("MEASURE %s port%0d frames=%0d lane4_starts=%0d min_gap_bytes=%0d decoded_bytes=%0d sent_bytes=%0d",
+               run_name, p, frames[p], starts4[p], gap_min[p],
+               gy_env_model_query(p, 0) - bytes0[p], gy_env_peer_query(p, 17));
+      if (frames[p] < 2000) fail($sformatf("port %0d: only %0d frames", p, frames[p]));
+      if (gap_min[p] != 5)
+        fail($sformatf("port %0d: shortest receive gap %0d bytes, 5 intended", p, gap_min[p]));
+      if (starts4[p] == 0 || starts4[p] == frames[p])
+        fail($sformatf("port %0d: frames not on both start lanes", p));
+      if (gy_env_peer_query(p, 14) != 0)
+        fail($sformatf("port %0d: venue retransmitted %0d times", p, gy_env_peer_query(p, 14)));
+    end
+    $display("MEASURE %s stream_cycles=%0d", run_name, cycle - t0);
+    gy_env_peer(0, 16, 5, 16, 500);
+    gy_env_peer(1, 16, 5, 16, 500);
+    check_tcp_registers(0);
+    check_tcp_registers(1);
+    finish_test("");
+  endtask
+
   // ---- Dispatch ----------------------------------------------------------------------------
 
   task automatic run_test(input string name);
@@ -949,6 +1224,8 @@
       "window_close":  t_window_close();
       "heartbeat":     t_heartbeat();
       "rx_reorder":    t_rx_reorder();
+      "config_live":   t_config_live();
+      "rx_line_rate":  t_rx_line_rate();
       default:         fail({"unknown test ", name});
     endcase
   endtask

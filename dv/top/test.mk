@@ -20,9 +20,10 @@ PEER_TESTS    := peer_handshake peer_order_reply peer_split_and_impair peer_bad_
 
 TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_port \
                  deadlines reset_traffic seq_wrap arm_refusals throttle rx_impair \
-                 order_events rx_cases session_cmds window_close heartbeat rx_reorder
+                 order_events rx_cases session_cmds window_close heartbeat rx_reorder \
+                 config_live
 TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadlines \
-                 reset_traffic seq_wrap rx_cases rx_reorder
+                 reset_traffic seq_wrap rx_cases rx_reorder rx_line_rate
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)
