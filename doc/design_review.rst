@@ -139,7 +139,7 @@ The findings of the first review are listed in the following table.
      - Shadow writes issued while a commit waits are applied to the waiting
        session.
      - Shadow writes are held off while a commit is pending.
-     - ``csr_shadow_large``, ``csr_shadow_small``
+     - ``csr_shadow_large``, ``csr_shadow_small``, ``top_small_config_live``
 
 The second review read the plan and the requirements again and found the
 cases below. Each was checked against the design as built.
