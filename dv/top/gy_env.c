@@ -13,6 +13,28 @@
 #include "gy_pcs.h"
 #include "gy_peer.h"
 
+// ---- Command and query codes, shared with tb_dpi.svh ---------------------------------
+
+typedef enum {
+#include "gy_env_peer_cmd.def"
+  PEER_CMD_COUNT
+} gy_env_peer_cmd_t;
+
+typedef enum {
+#include "gy_env_peer_query.def"
+  PEER_QUERY_COUNT
+} gy_env_peer_query_t;
+
+typedef enum {
+#include "gy_env_model_query.def"
+  MODEL_QUERY_COUNT
+} gy_env_model_query_t;
+
+typedef enum {
+#include "gy_env_seg_flag.def"
+  SEG_FLAG_END
+} gy_env_seg_flag_t;
+
 #define HIST        64
 #define RX_LATENCY  5
 #define COMMIT_MAX  8
@@ -842,27 +864,27 @@ void gy_env_time_offset(int port, int tx, int ns, int frac) {
 
 void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
   switch (what) {
-    case 0:  gyp_send_heartbeat(s); break;
-    case 1:  gyp_send_ack(s, (uint64_t)a, (uint32_t)b); break;
-    case 2:  gyp_send_fill(s, (uint64_t)a, (uint32_t)b, (uint64_t)c, 0); break;
-    case 3:  gyp_send_bulletin(s, (uint8_t)a); break;
-    case 4:  gyp_send_reject(s, (uint64_t)a, (uint8_t)b); break;
-    case 5:  gyp_send_cancel_ack(s, (uint64_t)a, (uint32_t)b, (uint32_t)c); break;
-    case 6:  gyp_set_segmentation(s, (int)a, (int)b, (int)c); break;
-    case 7:  gyp_set_impair((uint32_t)a, (uint32_t)b, (uint32_t)c); break;
-    case 8:  gyp_set_rto((uint64_t)a); break;
-    case 9:  gyp_set_auto_reply(s, (int)a); break;
-    case 10: gyp_set_window(s, (uint32_t)a); break;
-    case 11: gyp_set_accept_figure(s, a); break;
-    case 12: gyp_send_logout(s); break;
-    case 13: gyp_send_rst(s); break;
-    case 14: gyp_set_delay((uint64_t)a); break;
-    case 15: {
+    case PEER_SEND_HEARTBEAT: gyp_send_heartbeat(s); break;
+    case PEER_SEND_ACK: gyp_send_ack(s, (uint64_t)a, (uint32_t)b); break;
+    case PEER_SEND_FILL: gyp_send_fill(s, (uint64_t)a, (uint32_t)b, (uint64_t)c, 0); break;
+    case PEER_SEND_BULLETIN: gyp_send_bulletin(s, (uint8_t)a); break;
+    case PEER_SEND_REJECT: gyp_send_reject(s, (uint64_t)a, (uint8_t)b); break;
+    case PEER_SEND_CANCEL_ACK: gyp_send_cancel_ack(s, (uint64_t)a, (uint32_t)b, (uint32_t)c); break;
+    case PEER_SET_SEGMENTATION: gyp_set_segmentation(s, (int)a, (int)b, (int)c); break;
+    case PEER_SET_IMPAIR: gyp_set_impair((uint32_t)a, (uint32_t)b, (uint32_t)c); break;
+    case PEER_SET_RTO: gyp_set_rto((uint64_t)a); break;
+    case PEER_SET_AUTO_REPLY: gyp_set_auto_reply(s, (int)a); break;
+    case PEER_SET_WINDOW: gyp_set_window(s, (uint32_t)a); break;
+    case PEER_SET_ACCEPT_FIGURE: gyp_set_accept_figure(s, a); break;
+    case PEER_SEND_LOGOUT: gyp_send_logout(s); break;
+    case PEER_SEND_RST: gyp_send_rst(s); break;
+    case PEER_SET_DELAY: gyp_set_delay((uint64_t)a); break;
+    case PEER_SET_SEG_SCRIPT: {
       int one = (int)a;
       gyp_set_seg_script(s, a > 0 ? &one : NULL, a > 0 ? 1 : 0);
       break;
     }
-    case 16: {
+    case PEER_SET_RX_GAP: {
       gypcs_rx_policy_t pol;
       pol.gap_min = (int)a;
       pol.gap_max = (int)b;
@@ -871,13 +893,13 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       gypcs_rx_policy(s, &pol);
       break;
     }
-    case 17: {
+    case PEER_SEND_FILL_LEAVES: {
       // fill with a given leaves figure: a clid, b qty, c leaves
       gyp_send_fill(s, (uint64_t)a, (uint32_t)b, 1000000ull + (uint64_t)b, (uint32_t)c);
       break;
     }
-    case 19: gyp_set_deaf(s, (int)a); break;
-    case 18: {
+    case PEER_SET_DEAF: gyp_set_deaf(s, (int)a); break;
+    case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
       uint8_t f[GY_FRAME_MAX];
       int i;
@@ -892,39 +914,40 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
   }
 }
 
-// Sends one segment of new bytes: flags bit 0 bad FCS, bit 1 bad TCP
-// checksum, bit 2 error character.
+// Sends one segment of new bytes with the faults in flags
 int gy_env_peer_segment(int s, int len, int flags) {
-  return gyp_push_segment(s, len, flags & 1, (flags >> 1) & 1, (flags >> 2) & 1);
+  return gyp_push_segment(s, len, (flags & SEG_BAD_FCS) != 0, (flags & SEG_BAD_TCP_CSUM) != 0,
+                          (flags & SEG_ERROR_CHAR) != 0);
 }
 
 int gy_env_peer_range(int s, int off, int len, int flags) {
-  return gyp_send_range(s, (uint32_t)off, len, flags & 1, (flags >> 1) & 1);
+  return gyp_send_range(s, (uint32_t)off, len, (flags & SEG_BAD_FCS) != 0,
+                        (flags & SEG_BAD_TCP_CSUM) != 0);
 }
 
 sv_long gy_env_peer_query(int s, int what) {
   gyp_sess_t *p = gyp_sess(s);
   switch (what) {
-    case 0:  return p->state;
-    case 1:  return p->login_count;
-    case 2:  return p->order_count;
-    case 3:  return p->heartbeats_rx;
-    case 4:  return gyp_unacked(s);
-    case 5:  return gyp_unsent(s);
-    case 6:  return p->rst_rx;
-    case 7:  return p->snd_una;
-    case 8:  return p->rcv_nxt;
-    case 9:  return p->eng_iss;
-    case 10: return p->syn_count;
-    case 11: return p->login_next_in;
-    case 12: return p->logouts_rx;
-    case 13: return p->fin_rcvd;
-    case 14: return p->retransmits;
-    case 15: return gyp_queued(p->cfg.port);
-    case 16: return p->conns;
-    case 17: return p->out_len;
-    case 18: return (sv_long)p->hb_gap_min;
-    case 19: return (sv_long)p->hb_gap_max;
+    case PEER_STATE: return p->state;
+    case PEER_LOGINS: return p->login_count;
+    case PEER_ORDERS: return p->order_count;
+    case PEER_HEARTBEATS_RX: return p->heartbeats_rx;
+    case PEER_UNACKED: return gyp_unacked(s);
+    case PEER_UNSENT: return gyp_unsent(s);
+    case PEER_RST_RX: return p->rst_rx;
+    case PEER_SND_UNA: return p->snd_una;
+    case PEER_RCV_NXT: return p->rcv_nxt;
+    case PEER_ENGINE_ISS: return p->eng_iss;
+    case PEER_SYNS: return p->syn_count;
+    case PEER_LOGIN_NEXT_IN: return p->login_next_in;
+    case PEER_LOGOUTS_RX: return p->logouts_rx;
+    case PEER_FIN_RCVD: return p->fin_rcvd;
+    case PEER_RETRANSMITS: return p->retransmits;
+    case PEER_QUEUED: return gyp_queued(p->cfg.port);
+    case PEER_CONNECTIONS: return p->conns;
+    case PEER_OUT_LEN: return p->out_len;
+    case PEER_HB_GAP_MIN: return (sv_long)p->hb_gap_min;
+    case PEER_HB_GAP_MAX: return (sv_long)p->hb_gap_max;
     default: return 0;
   }
 }
@@ -933,27 +956,27 @@ sv_long gy_env_model_query(int s, int what) {
   uint32_t una, nxt, limit;
   gym_tcp_state(s, &una, &nxt, &limit);
   switch (what) {
-    case 0:  return gym_committed(s);
-    case 1:  return gym_venue_len(s);
-    case 2:  return gym_in_vseq(s);
-    case 3:  return gym_out_vseq(s);
-    case 4:  return una;
-    case 5:  return nxt;
-    case 6:  return limit;
-    case 7:  return gym_evt_pending();
-    case 8:  return gym_frame_err_seen(s);
-    case 9:  return gym_undecided(s);
-    case 20: return env.rx_good_sent[0];
-    case 21: return env.rx_good_sent[1];
-    case 22: return env.rx_fcs_sent[0];
-    case 23: return env.rx_fcs_sent[1];
-    case 24: return env.rx_err_sent[0];
-    case 25: return env.rx_err_sent[1];
-    case 26: return env.tx_good[0];
-    case 27: return env.tx_good[1];
-    case 28: return env.tx_killed[0];
-    case 29: return env.tx_killed[1];
-    case 30: return env.drained_bytes;
+    case MODEL_COMMITTED: return gym_committed(s);
+    case MODEL_VENUE_LEN: return gym_venue_len(s);
+    case MODEL_IN_VSEQ: return gym_in_vseq(s);
+    case MODEL_OUT_VSEQ: return gym_out_vseq(s);
+    case MODEL_SND_UNA: return una;
+    case MODEL_SND_NXT: return nxt;
+    case MODEL_SEND_LIMIT: return limit;
+    case MODEL_EVT_PENDING: return gym_evt_pending();
+    case MODEL_FRAME_ERR: return gym_frame_err_seen(s);
+    case MODEL_UNDECIDED: return gym_undecided(s);
+    case MODEL_RX_GOOD_SENT_0: return env.rx_good_sent[0];
+    case MODEL_RX_GOOD_SENT_1: return env.rx_good_sent[1];
+    case MODEL_RX_FCS_SENT_0: return env.rx_fcs_sent[0];
+    case MODEL_RX_FCS_SENT_1: return env.rx_fcs_sent[1];
+    case MODEL_RX_ERR_SENT_0: return env.rx_err_sent[0];
+    case MODEL_RX_ERR_SENT_1: return env.rx_err_sent[1];
+    case MODEL_TX_GOOD_0: return env.tx_good[0];
+    case MODEL_TX_GOOD_1: return env.tx_good[1];
+    case MODEL_TX_KILLED_0: return env.tx_killed[0];
+    case MODEL_TX_KILLED_1: return env.tx_killed[1];
+    case MODEL_DRAINED_BYTES: return env.drained_bytes;
     default: return 0;
   }
 }

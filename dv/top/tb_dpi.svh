@@ -2,6 +2,28 @@
 // tb_dpi.svh : DPI-C imports of the testbench environment
 // =============================================================================
 
+// ---- Command and query codes, shared with gy_env.c ------------------------------
+
+typedef enum int {
+`include "gy_env_peer_cmd.def"
+  PEER_CMD_COUNT
+} gy_env_peer_cmd_e;
+
+typedef enum int {
+`include "gy_env_peer_query.def"
+  PEER_QUERY_COUNT
+} gy_env_peer_query_e;
+
+typedef enum int {
+`include "gy_env_model_query.def"
+  MODEL_QUERY_COUNT
+} gy_env_model_query_e;
+
+typedef enum int {
+`include "gy_env_seg_flag.def"
+  SEG_FLAG_END
+} gy_env_seg_flag_e;
+
 // ---- Environment -------------------------------------------------------------
 import "DPI-C" function void gy_env_init(input int small_build, input int seed, input string test,
                                          input string outdir);

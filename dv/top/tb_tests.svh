@@ -33,35 +33,35 @@
     csr_write(R_SESSION_SELECT, 32'(s));
     csr_read(R_SND_UNA, una);
     csr_read(R_SND_NXT, nxt);
-    if (nxt !== 32'(gy_env_peer_query(s, 8)))
+    if (nxt !== 32'(gy_env_peer_query(s, PEER_RCV_NXT)))
       fail($sformatf("session %0d: SND.NXT %h, venue RCV.NXT %h", s, nxt,
-                     32'(gy_env_peer_query(s, 8))));
+                     32'(gy_env_peer_query(s, PEER_RCV_NXT))));
     if (una !== nxt)
       fail($sformatf("session %0d: SND.UNA %h after every byte was acknowledged, SND.NXT %h", s,
                      una, nxt));
-    csr_expect(R_OUT_VSEQ, 32'(gy_env_model_query(s, 3)));
-    csr_expect(R_IN_VSEQ, 32'(gy_env_model_query(s, 2)));
+    csr_expect(R_OUT_VSEQ, 32'(gy_env_model_query(s, MODEL_OUT_VSEQ)));
+    csr_expect(R_IN_VSEQ, 32'(gy_env_model_query(s, MODEL_IN_VSEQ)));
   endtask
 
   task automatic check_tx_counters(input int port);
     logic [15:0] base = R_PORT_BASE + 16'(port * 'h40);
-    csr_expect(base + 16'h1C, 32'(gy_env_model_query(0, 26 + port)));
-    csr_expect(base + 16'h20, 32'(gy_env_model_query(0, 28 + port)));
+    csr_expect(base + 16'h1C, 32'(gy_env_model_query(0, MODEL_TX_GOOD_0 + port)));
+    csr_expect(base + 16'h20, 32'(gy_env_model_query(0, MODEL_TX_KILLED_0 + port)));
   endtask
 
   task automatic venue_mix(input int s, input int count, input bit with_bulletins = 1'b1);
     for (int i = 0; i < count; i++) begin
       case ($urandom_range(5))
-        0: gy_env_peer(s, 0, 0, 0, 0);
+        0: gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
         1: begin
-          gy_env_peer(s, 0, 0, 0, 0);
-          gy_env_peer(s, 0, 0, 0, 0);
-          gy_env_peer(s, 0, 0, 0, 0);
+          gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+          gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+          gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
         end
-        2: gy_env_peer(s, 1, 64'h7000_0000 + i, 10, 0);
-        3: gy_env_peer(s, 2, 64'h7100_0000 + i, 5, 1234);
-        4: if (with_bulletins) gy_env_peer(s, 3, i, 0, 0);
-        default: gy_env_peer(s, 5, 64'h7200_0000 + i, 0, 3);
+        2: gy_env_peer(s, PEER_SEND_ACK, 64'h7000_0000 + i, 10, 0);
+        3: gy_env_peer(s, PEER_SEND_FILL, 64'h7100_0000 + i, 5, 1234);
+        4: if (with_bulletins) gy_env_peer(s, PEER_SEND_BULLETIN, i, 0, 0);
+        default: gy_env_peer(s, PEER_SEND_CANCEL_ACK, 64'h7200_0000 + i, 0, 3);
       endcase
     end
   endtask
@@ -90,7 +90,7 @@
     ord_arm        <= '{session: 6'd0, tpl: 4'd0, clid: 64'd1, orig_clid: 64'd0};
     apply_reset(8);
     void'(gy_env_host_send(0, 64, 0));
-    gy_env_peer(0, 18, 80, 0, 0);
+    gy_env_peer(0, PEER_SEND_FOREIGN_FRAME, 80, 0, 0);
     wait_ready(r);
     if (!(s_axil_arvalid && s_axil_awvalid && s_axil_wvalid && ord_arm_valid && host_tx_tvalid))
       fail("a transfer was not presented in the first ready cycle");
@@ -164,11 +164,11 @@
     note_session(0, 0, 1'b0);
     setup_session(0);
     quiesce(0);
-    if (gy_env_peer_query(0, 1) != 1) fail("venue saw no login");
-    if (gy_env_peer_query(0, 11) != 1)
-      fail($sformatf("login asks for inbound sequence %0d, expected 1", gy_env_peer_query(0, 11)));
-    if (gy_env_peer_query(0, 9) != 64'h1000_0000)
-      fail($sformatf("SYN sequence %h, SHADOW_ISS 10000000", gy_env_peer_query(0, 9)));
+    if (gy_env_peer_query(0, PEER_LOGINS) != 1) fail("venue saw no login");
+    if (gy_env_peer_query(0, PEER_LOGIN_NEXT_IN) != 1)
+      fail($sformatf("login asks for inbound sequence %0d, expected 1", gy_env_peer_query(0, PEER_LOGIN_NEXT_IN)));
+    if (gy_env_peer_query(0, PEER_ENGINE_ISS) != 64'h1000_0000)
+      fail($sformatf("SYN sequence %h, SHADOW_ISS 10000000", gy_env_peer_query(0, PEER_ENGINE_ISS)));
     check_tcp_registers(0);
     csr_expect(R_SESSION_STATE, 32'(GY_TCP_ESTABLISHED) | (32'(GY_VEN_LIVE) << 4) | 32'h100,
                32'h1FF);
@@ -232,24 +232,24 @@
     quiesce(0);
 
     // length prefix split one byte per segment
-    gy_env_peer(0, 15, 1, 0, 0);
-    gy_env_peer(0, 1, 64'h7000_0001, 5, 0);
-    gy_env_peer(0, 0, 0, 0, 0);
-    gy_env_peer(0, 3, 1, 0, 0);
+    gy_env_peer(0, PEER_SET_SEG_SCRIPT, 1, 0, 0);
+    gy_env_peer(0, PEER_SEND_ACK, 64'h7000_0001, 5, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    gy_env_peer(0, PEER_SEND_BULLETIN, 1, 0, 0);
     quiesce(0);
 
     // three heartbeats per segment, three ends in one beat on a lane-0 start
-    gy_env_peer(0, 15, 9, 0, 0);
-    for (int i = 0; i < 60; i++) gy_env_peer(0, 0, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_SEG_SCRIPT, 9, 0, 0);
+    for (int i = 0; i < 60; i++) gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
     quiesce(0);
 
     // random boundaries over a mix, then short segments at the shortest gap
-    gy_env_peer(0, 15, 0, 0, 0);
-    gy_env_peer(0, 6, 1, 1, 1460);
+    gy_env_peer(0, PEER_SET_SEG_SCRIPT, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
     venue_mix(0, 120);
     quiesce(0);
-    gy_env_peer(0, 16, 5, 5, 500);
-    gy_env_peer(0, 6, 1, 1, 24);
+    gy_env_peer(0, PEER_SET_RX_GAP, 5, 5, 500);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 24);
     venue_mix(0, 60, 1'b0);
     quiesce(0);
     check_tcp_registers(0);
@@ -265,30 +265,30 @@
     note_session(0, 0, 1'b0);
     setup_session(0);
     quiesce(0);
-    gy_env_peer(0, 8, 50000, 0, 0);
-    gy_env_peer(0, 6, 0, 1, 1460);
-    for (int i = 0; i < 6; i++) gy_env_peer(0, 3, i, 0, 0);
+    gy_env_peer(0, PEER_SET_RTO, 50000, 0, 0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
+    for (int i = 0; i < 6; i++) gy_env_peer(0, PEER_SEND_BULLETIN, i, 0, 0);
 
-    void'(gy_env_peer_segment(0, 200, 0));
-    void'(gy_env_peer_segment(0, 300, 1));
+    void'(gy_env_peer_segment(0, 200, SEG_GOOD));
+    void'(gy_env_peer_segment(0, 300, SEG_BAD_FCS));
     quiesce(0, 400000, 1'b1);
-    void'(gy_env_peer_segment(0, 300, 2));
+    void'(gy_env_peer_segment(0, 300, SEG_BAD_TCP_CSUM));
     quiesce(0, 400000, 1'b1);
-    void'(gy_env_peer_segment(0, 300, 4));
+    void'(gy_env_peer_segment(0, 300, SEG_ERROR_CHAR));
     quiesce(0, 400000, 1'b1);
     // a bad segment followed by good ones: the later bytes wait for the
     // retransmission and are delivered once
-    void'(gy_env_peer_segment(0, 100, 1));
-    void'(gy_env_peer_segment(0, 100, 0));
-    void'(gy_env_peer_segment(0, 100, 0));
+    void'(gy_env_peer_segment(0, 100, SEG_BAD_FCS));
+    void'(gy_env_peer_segment(0, 100, SEG_GOOD));
+    void'(gy_env_peer_segment(0, 100, SEG_GOOD));
     quiesce(0, 400000, 1'b1);
-    gy_env_peer(0, 6, 1, 1, 1460);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
     quiesce(0);
 
     base = R_PORT_BASE;
-    csr_expect(base + 16'h0C, 32'(gy_env_model_query(0, 22)));
-    csr_expect(base + 16'h10, 32'(gy_env_model_query(0, 24)));
-    csr_expect(base + 16'h00, 32'(gy_env_model_query(0, 20)));
+    csr_expect(base + 16'h0C, 32'(gy_env_model_query(0, MODEL_RX_FCS_SENT_0)));
+    csr_expect(base + 16'h10, 32'(gy_env_model_query(0, MODEL_RX_ERR_SENT_0)));
+    csr_expect(base + 16'h00, 32'(gy_env_model_query(0, MODEL_RX_GOOD_SENT_0)));
     // The frame with an error character also fails its TCP checksum. The
     // specification does not say whether it counts, so one or two are taken.
     csr_write(R_SESSION_SELECT, 32'd0);
@@ -311,25 +311,25 @@
     note_session(0, 0, 1'b0);
     setup_session(0);
     quiesce(0);
-    gy_env_peer(0, 8, 10_000_000, 0, 0);
-    gy_env_peer(0, 6, 0, 1, 1460);
+    gy_env_peer(0, PEER_SET_RTO, 10_000_000, 0, 0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
     for (int round = 0; round < 3; round++) begin
-      for (int i = 0; i < 2; i++) gy_env_peer(0, 3, round * 2 + i, 0, 0);
-      off = gy_env_peer_query(0, 17) - gy_env_peer_query(0, 5);
-      void'(gy_env_peer_segment(0, 120 + round * 40, 1));
-      void'(gy_env_peer_segment(0, 200, 0));
-      void'(gy_env_peer_segment(0, 150 + round, 0));
+      for (int i = 0; i < 2; i++) gy_env_peer(0, PEER_SEND_BULLETIN, round * 2 + i, 0, 0);
+      off = gy_env_peer_query(0, PEER_OUT_LEN) - gy_env_peer_query(0, PEER_UNSENT);
+      void'(gy_env_peer_segment(0, 120 + round * 40, SEG_BAD_FCS));
+      void'(gy_env_peer_segment(0, 200, SEG_GOOD));
+      void'(gy_env_peer_segment(0, 150 + round, SEG_GOOD));
       wait_cycles(3000);
-      void'(gy_env_peer_range(0, int'(off), 120 + round * 40, 0));
+      void'(gy_env_peer_range(0, int'(off), 120 + round * 40, SEG_GOOD));
       quiesce(0, 200000, 1'b1);
-      if (gy_env_peer_query(0, 5) != 0) begin
-        gy_env_peer(0, 6, 1, 1, 1460);
+      if (gy_env_peer_query(0, PEER_UNSENT) != 0) begin
+        gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
         quiesce(0);
-        gy_env_peer(0, 6, 0, 1, 1460);
+        gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
       end
     end
-    $display("MEASURE %s drained_bytes=%0d", run_name, gy_env_model_query(0, 30));
-    if (gy_env_model_query(0, 30) == 0)
+    $display("MEASURE %s drained_bytes=%0d", run_name, gy_env_model_query(0, MODEL_DRAINED_BYTES));
+    if (gy_env_model_query(0, MODEL_DRAINED_BYTES) == 0)
       fail("no byte came from the out-of-order store");
     check_tcp_registers(0);
     finish_test("retransmission,not captured,out-of-order,duplicate ack");
@@ -404,7 +404,7 @@
     endcase
     if (variant == 6) begin
       // a venue heartbeat just ahead of the arm leaves an ACK queued
-      gy_env_peer(s, 0, 0, 0, 0);
+      gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
       wait_cycles(24);
     end
     if (busy) begin
@@ -453,8 +453,8 @@
     setup_session(0);
     quiesce(0);
     for (int round = 0; round < 2; round++) begin
-      gy_env_peer(0, 6, 1, 1, 1460);
-      for (int i = 0; i < 30; i++) gy_env_peer(0, 3, i, 0, 0);
+      gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+      for (int i = 0; i < 30; i++) gy_env_peer(0, PEER_SEND_BULLETIN, i, 0, 0);
       r = new_order(0, 64'd5000 + round * 10);
       do_order(r, res);
       wait_cycles($urandom_range(400, 40));
@@ -495,9 +495,9 @@
     quiesce(0);
     quiesce(1);
     quiesce(2);
-    gy_env_peer(0, 6, 1, 1, 1460);
-    gy_env_peer(1, 6, 1, 1, 700);
-    gy_env_peer(2, 6, 1, 1, 64);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    gy_env_peer(1, PEER_SET_SEGMENTATION, 1, 1, 700);
+    gy_env_peer(2, PEER_SET_SEGMENTATION, 1, 1, 64);
     venue_mix(0, 40);
     venue_mix(1, 40);
     venue_mix(2, 40);
@@ -528,7 +528,7 @@
     note_session(0, 0, 1'b0);
     setup_session(0, 0, 1'b0, 32'hFFFF_FF00, 32'hFFFF_FE80);
     quiesce(0);
-    gy_env_peer(0, 6, 1, 1, 1000);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1000);
     for (int i = 0; i < 12; i++) begin
       r = new_order(0, 64'd7000 + i);
       do_order(r, res);
@@ -611,14 +611,14 @@
     quiesce(0);
 
     // send limit: the venue closes its window
-    gy_env_peer(0, 10, 0, 0, 0);
-    gy_env_peer(0, 0, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_WINDOW, 0, 0, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
     quiesce(0);
     r0 = new_order(0, 64'd8013);
     do_order(r0, q0);
     if (q0.cause != int'(GY_REFUSE_SEND_LIMIT)) fail($sformatf("send limit: cause %0d", q0.cause));
-    gy_env_peer(0, 10, 1 << 20, 0, 0);
-    gy_env_peer(0, 0, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_WINDOW, 1 << 20, 0, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
     quiesce(0);
     r0 = new_order(0, 64'd8014);
     do_order(r0, q0);
@@ -680,17 +680,17 @@
     note_session(0, 0, 1'b0);
     setup_session(0);
     quiesce(0);
-    gy_env_peer(0, 8, 50000, 0, 0);
-    gy_env_peer(0, 6, 1, 1, 1460);
-    gy_env_peer(0, 7, 30, 30, 60);
+    gy_env_peer(0, PEER_SET_RTO, 50000, 0, 0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    gy_env_peer(0, PEER_SET_IMPAIR, 30, 30, 60);
     venue_mix(0, 150);
     quiesce(0, 1500000);
-    gy_env_peer(0, 7, 0, 0, 0);
-    gy_env_peer(0, 6, 1, 1, 40);
-    gy_env_peer(0, 7, 20, 20, 100);
+    gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 40);
+    gy_env_peer(0, PEER_SET_IMPAIR, 20, 20, 100);
     venue_mix(0, 100, 1'b0);
     quiesce(0, 1500000);
-    gy_env_peer(0, 7, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 0);
     check_tcp_registers(0);
     finish_test("retransmission,not captured,out-of-order,duplicate ack,ACKed segment");
   endtask
@@ -709,8 +709,8 @@
     r.qty = 500;
     do_order(r, res);
     quiesce(0);
-    gy_env_peer(0, 17, 100, 200, 300);
-    gy_env_peer(0, 17, 100, 300, 0);
+    gy_env_peer(0, PEER_SEND_FILL_LEAVES, 100, 200, 300);
+    gy_env_peer(0, PEER_SEND_FILL_LEAVES, 100, 300, 0);
     quiesce(0);
     // cancel with the venue's cancel ack
     r = new_order(0, 64'd101);
@@ -729,17 +729,17 @@
     do_order(r, res);
     quiesce(0);
     // reject, overfill and unknown ID
-    gy_env_peer(0, 9, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_AUTO_REPLY, 0, 0, 0);
     r = new_order(0, 64'd105);
     do_order(r, res);
-    gy_env_peer(0, 4, 105, 1, 0);
+    gy_env_peer(0, PEER_SEND_REJECT, 105, 1, 0);
     quiesce(0);
     r = new_order(0, 64'd106);
     r.qty = 50;
     do_order(r, res);
-    gy_env_peer(0, 1, 106, 50, 0);
-    gy_env_peer(0, 17, 106, 80, 0);
-    gy_env_peer(0, 1, 64'd424242, 5, 0);
+    gy_env_peer(0, PEER_SEND_ACK, 106, 50, 0);
+    gy_env_peer(0, PEER_SEND_FILL_LEAVES, 106, 80, 0);
+    gy_env_peer(0, PEER_SEND_ACK, 64'd424242, 5, 0);
     quiesce(0);
     $display("MEASURE %s order_events=%0d", run_name, evt_count);
     finish_test("");
@@ -780,7 +780,7 @@
       end
     end
     // the session still delivers after the cases
-    gy_env_peer(0, 1, 64'd77, 1, 0);
+    gy_env_peer(0, PEER_SEND_ACK, 64'd77, 1, 0);
     quiesce(0);
     for (int k = 0; k < 100 && gy_env_host_rx_outstanding() != 0; k++) wait_cycles(100);
     for (int p = 0; p < PORTS; p++) begin
@@ -813,7 +813,7 @@
     quiesce(0);
 
     // the venue loses the next order, then the session is reset alone
-    gy_env_peer(0, 19, 1, 0, 0);
+    gy_env_peer(0, PEER_SET_DEAF, 1, 0, 0);
     r = new_order(0, 64'd10101);
     do_order(r, res);
     wait_cycles(100);
@@ -835,8 +835,8 @@
     if (res.cause != int'(GY_REFUSE_SESSION))
       fail($sformatf("arm after the session reset: cause %0d", res.cause));
     n = 0;
-    while (gy_env_peer_query(0, 6) == 0 && n++ < 2000) @(posedge clk);
-    if (gy_env_peer_query(0, 6) == 0) fail("no RST after the session reset");
+    while (gy_env_peer_query(0, PEER_RST_RX) == 0 && n++ < 2000) @(posedge clk);
+    if (gy_env_peer_query(0, PEER_RST_RX) == 0) fail("no RST after the session reset");
     csr_write(R_SESSION_SELECT, 32'd0);
     csr_expect(R_SESSION_STATE, 32'(GY_TCP_CLOSED), 32'h10F);
     wait_cycles(100);
@@ -845,12 +845,12 @@
     quiesce(1);
 
     // reopen: the venue's accept names order 2 as the next, so 10101 is lost
-    gy_env_peer(0, 19, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_DEAF, 0, 0, 0);
     open_session(0, ok);
     quiesce(0);
-    if (gy_env_peer_query(0, 11) != gy_env_model_query(0, 2) + 1)
+    if (gy_env_peer_query(0, PEER_LOGIN_NEXT_IN) != gy_env_model_query(0, MODEL_IN_VSEQ) + 1)
       fail($sformatf("login after the reset asks for %0d, %0d messages were received",
-                     gy_env_peer_query(0, 11), gy_env_model_query(0, 2)));
+                     gy_env_peer_query(0, PEER_LOGIN_NEXT_IN), gy_env_model_query(0, MODEL_IN_VSEQ)));
     r = new_order(0, 64'd10104);
     do_order(r, res);
     quiesce(0);
@@ -859,10 +859,10 @@
     csr_write(R_SESSION_CMD, 32'd1 | (32'd2 << 8));
     gy_env_set_live(1, 0);
     n = 0;
-    while ((gy_env_peer_query(1, 12) == 0 || gy_env_peer_query(1, 13) == 0) && n++ < 20000)
+    while ((gy_env_peer_query(1, PEER_LOGOUTS_RX) == 0 || gy_env_peer_query(1, PEER_FIN_RCVD) == 0) && n++ < 20000)
       @(posedge clk);
-    if (gy_env_peer_query(1, 12) == 0) fail("no logout after the close command");
-    if (gy_env_peer_query(1, 13) == 0) fail("no FIN after the close command");
+    if (gy_env_peer_query(1, PEER_LOGOUTS_RX) == 0) fail("no logout after the close command");
+    if (gy_env_peer_query(1, PEER_FIN_RCVD) == 0) fail("no FIN after the close command");
     wait_cycles(500);
     finish_test("same ports,ACKed segment,not captured");
   endtask
@@ -884,14 +884,14 @@
     for (int k = 0; k < 3; k++) begin
       void'(gy_env_host_send(0, 252, 1));
       wait_tx_start(0, start);
-      gy_env_peer(0, 10, 0, 0, 0);
-      gy_env_peer(0, 0, 0, 0, 0);
+      gy_env_peer(0, PEER_SET_WINDOW, 0, 0, 0);
+      gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
       r = new_order(0, 64'd11000 + k);
       r.expect_idle = 1'b0;
       r.expect_status = int'(GY_OSTAT_ABORT_SEND_LIMIT);
       do_order(r, res);
-      gy_env_peer(0, 10, 1 << 20, 0, 0);
-      gy_env_peer(0, 0, 0, 0, 0);
+      gy_env_peer(0, PEER_SET_WINDOW, 1 << 20, 0, 0);
+      gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
       quiesce(0);
       r = new_order(0, 64'd11100 + k);
       do_order(r, res);
@@ -915,11 +915,11 @@
     open_session(0, ok);
     quiesce(0);
     wait_cycles(int'(4 * MS));
-    gap_min = gy_env_peer_query(0, 18);
-    gap_max = gy_env_peer_query(0, 19);
+    gap_min = gy_env_peer_query(0, PEER_HB_GAP_MIN);
+    gap_max = gy_env_peer_query(0, PEER_HB_GAP_MAX);
     $display("MEASURE %s heartbeats=%0d gap_cycles min=%0d max=%0d interval=%0d", run_name,
-             gy_env_peer_query(0, 3), gap_min, gap_max, MS);
-    if (gy_env_peer_query(0, 3) < 3) fail("fewer than three heartbeats in four intervals");
+             gy_env_peer_query(0, PEER_HEARTBEATS_RX), gap_min, gap_max, MS);
+    if (gy_env_peer_query(0, PEER_HEARTBEATS_RX) < 3) fail("fewer than three heartbeats in four intervals");
     else if (gap_min < MS / 2 || gap_max > 2 * MS)
       fail("heartbeat spacing outside half to twice the interval");
     quiesce(0);
@@ -964,11 +964,11 @@
     wait_cycles(W0 + 10);
 
     // venue stream in flight, then the new shadow set
-    gy_env_peer(0, 6, 1, 1000, 1460);
-    for (int i = 0; i < 40; i++) gy_env_peer(0, 3, i, 0, 0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1000, 1460);
+    for (int i = 0; i < 40; i++) gy_env_peer(0, PEER_SEND_BULLETIN, i, 0, 0);
     venue_mix(0, 30, 1'b0);
     wait_cycles(300);
-    if (gy_env_peer_query(0, 4) == 0) fail("venue stream not in flight at the commit");
+    if (gy_env_peer_query(0, PEER_UNACKED) == 0) fail("venue stream not in flight at the commit");
     csr_write(R_SHADOW_PORT, 32'd0);
     csr_write(R_SHADOW_ISS, 32'h1000_0000);
     csr_write(R_SHADOW_MSS, 32'(gy_env_cfg(0, 'h48)));
@@ -1031,7 +1031,7 @@
     csr_expect(R_SHADOW_COMMIT, 32'h0, 32'h8000_0000);
     gy_env_set_throttle(0, 32'h1000_0000, N1, W1);
     quiesce(0, 400000);
-    gy_env_peer(0, 6, 1, 1, 1460);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
 
     // throttle of the first configuration: N1 in W1 cycles, the next refused
     wait_cycles(int'(W0 + W1) + 10);
@@ -1067,16 +1067,16 @@
     quiesce(0);
 
     // heartbeats at the new interval, venue traffic alongside
-    hb_before = gy_env_peer_query(0, 3);
+    hb_before = gy_env_peer_query(0, PEER_HEARTBEATS_RX);
     hb_start = cycle;
     venue_mix(0, 20);
     wait_cycles(int'(4 * MS));
     $display("MEASURE %s heartbeats=%0d before=%0d gap_cycles min=%0d max=%0d interval=%0d",
-             run_name, gy_env_peer_query(0, 3) - hb_before, hb_before,
-             gy_env_peer_query(0, 18), gy_env_peer_query(0, 19), MS);
-    if (gy_env_peer_query(0, 3) - hb_before < 3)
+             run_name, gy_env_peer_query(0, PEER_HEARTBEATS_RX) - hb_before, hb_before,
+             gy_env_peer_query(0, PEER_HB_GAP_MIN), gy_env_peer_query(0, PEER_HB_GAP_MAX), MS);
+    if (gy_env_peer_query(0, PEER_HEARTBEATS_RX) - hb_before < 3)
       fail("fewer than three heartbeats in four intervals after the commit");
-    else if (gy_env_peer_query(0, 18) < MS / 2 || gy_env_peer_query(0, 19) > 2 * MS)
+    else if (gy_env_peer_query(0, PEER_HB_GAP_MIN) < MS / 2 || gy_env_peer_query(0, PEER_HB_GAP_MAX) > 2 * MS)
       fail("heartbeat spacing outside half to twice the committed interval");
 
     // orders and venue data still flow
@@ -1125,7 +1125,7 @@
       flen[p] = -1;
       lengths[p] = 0;
       for (int k = 0; k < 2048; k++) seen_len[p][k] = 1'b0;
-      bytes0[p] = gy_env_model_query(p, 0);
+      bytes0[p] = gy_env_model_query(p, MODEL_COMMITTED);
     end
 
     fork
@@ -1162,10 +1162,10 @@
 
     t0 = cycle;
     for (int s = 0; s < 2; s++) begin
-      gy_env_peer(s, 16, 5, 5, 500);
-      gy_env_peer(s, 6, 1, 1, 1460);
+      gy_env_peer(s, PEER_SET_RX_GAP, 5, 5, 500);
+      gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1460);
       gy_env_peer_sweep(s, 1, 1460);
-      for (int i = 0; i < BULLETINS; i++) gy_env_peer(s, 3, i, 0, 0);
+      for (int i = 0; i < BULLETINS; i++) gy_env_peer(s, PEER_SEND_BULLETIN, i, 0, 0);
     end
     quiesce(0, 2_000_000);
     quiesce(1, 2_000_000);
@@ -1184,18 +1184,18 @@
                                   p, missing));
       $display("MEASURE %s port%0d frames=%0d lane4_starts=%0d min_gap_bytes=%0d decoded_bytes=%0d sent_bytes=%0d",
                run_name, p, frames[p], starts4[p], gap_min[p],
-               gy_env_model_query(p, 0) - bytes0[p], gy_env_peer_query(p, 17));
+               gy_env_model_query(p, MODEL_COMMITTED) - bytes0[p], gy_env_peer_query(p, PEER_OUT_LEN));
       if (frames[p] < 2000) fail($sformatf("port %0d: only %0d frames", p, frames[p]));
       if (gap_min[p] != 5)
         fail($sformatf("port %0d: shortest receive gap %0d bytes, 5 intended", p, gap_min[p]));
       if (starts4[p] == 0 || starts4[p] == frames[p])
         fail($sformatf("port %0d: frames not on both start lanes", p));
-      if (gy_env_peer_query(p, 14) != 0)
-        fail($sformatf("port %0d: venue retransmitted %0d times", p, gy_env_peer_query(p, 14)));
+      if (gy_env_peer_query(p, PEER_RETRANSMITS) != 0)
+        fail($sformatf("port %0d: venue retransmitted %0d times", p, gy_env_peer_query(p, PEER_RETRANSMITS)));
     end
     $display("MEASURE %s stream_cycles=%0d", run_name, cycle - t0);
-    gy_env_peer(0, 16, 5, 16, 500);
-    gy_env_peer(1, 16, 5, 16, 500);
+    gy_env_peer(0, PEER_SET_RX_GAP, 5, 16, 500);
+    gy_env_peer(1, PEER_SET_RX_GAP, 5, 16, 500);
     check_tcp_registers(0);
     check_tcp_registers(1);
     finish_test("");

@@ -593,18 +593,18 @@ module tb_top;
     while (1) begin
       longint sent;
       wait_cycles(50);
-      sent = gy_env_peer_query(s, 17) - gy_env_peer_query(s, 5);
-      if (gy_env_peer_query(s, 4) == 0 && (allow_unsent || gy_env_peer_query(s, 5) == 0) &&
-          gy_env_peer_query(s, 15) == 0 && gy_env_model_query(s, 0) == sent
-          && gy_env_model_query(s, 7) == 0 && gy_env_model_query(s, 9) == 0)
+      sent = gy_env_peer_query(s, PEER_OUT_LEN) - gy_env_peer_query(s, PEER_UNSENT);
+      if (gy_env_peer_query(s, PEER_UNACKED) == 0 && (allow_unsent || gy_env_peer_query(s, PEER_UNSENT) == 0) &&
+          gy_env_peer_query(s, PEER_QUEUED) == 0 && gy_env_model_query(s, MODEL_COMMITTED) == sent
+          && gy_env_model_query(s, MODEL_EVT_PENDING) == 0 && gy_env_model_query(s, MODEL_UNDECIDED) == 0)
         break;
       n += 50;
       if (n > limit) begin
         fail($sformatf({"session %0d not quiet: venue unacked %0d unsent %0d, committed %0d ",
                         "of %0d, order events awaited %0d, undecided %0d"},
-                       s, gy_env_peer_query(s, 4), gy_env_peer_query(s, 5),
-                       gy_env_model_query(s, 0), gy_env_model_query(s, 1),
-                       gy_env_model_query(s, 7), gy_env_model_query(s, 9)));
+                       s, gy_env_peer_query(s, PEER_UNACKED), gy_env_peer_query(s, PEER_UNSENT),
+                       gy_env_model_query(s, MODEL_COMMITTED), gy_env_model_query(s, MODEL_VENUE_LEN),
+                       gy_env_model_query(s, MODEL_EVT_PENDING), gy_env_model_query(s, MODEL_UNDECIDED)));
         break;
       end
     end
@@ -883,7 +883,7 @@ module tb_top;
     run_name = {"top_", build, "_", test_name};
     void'($urandom(seed));
     gy_env_init(int'(SMALL), seed, run_name, out_dir);
-    if ($value$plusargs("PEER_RTO=%d", peer_rto)) gy_env_peer(0, 8, peer_rto, 0, 0);
+    if ($value$plusargs("PEER_RTO=%d", peer_rto)) gy_env_peer(0, PEER_SET_RTO, peer_rto, 0, 0);
     // Only tests that lose, reorder or corrupt segments may drain the
     // out-of-order store.
     gy_env_no_drain(int'(!(test_name == "rx_kill" || test_name == "rx_impair" ||

@@ -9,9 +9,10 @@ TOP_INC       := $(abspath dv/model) $(abspath dv/peer) $(abspath dv/pcs)
 TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
 TOP_MODEL_C   := dv/model/gy_model.c
 TOP_PEER_C    := dv/peer/gy_net.c dv/peer/gy_peer.c dv/pcs/gy_pcs.c
-TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/gy_pcs.h
+TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/gy_pcs.h \
+                 $(wildcard dv/top/gy_env_*.def)
 TOP_ENV_C     := $(TOP_MODEL_C) $(TOP_PEER_C) dv/top/gy_env.c
-TOP_SV        := dv/top/tb_top.sv dv/top/tb_dpi.svh dv/top/tb_tests.svh
+TOP_SV        := dv/top/tb_top.sv dv/top/tb_dpi.svh dv/top/tb_tests.svh $(wildcard dv/top/gy_env_*.def)
 TOP_RTL       := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/*.vlt)
 
 MODEL_TESTS   := model_timestamps model_deframer model_stream model_kill model_orders \

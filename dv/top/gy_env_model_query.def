@@ -1,0 +1,27 @@
+// =============================================================================
+// gy_env_model_query.def : Reference model queries of gy_env_model_query
+// =============================================================================
+// Included inside an enum by gy_env.c and tb_dpi.svh, so it holds enumerators
+// only. Queries from 20 on count frames per port and ignore the session.
+
+MODEL_COMMITTED         = 0,
+MODEL_VENUE_LEN         = 1,
+MODEL_IN_VSEQ           = 2,
+MODEL_OUT_VSEQ          = 3,
+MODEL_SND_UNA           = 4,
+MODEL_SND_NXT           = 5,
+MODEL_SEND_LIMIT        = 6,
+MODEL_EVT_PENDING       = 7,
+MODEL_FRAME_ERR         = 8,
+MODEL_UNDECIDED         = 9,
+MODEL_RX_GOOD_SENT_0    = 20,
+MODEL_RX_GOOD_SENT_1    = 21,
+MODEL_RX_FCS_SENT_0     = 22,
+MODEL_RX_FCS_SENT_1     = 23,
+MODEL_RX_ERR_SENT_0     = 24,
+MODEL_RX_ERR_SENT_1     = 25,
+MODEL_TX_GOOD_0         = 26,
+MODEL_TX_GOOD_1         = 27,
+MODEL_TX_KILLED_0       = 28,
+MODEL_TX_KILLED_1       = 29,
+MODEL_DRAINED_BYTES     = 30,

@@ -1,0 +1,26 @@
+// =============================================================================
+// gy_env_peer_cmd.def : Venue peer commands of gy_env_peer
+// =============================================================================
+// Included inside an enum by gy_env.c and tb_dpi.svh, so it holds enumerators
+// only. Arguments a, b and c follow each name.
+
+PEER_SEND_HEARTBEAT     = 0,   // none
+PEER_SEND_ACK           = 1,   // a client order ID, b leaves
+PEER_SEND_FILL          = 2,   // a client order ID, b quantity, c price
+PEER_SEND_BULLETIN      = 3,   // a fill byte
+PEER_SEND_REJECT        = 4,   // a client order ID, b reason
+PEER_SEND_CANCEL_ACK    = 5,   // a client order ID, b leaves, c cancelled
+PEER_SET_SEGMENTATION   = 6,   // a automatic, b least length, c greatest length
+PEER_SET_IMPAIR         = 7,   // a loss, b duplicate, c reorder, per million
+PEER_SET_RTO            = 8,   // a venue RTO in cycles
+PEER_SET_AUTO_REPLY     = 9,   // a on
+PEER_SET_WINDOW         = 10,  // a advertised window in bytes
+PEER_SET_ACCEPT_FIGURE  = 11,  // a expected sequence sent in the login accept
+PEER_SEND_LOGOUT        = 12,  // none
+PEER_SEND_RST           = 13,  // none
+PEER_SET_DELAY          = 14,  // a reply delay in cycles
+PEER_SET_SEG_SCRIPT     = 15,  // a length of every later segment, 0 ends it
+PEER_SET_RX_GAP         = 16,  // a least gap, b greatest gap, c lane-4 starts per million (s is the port)
+PEER_SEND_FILL_LEAVES   = 17,  // a client order ID, b quantity, c leaves
+PEER_SEND_FOREIGN_FRAME = 18,  // a length of an ARP frame on port s
+PEER_SET_DEAF           = 19,  // a on, the peer ignores the engine's frames
