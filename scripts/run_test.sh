@@ -20,8 +20,10 @@ log="$result_dir/$name.log"
 result="$result_dir/$name.result"
 rm -f "$result"
 
+start=$SECONDS
 timeout "$time_limit" "$@" > "$log" 2>&1
 status=$?
+elapsed=$((SECONDS - start))
 
 if [ "$status" -eq 124 ]; then
   reason="timed out after $time_limit s"
@@ -37,9 +39,9 @@ fi
 
 if [ -z "$reason" ]; then
   echo "PASS" > "$result"
-  echo "PASS: $name"
+  echo "PASS: $name ($elapsed s)"
 else
   echo "FAIL" > "$result"
-  echo "FAIL: $name ($reason, log $log)"
+  echo "FAIL: $name ($reason, $elapsed s, log $log)"
 fi
 exit 0

@@ -1,17 +1,29 @@
 # =============================================================================
-# mutants.mk : run the mutant table against the unit tests
+# mutants.mk : mutant table rows against their unit tests
 # =============================================================================
 
-# Every row of dv/mutants/table.tsv whose unit is listed in units.txt is
-# applied to its own copy of the tree under MUTANT_DIR and run against the
-# row's tests. The target is not part of test.
-MUTANT_DIR   := $(BUILD_DIR)/mutants
-MUTANT_UNITS := dv/mutants/units.txt
-MUTANT_LIMIT ?= 900
-MUTANT_JOBS  ?= 2
+MUTANT_DIR    := $(BUILD_DIR)/mutants
+MUTANT_SCRIPT := scripts/mutants.sh
 
-.PHONY: mutants
+# Rows to run as ROW:TEST, from the table and units.txt
+MUTANT_PAIRS := $(shell $(MUTANT_SCRIPT) rows)
+MUTANT_ROWS  := $(foreach pair,$(MUTANT_PAIRS),$(firstword $(subst :, ,$(pair))))
 
-mutants:
-	@$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --work $(MUTANT_DIR) \
-	  --limit $(MUTANT_LIMIT) --jobs $(MUTANT_JOBS) --verilator "$(VERILATOR)" --python "$(PYTHON)"
+# Rows kept as equivalent and the read_slang arguments of their proof
+MUTANT_EQUIV := M28
+equiv_args_M28 := -G SESSIONS=2 -G PORTS=1
+
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_ROWS)) $(addprefix mutant-equiv-,$(MUTANT_EQUIV))
+
+mutants: $(addprefix mutant-,$(MUTANT_ROWS)) $(addprefix mutant-equiv-,$(MUTANT_EQUIV))
+	@$(MUTANT_SCRIPT) summary $(MUTANT_DIR)
+
+# A row runs after its test has passed on the unchanged tree, and its copy
+# builds only that test's simulator.
+$(foreach pair,$(MUTANT_PAIRS),$(eval mutant-$(subst :,: ,$(pair))))
+
+$(addprefix mutant-,$(MUTANT_ROWS)): mutant-%:
+	+@VERILATOR="$(VERILATOR)" PYTHON="$(PYTHON)" $(MUTANT_SCRIPT) run $* $(MUTANT_DIR) $(RESULT_DIR)
+
+$(addprefix mutant-equiv-,$(MUTANT_EQUIV)): mutant-equiv-%:
+	@$(MUTANT_SCRIPT) equiv $* $(MUTANT_DIR) $(equiv_args_$*)
