@@ -177,9 +177,14 @@ module tb_fifo_check #(
     end
   endtask
 
-  // Model update in the order the FIFO applies a cycle
+  // Model update in the order the FIFO applies a cycle. A pop that the model
+  // cannot match is an error and leaves the model as it was, because popping
+  // an empty queue would spin the rollback loop without advancing time, where
+  // the cycle watchdog cannot end it.
   task automatic update_model();
-    if (pop) begin
+    if (pop && commit_length == 0) begin
+      fail("pop with no committed record in the model");
+    end else if (pop) begin
       pops_checked++;
       void'(store.pop_front());
       commit_length--;
@@ -187,7 +192,7 @@ module tb_fifo_check #(
     end
     if (rollback) begin
       rollbacks_seen++;
-      while (store.size() > mark_length) begin
+      while (store.size() > mark_length && store.size() > 0) begin
         void'(store.pop_back());
       end
     end
