@@ -21,6 +21,13 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
 
+# Verilator compiles through ccache where it is installed. Mutant copies keep
+# the CCACHE_DIR of the tree that started them, so they share its cache.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
+
 # Build name, file list and value of the top parameter SMALL
 BUILDS      := large small
 flist_large := $(LARGE_F)

@@ -192,9 +192,12 @@ run() {
     return
   fi
 
-  # A lint warning caused by the fault must not stop the build
+  # A lint warning caused by the fault must not stop the build. The model is
+  # compiled at -O0, because gcc takes many minutes at -Os on the larger
+  # testbench models and a row runs only one short test.
   make -C "$copy" BUILD_DIR=build VERILATOR="${VERILATOR:-verilator} -Wno-fatal" \
-    PYTHON="${PYTHON:-python3}" "$test" > "$copy/make.log" 2>&1 || true
+    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 PYTHON="${PYTHON:-python3}" "$test" \
+    > "$copy/make.log" 2>&1 || true
 
   if grep -q '^FAIL: .* build, see' "$copy/make.log"; then
     echo "$row no-build $test $note" > "$result"

@@ -47,8 +47,13 @@ timestamps exact to the byte lane.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -j$(nproc) lint elab test
+make -j$(nproc) lint elab test mutants
 ```
+
+`make mutants` applies each row of the mutant table (`dv/mutants/table.tsv`)
+to a copy of the tree and runs the one unit test named in the row there. It
+fails when a row survives that is not proved equivalent or waived, and
+`dv/mutants/README.rst` describes the rules.
 
 `make model` runs the Murphi models with rumur (outside CI). `make synth`
 and `make pnr` call the OpenROAD flow and are not run in CI.
@@ -126,4 +131,4 @@ kept in the suite or a weakness found by reasoning.
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
-| Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
+| Mutant table short of 30 live rows | Rows M02, M22 and M25 lost their lines to later RTL edits and are marked removed, and their replacements are drawn as rows added at the end of the table. |
