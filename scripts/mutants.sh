@@ -13,7 +13,7 @@
 set -euo pipefail
 
 table=dv/mutants/table.tsv
-MACRO_F=rtl/macro/gy_macro.f
+macro_list=rtl/macro/gy_macro.f
 units=dv/mutants/units.txt
 
 # ---- Operators --------------------------------------------------------------
@@ -239,11 +239,11 @@ equiv() {
   boxes=$(ls rtl/macro/fake*.sv | xargs -n1 basename | sed 's/\.sv$//; s/^/--blackboxed-module /' | tr '\n' ' ')
   cat > "$dir/$row.eqy" << END
 [gold]
-read_slang --ignore-assertions $boxes -f $MACRO_F -f rtl/gy_rtl.f --top $module $*
+read_slang --ignore-assertions $boxes -f $macro_list -f rtl/gy_rtl.f --top $module $*
 prep -top $module
 
 [gate]
-read_slang --ignore-assertions $boxes -f $MACRO_F -f $dir/gate.f --top $module $*
+read_slang --ignore-assertions $boxes -f $macro_list -f $dir/gate.f --top $module $*
 prep -top $module
 
 [strategy sat]
@@ -261,7 +261,7 @@ END
 # ---- Summary ----------------------------------------------------------------
 # A survivor passes only as equivalent or waived, and at most two are waived.
 summary() {
-  local work=$1 row test status result killed=0 accepted=0 failed=0 waived
+  local work=$1 row test status result killed=0 accepted=0 failed=0 waived live
   while IFS=: read -r row test; do
     status=$(field "$row" 10)
     result=$(cat "$work/$row.result" 2> /dev/null || echo "$row not-run no result")
@@ -289,7 +289,9 @@ summary() {
     echo "FAIL: $waived rows are waived, at most two may be"
     failed=$((failed + 1))
   fi
-  echo "mutants: $killed killed, $accepted survived as equivalent or waived, $failed failed"
+  live=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $10 !~ /^removed/' "$table" | wc -l)
+  echo "mutants: $killed killed, $accepted survived as equivalent or waived, $failed failed," \
+    "$((live - killed - accepted - failed)) of units not in units.txt not run"
   [ "$killed" -gt 0 ] && [ "$failed" -eq 0 ]
 }
 
@@ -316,12 +318,19 @@ record() {
   rm -f "$updated"
 }
 
-command=${1:-}
-shift || true
-case "$command" in
-  draw | rows | run | equiv | summary | record) "$command" "$@" ;;
-  *)
-    echo "usage: mutants.sh draw|rows|run|equiv|summary|record ..." >&2
-    exit 1
-    ;;
-esac
+# ---- Main -------------------------------------------------------------------
+# The whole call sits on one line, so that bash has read it in full before the
+# file can change under a long run.
+main() {
+  local command=${1:-}
+  shift || true
+  case "$command" in
+    draw | rows | run | equiv | summary | record) "$command" "$@" ;;
+    *)
+      echo "usage: mutants.sh draw|rows|run|equiv|summary|record ..." >&2
+      exit 1
+      ;;
+  esac
+}
+
+main "$@"; exit
