@@ -200,13 +200,13 @@ run() {
     > "$copy/make.log" 2>&1 || true
 
   if grep -q '^FAIL: .* build, see' "$copy/make.log"; then
-    echo "$row no-build $test $note" > "$result"
+    echo "$row no-build $test${note:+ $note}" > "$result"
   elif grep -q "^FAIL: $test (timed out" "$copy/make.log"; then
-    echo "$row time-out $test $note" > "$result"
+    echo "$row time-out $test${note:+ $note}" > "$result"
   elif [ "$(cat "$log.result" 2> /dev/null)" = FAIL ]; then
-    echo "$row killed $test $note" > "$result"
+    echo "$row killed $test${note:+ $note}" > "$result"
   elif [ "$(cat "$log.result" 2> /dev/null)" = PASS ]; then
-    echo "$row survived $test $note" > "$result"
+    echo "$row survived $test${note:+ $note}" > "$result"
   else
     echo "$row not-run $test recorded no result" > "$result"
   fi
