@@ -236,7 +236,9 @@ end at or below the send limit.
 -------------------
 
 A payload byte that is on ``xgmii_rx`` in cycle ``c`` is on ``dec_tdata`` in
-cycle ``c + 5``, in the same lane, for every frame, start lane and tag.
+cycle ``c + 5``, in the same lane, for every frame, start lane and tag. This
+holds for bytes delivered in cut-through. Bytes delivered from the
+out-of-order store follow section 4.9.
 
 4.2 Commit and kill
 -------------------
@@ -247,7 +249,9 @@ Let ``t`` be the cycle in which a frame's terminate character is on
 than cycle ``t + 8``, which is 3 cycles after the terminate beat's lanes
 reach the stream. The mark is carried on the segment's last data transfer
 when the result is known in time, and otherwise on one null transfer
-(TKEEP zero, TLAST high).
+(TKEEP zero, TLAST high). A segment taken into the out-of-order store
+delivers nothing on the stream and has no mark. A drained run always carries
+its mark on its last data transfer (section 4.9).
 
 4.3 Record room and refusal
 ---------------------------
@@ -294,14 +298,18 @@ follows the frame, which commits without writing back its deframer state.
 4.6 Receive window and acknowledgments
 --------------------------------------
 
-The engine consumes received data at line rate, so it advertises a window
-field of 0xFFFF. The field stands for 0xFFFF << S, where S is the configured
-receive window scale once the SYN-ACK carried a window-scale option, and 0
-otherwise. A segment is in the window when 0 <= SEG.SEQ - RCV.NXT <
-0xFFFF << S. An ACK is sent at once for a SYN-ACK in SYN-SENT, for any
-unacceptable or duplicate segment, for data or a FIN above RCV.NXT, for an
-accepted FIN and for every second segment of at least the MSS. Other data
-is acknowledged by a delayed ACK 20 to 40 us later. The MSS and scale are
+The engine consumes in-order data at line rate, so only bytes held in the
+out-of-order store take room in the window. Let S be the configured receive
+window scale once the SYN-ACK carried a window-scale option, and 0
+otherwise, and let H be the number of bytes the session holds in the store
+when the frame's acknowledgment field is read. The window field sent is
+0xFFFF - ceil(H / 2^S). A segment is in the window when 0 <= SEG.SEQ -
+RCV.NXT < 0xFFFF << S, whatever H is. An ACK is sent at once for a SYN-ACK
+in SYN-SENT, for any unacceptable or duplicate segment, for data or a FIN
+above RCV.NXT (stored or not), for every segment of a session whose drain is
+under way, for the end of every drained run, for an accepted FIN and for
+every second segment of at least the MSS. Other data is acknowledged by a
+delayed ACK 20 to 40 us later. The MSS and scale are
 taken from a configuration commit to a CLOSED session (536 and 0 after
 reset), and the host must write the same values to template word 10, which
 the SYN carries.
@@ -322,9 +330,10 @@ end_type      3 x 8   Types of the messages ending in this transfer, in lane
                       order, element 0 at bits [7:0]
 commit        1       Segment committed (on the TLAST transfer)
 kill          1       Segment killed (on the TLAST transfer)
-drained       1       Bytes come from the out-of-order store
+drained       1       Bytes come from the out-of-order store, set on every
+                      transfer of a drained run
 frame_err     1       A framing error was found in this segment
-ts            94      Receive timestamp of the frame
+ts            94      Receive timestamp of the frame, zero in a drained run
 ============= ======= ==========================================================
 
 4.8 Timestamps
@@ -340,6 +349,140 @@ Start lane ns           frac (2^-16 ns)
 0          0            0
 4          1            18350
 ========== ============ ================
+
+4.9 Out-of-order store
+----------------------
+
+One store is shared by every session and port. It is divided into blocks of
+256 bytes, and each block holds one 256-byte window of one session's
+sequence space, that is the bytes whose SEQ[31:8] is equal. A session holds
+its stored bytes as at most four runs, each a maximal range of contiguous
+sequence numbers, kept in order. Sequence numbers are compared modulo 2^32
+throughout.
+
+.. table:: Store sizes
+
+   ============================= =========== ===========
+   Parameter                     Large build Small build
+   ============================= =========== ===========
+   Store                         16 KiB      4 KiB
+   Blocks of 256 bytes           64          16
+   Runs per session              4           4
+   Longest drained run           1,460 bytes 1,460 bytes
+   ============================= =========== ===========
+
+4.9.1 Segments taken into the store
+'''''''''''''''''''''''''''''''''''
+
+A segment with payload is taken into the store when its session is in
+ESTABLISHED, FIN-WAIT-1 or FIN-WAIT-2, it carries no SYN or RST, it is in
+the window (section 4.6) and either SEG.SEQ is above RCV.NXT or the
+session's drain is under way at its header (section 4.9.3). The record room
+rule of section 4.3 does not apply to it, and a FIN in it is not taken.
+
+Its new bytes are those at or above RCV.NXT and not held by the session,
+both as they stand at the header. Only new bytes are written, so a killed
+frame never changes a held byte. A block is taken from the free blocks
+when a new byte falls in a window of the session that has no block. When
+both ports take a block in one cycle and only one is free, port 0 gets it.
+
+At a good verdict the range from max(SEG.SEQ, RCV.NXT) to SEG.SEQ + SEG.LEN
+is merged into the session's runs, with RCV.NXT as it stands 1 cycle after
+the verdict. The range and every run that it overlaps or touches (one ends
+where the other starts) become one run. The outcome is decided in this
+order:
+
+.. table:: Outcome of a segment taken into the store
+
+   ============================================= ==========================
+   Case                                          Outcome
+   ============================================= ==========================
+   Killed frame, or cancelled by a session reset Nothing held, blocks freed
+   (section 4.5)
+   A new byte found no free block                Dropped
+   Range empty or inside one run                 Dropped as a duplicate
+   More than four runs after the merge           Dropped
+   Otherwise                                     Stored
+   ============================================= ==========================
+
+A dropped segment leaves the runs unchanged, its blocks are freed, and it
+counts once in CNT_DROP. A stored segment is not counted. Either way the
+segment is acknowledged at once with the current RCV.NXT.
+
+A block is freed when its session holds no byte in its window and no frame
+in flight has written it. Blocks are freed at most SESSIONS + 8 cycles after
+the verdict, merge, drain end or reset that releases them.
+
+4.9.2 Drain
+'''''''''''
+
+A session is ready to drain when its first run starts at or below RCV.NXT.
+A first run that ends at or below RCV.NXT is discarded without delivery.
+Otherwise the drain delivers the run's bytes from RCV.NXT on the session's
+port, through the deframer, as a drained run. A drained run starts in a
+cycle in which all of the following hold:
+
+* no live segment is open on the port (from its header to its verdict) and
+  no header is parsed in the cycle,
+* at least 6 cycles have passed since the last verdict on the port,
+* every store write of the port has finished,
+* the deframer has room for the records of the whole run by the rule of
+  section 4.3, with L the run length.
+
+Among sessions of the port that are ready, the lowest session number goes
+first. A run ends at the end of the held run, after 1,460 bytes, or when a
+frame's header is parsed on the port, whichever comes first.
+
+The drain delivers one transfer per cycle. A transfer holds the bytes of one
+8-byte group of sequence space (equal SEQ[31:3]) in lane SEQ mod 8, with
+TKEEP marking them, so only the first and last transfer of a run can be
+partial. A drained byte is on ``dec_tdata`` 5 cycles after the cycle in
+which the drain addresses its store word. The first transfer of a run is on
+``dec_tdata`` 5 cycles after the start cycle, so no earlier than ``t + 14``
+when a frame with its terminate in cycle ``t`` made the session ready.
+
+A drained run is one segment for the deframer. Its bytes carry over the
+session's deframer state and make records exactly as live bytes do, and its
+records are committed at its close. Every transfer has ``drained`` set and
+``ts`` zero, the first has ``seg_first`` set, and the last has TLAST and
+``commit`` set, so no null transfer follows a drained run. A fifth session
+record in one run is a framing error as in section 4.4. RCV.NXT and the
+runs of the session move to the end of the drained run in the cycle in
+which its last transfer is on ``dec_tdata``, and an immediate ACK is
+requested.
+
+4.9.3 Frames that meet a drain
+''''''''''''''''''''''''''''''
+
+A drain is under way for its session from its start cycle to the cycle in
+which its last transfer is on ``dec_tdata``. A live frame on the port stops
+the drain. The drained transfer that reaches ``dec_tdata`` 3 cycles after
+the frame's header is parsed is the last of the run, and the frame's first
+payload transfer follows it by at least one cycle. The frame is handled as
+follows.
+
+.. table:: Live frame during a drain
+
+   ============================ ==============================================
+   Frame                        Outcome
+   ============================ ==============================================
+   Another session              Handled as usual. The drain continues as a new
+                                run once the port is quiet again
+   The draining session         Taken into the store, whatever its sequence,
+                                and delivered by a later run
+   ============================ ==============================================
+
+A session reset that reaches a drained run before its last transfer ends the
+run with a kill mark, and its records are rolled back.
+
+4.9.4 Resets
+''''''''''''
+
+A session reset (SESSION_CMD reset, a received RST or any other close to
+CLOSED) discards the session's runs in the reset cycle, stops its drain and
+frees its blocks within the bound of section 4.9.1. A frame of the session
+in flight is killed (section 4.5) and its blocks are freed. The hardware
+reset frees every block and run.
 
 5 Venue protocol
 ================
@@ -583,7 +726,8 @@ Small    132                     Order-table sweep of 128 sets
 
 A session reset through SESSION_CMD ends that session alone. It sends an
 RST, clears the session's receive and deframer state, frees its retransmit
-ring and keeps its order-table entries. A reset during a received frame of
+ring and its out-of-order runs and blocks (section 4.9.6) and keeps its
+order-table entries. A reset during a received frame of
 the session follows section 4.5.
 
 8 Requests that meet
@@ -624,5 +768,9 @@ session, port, ring, table set or register.
      - The search sees the old entry
    * - Session reset during a received frame
      - See section 4.5
+   * - A live frame and a drain on one port
+     - The frame's header stops the drain, see section 4.9.3
+   * - Both ports taking the last free store block in one cycle
+     - Port 0 gets it, and the segment on port 1 is dropped
    * - Several session records in one segment
      - All are kept up to four. A fifth is a framing error (section 4.4)

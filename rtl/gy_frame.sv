@@ -60,6 +60,9 @@ module gy_frame
   assign beat_last  = pre_q.valid && pre_q.last;
 
   // Verdict fields other than valid and good are checked by the bound checker
+  logic unused_drained;
+  assign unused_drained = pre_q.drained;
+
   logic unused_verdict;
   assign unused_verdict = ^{rxparse_verdict.hit, rxparse_verdict.session, rxparse_verdict.drop,
                             rxparse_verdict.ip_csum_bad, rxparse_verdict.tcp_csum_bad,

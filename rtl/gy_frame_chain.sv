@@ -262,7 +262,7 @@ module gy_frame_chain
   // Lengths were checked in the precompute stage
   logic unused_info;
   assign unused_info = ^{info0.known, info0.len, info1.known, info1.len, info1.seq, info1.app,
-                         info2.known, info2.len, info2.seq, info2.app, pre.last, s3};
+                         info2.known, info2.len, info2.seq, info2.app, pre.last, pre.drained, s3};
   always_comb begin
     logic [7:0] starts;
     logic [7:0] ends;

@@ -66,6 +66,7 @@ package gy_frame_pkg;
     gy_sess_t                    session;
     logic                        first;
     logic                        last;
+    logic                        drained;
     logic [2:0]                  lo;
     logic [2:0]                  hi;
     logic [3:0]                  nbytes;

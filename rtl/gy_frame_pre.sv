@@ -59,6 +59,7 @@ module gy_frame_pre
     pre_d.session = tcprx_frame_beat.session;
     pre_d.first   = tcprx_frame_beat.first;
     pre_d.last    = tcprx_frame_beat.last;
+    pre_d.drained = tcprx_frame_beat.drained;
     pre_d.lo      = lo;
     pre_d.hi      = hi;
     pre_d.nbytes  = (tcprx_frame_beat.keep == '0) ? 4'd0 : hi_next - {1'b0, lo};

@@ -25,6 +25,14 @@ package gy_pkg;
   // merged tail word of an append never shares a word with SND.UNA.
   localparam int unsigned GY_RING_LIMIT       = GY_RING_BYTES - GY_RING_WORD_BYTES;
 
+  // Out-of-order store. A block holds one 256-byte sequence window of one
+  // session, and a drain waits this many cycles after a verdict on its port.
+  localparam int unsigned GY_OOO_BLOCK_BYTES  = 256;
+  localparam int unsigned GY_OOO_WORD_BYTES   = 32;
+  localparam int unsigned GY_OOO_RUNS         = 4;
+  localparam int unsigned GY_OOO_RUN_MAX      = 1460;
+  localparam int unsigned GY_OOO_QUIET        = 6;
+
   localparam int unsigned GY_NONORDER_MAX     = 256;
   localparam int unsigned GY_ORDER_MSG_MAX    = 230;
   localparam int unsigned GY_RTX_PAY_UNTAGGED = 198;
@@ -343,12 +351,14 @@ package gy_pkg;
     logic [3:0] ses;
   } gy_room_t;
 
-  // gy_tcprx to gy_frame, accepted in-order payload lanes only
+  // gy_tcprx to gy_frame, accepted in-order payload lanes only. A drained
+  // segment is committed with its last beat and has no verdict.
   typedef struct packed {
     logic        valid;
     gy_sess_t    session;
     logic        first;
     logic        last;
+    logic        drained;
     logic [7:0]  keep;
     logic [63:0] data;
   } gy_acc_beat_t;

@@ -45,7 +45,8 @@ module gy_tcprx
   // dropped and acknowledged by the lanes.
   localparam int unsigned OooBytes = OOO_BYTES;
   logic [31:0] unused_ooo;
-  assign unused_ooo = OooBytes;
+  assign unused_ooo = OooBytes + GY_OOO_BLOCK_BYTES + GY_OOO_WORD_BYTES + GY_OOO_RUNS
+                    + GY_OOO_RUN_MAX + GY_OOO_QUIET;
 
   // ---- Session state read by the lanes ---------------------------------------
 

@@ -317,6 +317,7 @@ module gy_tcprx_lane
       beat_q.session <= hdr_q.session;
       beat_q.first   <= !sent_q;
       beat_q.last    <= rxparse_tcprx_beat.pay_last;
+      beat_q.drained <= 1'b0;
       beat_q.keep    <= keep;
       beat_q.data    <= rxparse_tcprx_beat.data;
     end
