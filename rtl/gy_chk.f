@@ -9,6 +9,7 @@ rtl/chk/gy_rtx_chk.sv
 rtl/chk/gy_rxparse_chk.sv
 rtl/chk/gy_session_chk.sv
 rtl/chk/gy_tcprx_chk.sv
+rtl/chk/gy_tcprx_ooo_chk.sv
 rtl/chk/gy_time_chk.sv
 rtl/chk/gy_txsched_chk.sv
 rtl/chk/gy_txspec_chk.sv

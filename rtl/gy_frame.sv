@@ -60,9 +60,6 @@ module gy_frame
   assign beat_last  = pre_q.valid && pre_q.last;
 
   // Verdict fields other than valid and good are checked by the bound checker
-  logic unused_drained;
-  assign unused_drained = pre_q.drained;
-
   logic unused_verdict;
   assign unused_verdict = ^{rxparse_verdict.hit, rxparse_verdict.session, rxparse_verdict.drop,
                             rxparse_verdict.ip_csum_bad, rxparse_verdict.tcp_csum_bad,
@@ -71,7 +68,9 @@ module gy_frame
   // ---- Segment tracking ------------------------------------------------------
   // One segment is in flight at a time. It opens with its first beat at the
   // stage input and closes once its last beat is deframed and the verdict of
-  // its frame is known.
+  // its frame is known. A drained segment has no frame, so its verdict is a
+  // good one at its last beat, and port verdicts meanwhile belong to frames
+  // that delivered nothing here.
 
   logic     close;
   logic     seg_open_q;
@@ -83,10 +82,14 @@ module gy_frame
   logic     verdict_good_q;
   gy_ts_t   seg_ts_q;
   gy_sess_t seg_session_q;
+  logic     seg_drained_q;
+  logic     seg_drained;
 
-  assign verdict_hit   = rxparse_verdict.valid && (seg_open_q || beat_first);
-  assign verdict_known = verdict_valid_q || verdict_hit;
-  assign verdict_good  = verdict_valid_q ? verdict_good_q : rxparse_verdict.good;
+  assign seg_drained   = beat_first ? tcprx_frame_beat.drained : seg_drained_q;
+  assign verdict_hit   = rxparse_verdict.valid && (seg_open_q || beat_first) && !seg_drained;
+  assign verdict_known = verdict_valid_q || verdict_hit || seg_drained_q;
+  assign verdict_good  = seg_drained_q || (verdict_valid_q ? verdict_good_q
+                                                            : rxparse_verdict.good);
   assign close         = seg_open_q && (beat_last || last_done_q) && verdict_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,8 +130,10 @@ module gy_frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_session_q <= '0;
+      seg_drained_q <= 1'b0;
     end else if (beat_first) begin
       seg_session_q <= tcprx_frame_beat.session;
+      seg_drained_q <= tcprx_frame_beat.drained;
     end
   end
 
@@ -379,9 +384,9 @@ module gy_frame
       dec_tuser.end_type  <= data_emit ? chain_end_type : '0;
       dec_tuser.commit    <= report && commit;
       dec_tuser.kill      <= report && !commit;
-      dec_tuser.drained   <= 1'b0;
+      dec_tuser.drained   <= seg_drained_q;
       dec_tuser.frame_err <= frame_err;
-      dec_tuser.ts        <= seg_ts_q;
+      dec_tuser.ts        <= seg_drained_q ? '0 : seg_ts_q;
     end
   end
 
@@ -403,7 +408,19 @@ module gy_frame
   // The last records are written one cycle after the last deframe cycle, so
   // the FIFOs are committed or rolled back and the state written back two
   // cycles after the close. A clear of the session in those cycles drops the
-  // write-back.
+  // write-back. The session and carried state are kept from the close,
+  // because a drained run can be followed by the next segment's first beat
+  // in its close cycle.
+
+  gy_sess_t     wb_session_q1;
+  gy_sess_t     wb_session_q2;
+  gy_fr_carry_t wb_carry_q1;
+  gy_fr_carry_t wb_carry_q2;
+  logic         clear_wb1;
+  logic         clear_wb2;
+
+  assign clear_wb1 = tcprx_frame_clear_valid && (tcprx_frame_clear_session == wb_session_q1);
+  assign clear_wb2 = tcprx_frame_clear_valid && (tcprx_frame_clear_session == wb_session_q2);
 
   logic close_q1;
   logic close_q2;
@@ -432,7 +449,18 @@ module gy_frame
       live_q1   <= report;
       live_q2   <= live_q1;
       drop_q1   <= close && clear_open;
-      drop_q2   <= close_q1 && (drop_q1 || clear_open);
+      drop_q2   <= close_q1 && (drop_q1 || clear_wb1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close) begin
+      wb_session_q1 <= seg_session_q;
+      wb_carry_q1   <= beat_last ? carry_out : carry_q;
+    end
+    if (close_q1) begin
+      wb_session_q2 <= wb_session_q1;
+      wb_carry_q2   <= wb_carry_q1;
     end
   end
 
@@ -442,7 +470,7 @@ module gy_frame
 
   assign fifo_commit   = close_q2 && commit_q2;
   assign fifo_rollback = close_q2 && !commit_q2;
-  assign writeback     = close_q2 && commit_q2 && live_q2 && !drop_q2 && !clear_open;
+  assign writeback     = close_q2 && commit_q2 && live_q2 && !drop_q2 && !clear_wb2;
 
   // ---- Record stage ----------------------------------------------------------
 
@@ -519,8 +547,8 @@ module gy_frame
       state_waddr = init_addr_q;
     end else if (writeback) begin
       state_we    = 1'b1;
-      state_waddr = SessW'(seg_session_q);
-      state_wdata = carry_q;
+      state_waddr = SessW'(wb_session_q2);
+      state_wdata = wb_carry_q2;
       field_wdata = field_q;
     end
   end

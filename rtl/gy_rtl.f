@@ -44,6 +44,9 @@ rtl/gy_session_timer.sv
 rtl/gy_tcprx.sv
 rtl/gy_tcprx_ack.sv
 rtl/gy_tcprx_lane.sv
+rtl/gy_tcprx_ooo.sv
+rtl/gy_tcprx_ooo_wr.sv
+rtl/gy_tcprx_ooo_drain.sv
 rtl/gy_time.sv
 rtl/gy_txsched.sv
 rtl/gy_txsched_arm.sv

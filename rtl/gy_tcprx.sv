@@ -41,13 +41,6 @@ module gy_tcprx
 
   localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
 
-  // The out-of-order store is not built yet. Segments it would take are
-  // dropped and acknowledged by the lanes.
-  localparam int unsigned OooBytes = OOO_BYTES;
-  logic [31:0] unused_ooo;
-  assign unused_ooo = OooBytes + GY_OOO_BLOCK_BYTES + GY_OOO_WORD_BYTES + GY_OOO_RUNS
-                    + GY_OOO_RUN_MAX + GY_OOO_QUIET;
-
   // ---- Session state read by the lanes ---------------------------------------
 
   gy_seq_t       [SESSIONS-1:0] rcv_nxt_q;
@@ -137,6 +130,20 @@ module gy_tcprx
   logic                    unused_seg;
   assign unused_seg = ^{seg_open, seg_session};
 
+  gy_ooo_runs_t [SESSIONS-1:0]      ooo_runs;
+  logic         [SESSIONS-1:0]      drain_busy;
+  gy_ooo_held_t [SESSIONS-1:0]      ooo_held;
+  gy_ooo_end_t  [   PORTS-1:0]      ooo_end;
+  gy_cnt_evt_t  [   PORTS-1:0]      ooo_cnt;
+  gy_cnt_evt_t  [   PORTS-1:0]      lane_cnt;
+  gy_acc_beat_t [   PORTS-1:0]      drain_beat;
+  gy_ooo_beat_t [   PORTS-1:0]      ooo_beat;
+  gy_ooo_seg_t  [   PORTS-1:0]      ooo_seg;
+  logic         [   PORTS-1:0]      lane_quiet;
+  logic         [   PORTS-1:0]      lane_hdr_pulse;
+  logic         [   PORTS-1:0][8:0] lane_room_app;
+  logic         [   PORTS-1:0][4:0] lane_room_ses;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_lane
     gy_tcprx_lane #(
         .SESSIONS(SESSIONS),
@@ -155,18 +162,62 @@ module gy_tcprx
         .reset_valid       (session_tcprx_reset_valid),
         .reset_session     (session_tcprx_reset_session),
         .frame_tcprx_room  (frame_tcprx_room[p]),
+        .ooo_runs          (ooo_runs),
+        .drain_busy        (drain_busy),
+        .drain_beat        (drain_beat[p]),
+        .ooo_beat          (ooo_beat[p]),
+        .ooo_seg           (ooo_seg[p]),
+        .hdr_pulse         (lane_hdr_pulse[p]),
+        .quiet             (lane_quiet[p]),
+        .room_app          (lane_room_app[p]),
+        .room_ses          (lane_room_ses[p]),
         .tcprx_frame_beat  (tcprx_frame_beat[p]),
         .tcprx_session_seg (tcprx_session_seg[p]),
-        .tcprx_csr_cnt     (tcprx_csr_cnt[p]),
+        .tcprx_csr_cnt     (lane_cnt[p]),
         .evt               (evt[p]),
         .seg_open          (seg_open[p]),
         .seg_session       (seg_session[p])
     );
   end
 
+  // ---- Out-of-order store ------------------------------------------------------
+
+  gy_tcprx_ooo #(
+      .PORTS    (PORTS),
+      .SESSIONS (SESSIONS),
+      .OOO_BYTES(OOO_BYTES)
+  ) u_ooo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ooo_beat      (ooo_beat),
+      .ooo_seg       (ooo_seg),
+      .lane_quiet    (lane_quiet),
+      .lane_hdr_pulse(lane_hdr_pulse),
+      .lane_room_app (lane_room_app),
+      .lane_room_ses (lane_room_ses),
+      .drain_beat    (drain_beat),
+      .rcv_nxt       (rcv_nxt_q),
+      .reset_valid   (session_tcprx_reset_valid),
+      .reset_session (session_tcprx_reset_session),
+      .ooo_runs      (ooo_runs),
+      .drain_busy    (drain_busy),
+      .ooo_held      (ooo_held),
+      .ooo_end       (ooo_end),
+      .ooo_cnt       (ooo_cnt)
+  );
+
+  // A drop decided by the store comes three cycles after the lane's own
+  // count of that frame, and the next frame of the port is counted later.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      tcprx_csr_cnt[p] = ooo_cnt[p].valid ? ooo_cnt[p] : lane_cnt[p];
+    end
+  end
+
   // ---- RCV.NXT ---------------------------------------------------------------
   // Each session receives on one port, so at most one lane commits it per
-  // cycle. A session reset in the same cycle wins.
+  // cycle, and a drain end never meets a live commit of its session. A
+  // session reset in the same cycle wins.
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_rcv
     logic    load;
@@ -179,6 +230,10 @@ module gy_tcprx
         if (evt[p].valid && evt[p].advance && (evt[p].session == GY_SESS_W'(s))) begin
           load  = 1'b1;
           value = evt[p].rcv_nxt;
+        end
+        if (ooo_end[p].valid && (ooo_end[p].session == GY_SESS_W'(s))) begin
+          load  = 1'b1;
+          value = ooo_end[p].rcv_nxt;
         end
       end
       if (session_tcprx_reset_valid && (session_tcprx_reset_session == GY_SESS_W'(s))) begin
@@ -198,13 +253,23 @@ module gy_tcprx
 
   // ---- Receive state read port -----------------------------------------------
 
+  // The window field gives up the bytes held in the store, in units of the
+  // scale, rounded up
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tcprx_txspec_rcv <= '0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
+        logic [GY_OOO_HELD_W-1:0] held;
+        logic [GY_WSCALE_W-1:0]   scale;
+        logic [GY_OOO_HELD_W-1:0] units;
+        // held is at most the 16 KiB store and the scale at most 14, so the
+        // rounded sum fits 16 bits
+        held  = ooo_held[SessW'(txspec_tcprx_rcv_session[p])];
+        scale = rcv_scale[SessW'(txspec_tcprx_rcv_session[p])];
+        units = (held + (GY_OOO_HELD_W'(1) << scale) - 1'b1) >> scale;
         tcprx_txspec_rcv[p].rcv_nxt <= rcv_nxt_q[SessW'(txspec_tcprx_rcv_session[p])];
-        tcprx_txspec_rcv[p].window  <= GY_TRX_WINDOW;
+        tcprx_txspec_rcv[p].window  <= GY_TRX_WINDOW - units;
       end
     end
   end
@@ -280,6 +345,7 @@ module gy_tcprx
       .clk          (clk),
       .rst_n        (rst_n),
       .evt          (evt),
+      .ooo_end      (ooo_end),
       .rcv_nxt      (rcv_nxt_q),
       .txspec_commit(txspec_commit),
       .reset_valid  (session_tcprx_reset_valid),

@@ -12,6 +12,7 @@ module gy_tcprx_ack
     input  logic                         clk,
     input  logic                         rst_n,
     input  gy_trx_evt_t   [   PORTS-1:0] evt,
+    input  gy_ooo_end_t   [   PORTS-1:0] ooo_end,
     input  gy_seq_t       [SESSIONS-1:0] rcv_nxt,
     input  gy_tx_commit_t [   PORTS-1:0] txspec_commit,
     input  logic                         reset_valid,
@@ -99,6 +100,9 @@ module gy_tcprx_ack
           hit_now  = hit_now || evt[p].ack_now;
           hit_data = hit_data || evt[p].data;
           hit_full = hit_full || (evt[p].data && evt[p].full);
+        end
+        if (ooo_end[p].valid && (ooo_end[p].session == GY_SESS_W'(s))) begin
+          hit_now = 1'b1;
         end
       end
     end

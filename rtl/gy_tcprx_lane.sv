@@ -28,6 +28,17 @@ module gy_tcprx_lane
     // record room of this port's deframer
     input gy_room_t frame_tcprx_room,
 
+    // out-of-order store
+    input  gy_ooo_runs_t [SESSIONS-1:0] ooo_runs,
+    input  logic         [SESSIONS-1:0] drain_busy,
+    input  gy_acc_beat_t                drain_beat,
+    output gy_ooo_beat_t                ooo_beat,
+    output gy_ooo_seg_t                 ooo_seg,
+    output logic                        hdr_pulse,
+    output logic                        quiet,
+    output logic         [         8:0] room_app,
+    output logic         [         4:0] room_ses,
+
     output gy_acc_beat_t tcprx_frame_beat,
     output gy_rx_seg_t   tcprx_session_seg,
     output gy_cnt_evt_t  tcprx_csr_cnt,
@@ -66,6 +77,11 @@ module gy_tcprx_lane
     logic [8:0]    avail_app;
     logic [4:0]    avail_ses;
     logic          clear_wait;
+    gy_seq_t       pay_end;
+    gy_ooo_off_t   new_from;
+    gy_ooo_off_t [GY_OOO_RUNS-1:0] held_lo;
+    gy_ooo_off_t [GY_OOO_RUNS-1:0] held_hi;
+    logic          drain_busy;
   } hdr_t;
 
   hdr_t                            hdr_q;
@@ -78,7 +94,10 @@ module gy_tcprx_lane
   logic                            hdr_reset;
   logic                            open_reset;
 
+  gy_ooo_runs_t                    hdr_runs;
+
   assign hdr_rcv_nxt = rcv_nxt[SessW'(rxparse_tcprx_hdr.session)];
+  assign hdr_runs    = ooo_runs[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_state   = tcp_state[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_scale   = rcv_scale[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_load    = rxparse_tcprx_hdr.valid;
@@ -143,7 +162,7 @@ module gy_tcprx_lane
     if (!rst_n) begin
       sent_hist_q <= '0;
     end else begin
-      sent_hist_q <= {sent_hist_q[GY_TRX_ROOM_LAG-2:0], beat_sent};
+      sent_hist_q <= {sent_hist_q[GY_TRX_ROOM_LAG-2:0], beat_sent || drain_beat.valid};
     end
   end
 
@@ -171,6 +190,15 @@ module gy_tcprx_lane
       hdr_q.avail_app <= avail_app;
       hdr_q.avail_ses <= avail_ses;
       hdr_q.clear_wait <= clear_wait[SessW'(rxparse_tcprx_hdr.session)];
+      hdr_q.pay_end <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(rxparse_tcprx_hdr.pay_len);
+      hdr_q.new_from <= gy_ooo_clamp(hdr_rcv_nxt, rxparse_tcprx_hdr.seq);
+      for (int i = 0; i < GY_OOO_RUNS; i++) begin
+        hdr_q.held_lo[i] <= hdr_runs[i].valid ? gy_ooo_clamp(hdr_runs[i].seq, rxparse_tcprx_hdr.seq)
+                                              : '0;
+        hdr_q.held_hi[i] <= hdr_runs[i].valid ? gy_ooo_clamp(hdr_runs[i].fin, rxparse_tcprx_hdr.seq)
+                                              : '0;
+      end
+      hdr_q.drain_busy <= drain_busy[SessW'(rxparse_tcprx_hdr.session)];
     end
   end
 
@@ -200,6 +228,7 @@ module gy_tcprx_lane
   logic deliver;
   logic ack_now;
   logic dropped;
+  logic store;
 
   assign seq_zero = (hdr_q.seq_dist == '0);
   assign seq_neg = hdr_q.seq_dist[GY_SEQ_W-1];
@@ -226,18 +255,25 @@ module gy_tcprx_lane
                 && !hdr_q.avail_ses[4] && (hdr_q.avail_ses[3:0] >= hdr_q.need_ses)
                 && !hdr_q.clear_wait;
 
-  // Segments above RCV.NXT inside the window are where the out-of-order store
-  // takes over. Until it is present they are dropped and acknowledged.
-  assign takes_data = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && new_data;
+  // Data above RCV.NXT inside the window goes to the out-of-order store, and
+  // so does all data of a session whose drain is under way, because the
+  // drain may already have delivered bytes above the RCV.NXT read here.
+  assign takes_data = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && new_data
+                   && !hdr_q.drain_busy;
+  assign store = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && has_pay
+              && end_pos && ((!seq_le0 && in_wnd) || (seq_le0 && hdr_q.drain_busy));
   assign deliver = takes_data && room_ok;
   assign refused = takes_data && !room_ok;
-  assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && fin_ok && !refused;
+  assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && fin_ok && !refused
+                   && !hdr_q.drain_busy;
 
-  assign ack_now    = synack
+  assign ack_now    = synack || store
                    || (synced && !hdr_q.rst
                        && (hdr_q.syn || !acceptable || ahead || fin_accept || refused
                            || (new_data && !data_state) || (hdr_q.fin && !fin_accept)));
-  assign dropped = has_pay && !(deliver && !hdr_cancel_q);
+
+  // Stored segments are counted by the store when it drops them
+  assign dropped = has_pay && !((deliver || store) && !hdr_cancel_q);
 
   // ---- Payload trim ----------------------------------------------------------
   // The first trim bytes of the payload were delivered before. They are
@@ -303,16 +339,22 @@ module gy_tcprx_lane
                    && (keep == '0) && sent_q;
   assign beat_load = beat_sent || empty_last;
 
+  // A drained beat never meets a live one. The header of the next frame
+  // ends the drained run with the beat of its cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= beat_load;
+      beat_valid_q <= beat_load || drain_beat.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_load) begin
+    if (drain_beat.valid) begin
+      beat_q       <= drain_beat;
+      beat_q.valid <= 1'b0;
+      beat_q.last  <= drain_beat.last || rxparse_tcprx_hdr.valid;
+    end else if (beat_load) begin
       beat_q.valid   <= 1'b0;
       beat_q.session <= hdr_q.session;
       beat_q.first   <= !sent_q;
@@ -322,6 +364,107 @@ module gy_tcprx_lane
       beat_q.data    <= rxparse_tcprx_beat.data;
     end
   end
+
+  // ---- Store beat ------------------------------------------------------------
+  // New bytes are those at or above RCV.NXT and outside every held run, both
+  // as read at the header, so a killed frame never writes a held byte.
+
+  logic              st_beat;
+  logic              st_cut;
+  logic        [2:0] st_lo;
+  gy_ooo_off_t       st_off;
+  gy_ooo_off_t       st_off_q;
+  gy_seq_t           st_seq;
+  gy_seq_t           st_seq_q;
+  logic        [7:0] st_keep;
+  gy_ooo_beat_t      st_q;
+  logic              st_valid_q;
+
+  assign st_beat = store && rxparse_tcprx_beat.valid && (pay_beat || rxparse_tcprx_beat.pay_last);
+  assign st_cut  = hdr_cancel_q || open_reset;
+  assign st_off  = rxparse_tcprx_beat.pay_first ? '0 : st_off_q;
+  assign st_seq  = rxparse_tcprx_beat.pay_first ? hdr_q.seq : st_seq_q;
+
+  always_comb begin
+    st_lo = 3'd0;
+    for (int j = 7; j >= 0; j--) begin
+      if (rxparse_tcprx_beat.pay_keep[j]) begin
+        st_lo = 3'(j);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < 8; j++) begin
+      gy_ooo_off_t k;
+      logic        held;
+      k    = st_off + GY_OOO_OFF_W'(j) - GY_OOO_OFF_W'(st_lo);
+      held = 1'b0;
+      for (int i = 0; i < GY_OOO_RUNS; i++) begin
+        held = held || ((k >= hdr_q.held_lo[i]) && (k < hdr_q.held_hi[i]));
+      end
+      st_keep[j] = rxparse_tcprx_beat.pay_keep[j] && !st_cut && (k >= hdr_q.new_from) && !held;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_off_q <= '0;
+      st_seq_q <= '0;
+    end else if (pay_beat) begin
+      st_off_q <= st_off + GY_OOO_OFF_W'(pay_count);
+      st_seq_q <= st_seq + GY_SEQ_W'(pay_count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_valid_q <= 1'b0;
+    end else begin
+      st_valid_q <= st_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (st_beat) begin
+      st_q.valid   <= 1'b0;
+      st_q.session <= hdr_q.session;
+      st_q.first   <= rxparse_tcprx_beat.pay_first;
+      st_q.last    <= rxparse_tcprx_beat.pay_last;
+      st_q.base    <= st_seq - GY_SEQ_W'(st_lo);
+      st_q.keep    <= st_keep;
+      st_q.data    <= rxparse_tcprx_beat.data;
+    end
+  end
+
+  always_comb begin
+    ooo_beat       = st_q;
+    ooo_beat.valid = st_valid_q;
+  end
+
+  // ---- Drain window ----------------------------------------------------------
+  // A drain may start once no segment is open and GY_OOO_QUIET cycles have
+  // passed since the last verdict, so the deframer write-back of the last
+  // live segment is done before a drained beat reads the state.
+
+  localparam int unsigned QuietW = $clog2(GY_OOO_QUIET + 1);
+
+  logic [QuietW-1:0] quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (rxparse_verdict.valid) begin
+      quiet_q <= '0;
+    end else if (quiet_q != QuietW'(GY_OOO_QUIET)) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  assign quiet     = (quiet_q >= QuietW'(GY_OOO_QUIET - 1)) && !hdr_valid_q && !hdr_load;
+  assign hdr_pulse = rxparse_tcprx_hdr.valid;
+  assign room_app  = avail_app;
+  assign room_ses  = avail_ses;
 
   always_comb begin
     tcprx_frame_beat       = beat_q;
@@ -351,6 +494,15 @@ module gy_tcprx_lane
 
   assign seg_open    = hdr_valid_q;
   assign seg_session = hdr_q.session;
+
+  always_comb begin
+    ooo_seg         = '0;
+    ooo_seg.valid   = verdict_here && store;
+    ooo_seg.session = hdr_q.session;
+    ooo_seg.good    = rxparse_verdict.good && !hdr_cancel_q;
+    ooo_seg.seq     = hdr_q.seq;
+    ooo_seg.fin     = hdr_q.pay_end;
+  end
 
   // ---- Segment descriptor and drop count -------------------------------------
 

@@ -57,6 +57,77 @@ package gy_tcprx_pkg;
     return (need > GY_TRX_CEIL3_W'(GY_TRX_SES_SEG)) ? 4'(GY_TRX_SES_SEG) : 4'(need);
   endfunction
 
+  // ---- Out-of-order store ----------------------------------------------------
+  // Bytes sit in sequence lanes: byte SEQ is lane SEQ[4:0] of word SEQ[31:5],
+  // and word SEQ[7:5] of the block that holds window SEQ[31:8].
+
+  localparam int unsigned GY_OOO_LANES = GY_OOO_WORD_BYTES;
+  localparam int unsigned GY_OOO_WPB = GY_OOO_BLOCK_BYTES / GY_OOO_WORD_BYTES;
+  localparam int unsigned GY_OOO_WIN_W = GY_SEQ_W - $clog2(GY_OOO_BLOCK_BYTES);
+  localparam int unsigned GY_OOO_WNUM_W = GY_SEQ_W - $clog2(GY_OOO_WORD_BYTES);
+  localparam int unsigned GY_OOO_OFF_W = GY_LEN_W + 1;
+  localparam int unsigned GY_OOO_HELD_W = 16;
+
+  typedef logic [GY_OOO_WIN_W-1:0] gy_ooo_win_t;
+  typedef logic [GY_OOO_WNUM_W-1:0] gy_ooo_wnum_t;
+  typedef logic [GY_OOO_OFF_W-1:0] gy_ooo_off_t;
+  typedef logic [GY_OOO_HELD_W-1:0] gy_ooo_held_t;
+
+  // Held run of contiguous bytes [seq, fin)
+  typedef struct packed {
+    logic    valid;
+    gy_seq_t seq;
+    gy_seq_t fin;
+  } gy_ooo_run_t;
+
+  typedef gy_ooo_run_t [GY_OOO_RUNS-1:0] gy_ooo_runs_t;
+
+  // New bytes of one payload beat in wire lanes. base is the sequence number
+  // that lane 0 would hold.
+  typedef struct packed {
+    logic        valid;
+    gy_sess_t    session;
+    logic        first;
+    logic        last;
+    gy_seq_t     base;
+    logic [7:0]  keep;
+    logic [63:0] data;
+  } gy_ooo_beat_t;
+
+  // One store word of new bytes in sequence lanes
+  typedef struct packed {
+    gy_sess_t                        session;
+    gy_ooo_wnum_t                    wnum;
+    logic [GY_OOO_LANES-1:0]         mask;
+    logic [GY_OOO_LANES-1:0][7:0]    data;
+  } gy_ooo_word_t;
+
+  // Verdict of a frame taken into the store. good is clear for a kill or a
+  // cancel by session reset.
+  typedef struct packed {
+    logic     valid;
+    gy_sess_t session;
+    logic     good;
+    gy_seq_t  seq;
+    gy_seq_t  fin;
+  } gy_ooo_seg_t;
+
+  // End of a drained run: RCV.NXT moves to rcv_nxt
+  typedef struct packed {
+    logic     valid;
+    gy_sess_t session;
+    gy_seq_t  rcv_nxt;
+  } gy_ooo_end_t;
+
+  // Offset of x from base, clamped to [0, 2^GY_OOO_OFF_W - 1]
+  function automatic gy_ooo_off_t gy_ooo_clamp(input gy_seq_t x, input gy_seq_t base);
+    gy_seq_t d;
+    d = x - base;
+    if (d[GY_SEQ_W-1]) return '0;
+    if (d[GY_SEQ_W-2:GY_OOO_OFF_W] != '0) return '1;
+    return d[GY_OOO_OFF_W-1:0];
+  endfunction
+
   // ---- Lane event at the frame verdict ---------------------------------------
 
   typedef struct packed {

@@ -52,14 +52,22 @@ module gy_frame_chk
     input logic             [$clog2(GY_FR_SES_DEPTH):0] ses_pop_ptr_q,
     input logic             [                      1:0] ses_push_count,
     input logic                                         fifo_commit,
-    input logic                                         fifo_rollback
+    input logic                                         fifo_rollback,
+    input logic                                         seg_drained_q,
+    input logic                                         commit,
+    input logic                                         report,
+    input logic                                         commit_q1,
+    input logic                                         live_q1,
+    input gy_sess_t                                     wb_session_q1,
+    input gy_sess_t                                     wb_session_q2
 );
 
   localparam int unsigned SesPtrW = $clog2(GY_FR_SES_DEPTH) + 1;
 
   logic unused_chk;
   assign unused_chk = ^{time_frame_rx_ts, dec_tdata, tcprx_frame_beat, rxparse_verdict,
-                        dec_tuser, frame_session_commit, pre_q, ses_committed};
+                        dec_tuser, frame_session_commit, pre_q, ses_committed, close_q2,
+                        wb_session_q2};
 
   function automatic logic contiguous(input logic [7:0] lanes);
     logic [7:0] low;
@@ -111,7 +119,7 @@ module gy_frame_chk
 
   a_verdict_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (rxparse_verdict.valid && seg_open_q)
+    (rxparse_verdict.valid && seg_open_q && !seg_drained_q)
       |-> (rxparse_verdict.hit && (rxparse_verdict.session == seg_session_q)));
 
   // A verdict in the cycle of a first beat belongs to that beat's frame
@@ -120,13 +128,26 @@ module gy_frame_chk
     (rxparse_verdict.valid && beat_first && !seg_open_q)
       |-> (rxparse_verdict.hit && (rxparse_verdict.session == tcprx_frame_beat.session)));
 
-  // The state is read without forwarding: the previous segment of the same
-  // session must have been written back, two cycles after its close, before
-  // its next first beat
+  // The state is read without forwarding. A first beat never reads a
+  // session whose committed segment closed in this cycle or the two before,
+  // because that segment's write-back lands at the end of the second cycle
+  // after its close. This holds for live and drained segments alike.
+  logic wb_pending;
+
+  assign wb_pending = (close && commit && report && (seg_session_q == tcprx_frame_beat.session))
+                   || (close_q1 && commit_q1 && live_q1
+                       && (wb_session_q1 == tcprx_frame_beat.session))
+                   || (writeback && (SessW'(tcprx_frame_beat.session) == state_waddr));
+
   a_no_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (beat_first && (close || close_q1 || close_q2))
-      |-> (tcprx_frame_beat.session != seg_session_q));
+  assert property (@(posedge clk) disable iff (!rst_n) beat_first |-> !wb_pending);
+
+  // Formal form of the same property
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_no_forward : assert (!(beat_first && wb_pending));
+    end
+  end
 
   a_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -262,12 +283,19 @@ module gy_frame_chk
       dec_tuser.ts
   ))));
 
-  a_not_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_tvalid |-> !dec_tuser.drained);
+  a_drained_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_tvalid && out_seg_q) |-> (dec_tuser.drained == $past(dec_tuser.drained)));
 
-  // The mark follows the verdict within two cycles
+  // A drained segment always carries its mark on a data transfer
+  a_drained_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_tvalid && dec_tuser.drained && dec_tlast && dec_tuser.commit) |-> (dec_tkeep != '0));
+
+  // The mark of a live segment follows the verdict within two cycles
   a_mark_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) (dec_tvalid && dec_tlast) |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_tvalid && dec_tlast && !dec_tuser.drained) |-> ($past(
       rxparse_verdict.valid
   ) || $past(
       rxparse_verdict.valid, 2
@@ -276,7 +304,9 @@ module gy_frame_chk
   // ---- Commit summary and records --------------------------------------------
 
   a_commit_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_session_commit.valid |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) frame_session_commit.valid |-> $past(
+      seg_drained_q
+  ) || ($past(
       rxparse_verdict.valid
   ) || $past(
       rxparse_verdict.valid, 2

@@ -35,7 +35,11 @@ module gy_tcprx_chk
     input logic            [   PORTS-1:0] seg_open,
     input gy_sess_t        [   PORTS-1:0] seg_session,
     input gy_seq_t         [SESSIONS-1:0] rcv_nxt_q,
-    input logic            [SESSIONS-1:0] scale_on_q
+    input logic            [SESSIONS-1:0] scale_on_q,
+    input gy_acc_beat_t    [   PORTS-1:0] drain_beat,
+    input gy_cnt_evt_t     [   PORTS-1:0] ooo_cnt,
+    input gy_cnt_evt_t     [   PORTS-1:0] lane_cnt,
+    input gy_ooo_end_t     [   PORTS-1:0] ooo_end
 );
 
   localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -52,6 +56,20 @@ module gy_tcprx_chk
   endfunction
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+
+    // ---- Drain -----------------------------------------------------------------
+    // A drained beat goes out only while no live segment is open on the port,
+    // and the store's drop count never meets the lane's own.
+
+    a_drain_not_live :
+    assert property (@(posedge clk) disable iff (!rst_n) drain_beat[p].valid |-> !seg_open[p]);
+
+    a_count_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) !(ooo_cnt[p].valid && lane_cnt[p].valid));
+
+    a_end_not_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ooo_end[p].valid |-> !(evt[p].valid && (evt[p].session == ooo_end[p].session)));
 
     // ---- Accepted beats ------------------------------------------------------
 

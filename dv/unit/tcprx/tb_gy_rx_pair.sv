@@ -115,14 +115,18 @@ module tb_gy_rx_pair;
 
   // Outputs checked by the unit benches, not here
   logic unused_out;
-  assign unused_out = ^{tcprx_session_seg, tcprx_txspec_rcv, tcprx_txsched_ack_req, dec_tdata,
-                        dec_tkeep, dec_tlast, dec_tuser, frame_session_commit,
-                        frame_session_rec_valid, frame_session_rec};
+  assign unused_out = ^{tcprx_session_seg, tcprx_txsched_ack_req, dec_tdata, dec_tuser,
+                        frame_session_commit, frame_session_rec_valid, frame_session_rec};
 
   // ---- Monitors --------------------------------------------------------------
 
   int unsigned cycle;
   bit          live;
+  int unsigned drained_beats;
+  int unsigned drained_runs;
+  int unsigned drained_kills;
+  int unsigned live_after_drain;
+  int unsigned last_drained_cycle;
   gy_vrec_t    got_app  [$];
   int unsigned kills;
   int unsigned refused;
@@ -135,8 +139,20 @@ module tb_gy_rx_pair;
       if (frame_ordtab_rec_valid && ordtab_frame_rec_ready) begin
         got_app.push_back(frame_ordtab_rec);
       end
-      if (dec_tvalid && dec_tuser.kill) begin
+      if (dec_tvalid && dec_tuser.kill && !dec_tuser.drained) begin
         kills++;
+      end
+      if (dec_tvalid && dec_tuser.drained) begin
+        drained_beats++;
+        last_drained_cycle = cycle;
+        if (dec_tlast && dec_tuser.commit) drained_runs++;
+        if (dec_tlast && dec_tuser.kill) drained_kills++;
+        if (dec_tuser.ts != '0) fail("drained transfer with a timestamp");
+        if (dec_tlast && dec_tkeep == '0 && dec_tuser.commit) fail("drained mark on a null transfer");
+      end
+      if (dec_tvalid && !dec_tuser.drained && dec_tuser.seg_first
+          && (cycle == last_drained_cycle + 1)) begin
+        live_after_drain++;
       end
       if (tcprx_csr_cnt[0].valid) begin
         refused++;
@@ -219,7 +235,8 @@ module tb_gy_rx_pair;
   // last beat. reset_at >= 0 resets the session that many cycles after the
   // header pulse.
   task automatic send(input logic [31:0] base, input int unsigned off, input int unsigned len,
-                      input int unsigned lane0, input bit syn = 0, input int reset_at = -1);
+                      input int unsigned lane0, input bit syn = 0, input int reset_at = -1,
+                      input bit good = 1, input int unsigned sess = SESSION);
     int unsigned beats;
     int          t;
     beats = (len == 0) ? 0 : (lane0 + len + 7) / 8;
@@ -229,7 +246,7 @@ module tb_gy_rx_pair;
     rxparse_tcprx_hdr[0]         = '0;
     rxparse_tcprx_hdr[0].valid   = 1'b1;
     rxparse_tcprx_hdr[0].hit     = 1'b1;
-    rxparse_tcprx_hdr[0].session = GY_SESS_W'(SESSION);
+    rxparse_tcprx_hdr[0].session = GY_SESS_W'(sess);
     rxparse_tcprx_hdr[0].syn     = syn;
     rxparse_tcprx_hdr[0].ack     = 1'b1;
     rxparse_tcprx_hdr[0].seq     = syn ? base - 1 : base + 32'(off);
@@ -259,22 +276,22 @@ module tb_gy_rx_pair;
     idle();
     session_tcprx_reset_valid  = (reset_at == t);
     rxparse_verdict[0].valid   = 1'b1;
-    rxparse_verdict[0].good    = 1'b1;
+    rxparse_verdict[0].good    = good;
     rxparse_verdict[0].hit     = 1'b1;
-    rxparse_verdict[0].session = GY_SESS_W'(SESSION);
+    rxparse_verdict[0].session = GY_SESS_W'(sess);
   endtask
 
-  function automatic logic [31:0] rcv_nxt();
-    return u_tcprx.rcv_nxt_q[SESSION];
+  function automatic logic [31:0] rcv_nxt(input int unsigned sess = SESSION);
+    return u_tcprx.rcv_nxt_q[sess];
   endfunction
 
-  task automatic open(input logic [31:0] base);
-    session_hot[SESSION].tcp_state = GY_TCP_SYN_SENT;
-    send(base, 0, 0, 0, .syn(1));
+  task automatic open(input logic [31:0] base, input int unsigned sess = SESSION);
+    session_hot[sess].tcp_state = GY_TCP_SYN_SENT;
+    send(base, 0, 0, 0, .syn(1), .sess(sess));
     step(1);
     step(8);
-    session_hot[SESSION].tcp_state = GY_TCP_ESTABLISHED;
-    if (rcv_nxt() != base) fail("RCV.NXT after the SYN-ACK");
+    session_hot[sess].tcp_state = GY_TCP_ESTABLISHED;
+    if (rcv_nxt(sess) != base) fail("RCV.NXT after the SYN-ACK");
   endtask
 
   task automatic check_records(input int unsigned from, input int unsigned count,
@@ -290,6 +307,46 @@ module tb_gy_rx_pair;
         return;
       end
     end
+  endtask
+
+  // ---- Store helpers ---------------------------------------------------------
+
+  function automatic int unsigned runs_held(input int unsigned sess = SESSION);
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < GY_OOO_RUNS; i++) begin
+      if (u_tcprx.ooo_runs[sess][i].valid) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned blocks_used();
+    return $countones(u_tcprx.u_ooo.tag_valid_q);
+  endfunction
+
+  // Session reset, then a fresh connection at base
+  task automatic fresh(input logic [31:0] base);
+    @(negedge clk);
+    idle();
+    session_tcprx_reset_valid   = 1'b1;
+    session_tcprx_reset_session = GY_SESS_W'(SESSION);
+    step(40);
+    got_app       = {};
+    kills         = 0;
+    refused       = 0;
+    drained_beats = 0;
+    drained_runs  = 0;
+    drained_kills = 0;
+    open(base);
+  endtask
+
+  // The stream is REJECTs of 12 bytes with heartbeats between some
+  task automatic expect_all(input logic [31:0] base, input string what);
+    if (rcv_nxt() != base + 32'(stream.size())) begin
+      fail($sformatf("%s: RCV.NXT %0d bytes in, want %0d", what, rcv_nxt() - base, stream.size()));
+    end
+    check_records(0, msg_at.size(), what);
+    if (kills != 0) fail($sformatf("%s: %0d frames killed", what, kills));
   endtask
 
   // ---- Tests -----------------------------------------------------------------
@@ -474,6 +531,289 @@ module tb_gy_rx_pair;
       check_records(25, 5, "reset in the verdict cycle");
       if (rcv_nxt() != 0) fail("RCV.NXT after the late reset");
       if (kills != 1) fail("a frame was killed by the late reset");
+      end_test();
+    end
+
+
+    // ---- Out-of-order store ----------------------------------------------------
+
+    if (want("rx_pair_ooo_drain")) begin
+      logic [31:0] base;
+      test_name = "rx_pair_ooo_drain";
+      errors    = 0;
+      // B and C arrive ahead of A and are held as one run. A fills the gap
+      // and the run drains behind it. While held, the window field gives up
+      // the held bytes.
+      make_stream(60);
+      base = 32'h2000_0010;
+      fresh(base);
+      txspec_tcprx_rcv_session[0] = GY_SESS_W'(SESSION);
+      send(base, 200, 200, 3);
+      step(12);
+      send(base, 400, stream.size() - 400, 5);
+      step(12);
+      if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
+      if (rcv_nxt() != base) fail("RCV.NXT moved before the gap was filled");
+      if (tcprx_txspec_rcv[0].window != 16'(32'hFFFF - (stream.size() - 200))) begin
+        fail($sformatf("window %0d with %0d bytes held", tcprx_txspec_rcv[0].window,
+                       stream.size() - 200));
+      end
+      if (got_app.size() != 0) fail("held bytes were delivered");
+      send(base, 0, 200, 0);
+      step(300);
+      expect_all(base, "after the drain");
+      if (drained_runs == 0) fail("no drained run");
+      if (runs_held() != 0) fail("runs left after the drain");
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held after the drain", blocks_used()));
+      if (tcprx_txspec_rcv[0].window != 16'hFFFF) fail("window after the drain");
+      if (refused != 0) fail($sformatf("%0d segments dropped", refused));
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_fifth")) begin
+      logic [31:0] base;
+      test_name = "rx_pair_ooo_fifth";
+      errors    = 0;
+      // Four separate runs are held. A fifth is dropped and counted, and the
+      // venue's retransmission of everything from RCV.NXT completes the stream.
+      make_stream(60);
+      base = 32'h3000_0000;
+      fresh(base);
+      for (int unsigned k = 1; k <= 5; k++) begin
+        send(base, 100 * k, 50, k % 8);
+        step(12);
+      end
+      if (runs_held() != 4) fail($sformatf("%0d runs held, want 4", runs_held()));
+      if (refused != 1) fail($sformatf("%0d segments dropped, want 1", refused));
+      for (int unsigned off = 0; off < stream.size(); off += 90) begin
+        send(base, off, (off + 90 > stream.size()) ? stream.size() - off : 90, off % 8);
+        step(30);
+      end
+      step(200);
+      expect_all(base, "end");
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_full")) begin
+      logic [31:0] base;
+      int unsigned dropped_before;
+      test_name = "rx_pair_ooo_full";
+      errors    = 0;
+      // Runs of 1,400 bytes take six or seven of the sixteen blocks each, so
+      // the third finds the store full and is dropped.
+      make_stream(600);
+      base = 32'h4000_0080;
+      fresh(base);
+      send(base, 300, 1400, 0);
+      step(20);
+      send(base, 2000, 1400, 0);
+      step(20);
+      dropped_before = refused;
+      send(base, 3700, 1400, 0);
+      step(20);
+      if (runs_held() != 2) fail($sformatf("%0d runs held, want 2", runs_held()));
+      if (refused != dropped_before + 1) fail("the segment that found no block was not counted");
+      if (blocks_used() > 16) fail("more blocks than the store holds");
+      for (int unsigned off = 0; off < stream.size(); off += 1000) begin
+        send(base, off, (off + 1000 > stream.size()) ? stream.size() - off : 1000, 4);
+        step(200);
+      end
+      step(400);
+      expect_all(base, "end");
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_overlap")) begin
+      logic [31:0] base;
+      test_name = "rx_pair_ooo_overlap";
+      errors    = 0;
+      // [200, 400) is held. [300, 500) extends it, [250, 350) lies inside it
+      // and is dropped, [100, 250) extends it downward. A live segment
+      // [0, 120) overlaps the run, and the drain skips what it delivered.
+      make_stream(60);
+      base = 32'h5000_0003;
+      fresh(base);
+      send(base, 200, 200, 1);
+      step(12);
+      send(base, 300, 200, 6);
+      step(12);
+      send(base, 250, 100, 2);
+      step(12);
+      if (refused != 1) fail($sformatf("%0d segments dropped, want the contained one", refused));
+      send(base, 100, 150, 7);
+      step(12);
+      if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
+      if (u_tcprx.ooo_runs[SESSION][0].seq != base + 100
+          || u_tcprx.ooo_runs[SESSION][0].fin != base + 500) fail("run is not [100, 500)");
+      send(base, 0, 120, 0);
+      step(200);
+      send(base, 480, stream.size() - 480, 0);
+      step(200);
+      expect_all(base, "end");
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_bridge")) begin
+      logic [31:0] base;
+      test_name = "rx_pair_ooo_bridge";
+      errors    = 0;
+      // With four runs held, a segment over three of them merges them into
+      // one, so two more runs can be stored.
+      make_stream(70);
+      base = 32'h6000_0000;
+      fresh(base);
+      for (int unsigned k = 1; k <= 4; k++) begin
+        send(base, 100 * k, 50, 0);
+        step(12);
+      end
+      send(base, 140, 170, 3);
+      step(12);
+      if (runs_held() != 2) fail($sformatf("%0d runs after the bridge, want 2", runs_held()));
+      send(base, 500, 50, 0);
+      step(12);
+      send(base, 600, 50, 0);
+      step(12);
+      if (runs_held() != 4) fail($sformatf("%0d runs held, want 4", runs_held()));
+      if (refused != 0) fail($sformatf("%0d segments dropped", refused));
+      for (int unsigned off = 0; off < stream.size(); off += 200) begin
+        send(base, off, (off + 200 > stream.size()) ? stream.size() - off : 200, 0);
+        step(60);
+      end
+      step(200);
+      expect_all(base, "end");
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_wrap")) begin
+      logic [31:0] base;
+      test_name = "rx_pair_ooo_wrap";
+      errors    = 0;
+      // The held run and its blocks straddle sequence 0
+      make_stream(60);
+      base = 32'hFFFF_FE7B;
+      fresh(base);
+      send(base, 150, 300, 5);
+      step(12);
+      send(base, 450, stream.size() - 450, 2);
+      step(12);
+      if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
+      send(base, 0, 160, 0);
+      step(300);
+      expect_all(base, "end");
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_kill")) begin
+      logic [31:0] base;
+      test_name = "rx_pair_ooo_kill";
+      errors    = 0;
+      // A killed frame taken into the store leaves no run and no block
+      make_stream(60);
+      base = 32'h7000_0005;
+      fresh(base);
+      send(base, 200, 300, 1, .good(0));
+      step(40);
+      if (runs_held() != 0) fail("a killed frame left a run");
+      if (blocks_used() != 0) fail($sformatf("a killed frame left %0d blocks", blocks_used()));
+      if (refused != 0) fail("a killed frame was counted");
+      send(base, 200, stream.size() - 200, 1);
+      step(12);
+      send(base, 0, 200, 0);
+      step(300);
+      expect_all(base, "end");
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_reset")) begin
+      logic [31:0] base;
+      int unsigned waited;
+      test_name = "rx_pair_ooo_reset";
+      errors    = 0;
+      // A session reset discards the runs at once and frees the blocks.
+      // A reset during a drained run kills the run.
+      make_stream(200);
+      base = 32'h8000_0000;
+      fresh(base);
+      send(base, 200, 400, 0);
+      step(12);
+      send(base, 700, 400, 0);
+      step(12);
+      if (runs_held() != 2 || blocks_used() == 0) fail("runs not held");
+      @(negedge clk);
+      idle();
+      session_tcprx_reset_valid   = 1'b1;
+      session_tcprx_reset_session = GY_SESS_W'(SESSION);
+      step(1);
+      if (runs_held() != 0) fail("runs left after the reset");
+      waited = 0;
+      while (blocks_used() != 0 && waited < 100) begin
+        step(1);
+        waited++;
+      end
+      if (waited > 8 + 8) fail($sformatf("blocks freed %0d cycles after the reset", waited));
+      fresh(base);
+      send(base, 200, 1200, 0);
+      step(12);
+      send(base, 0, 200, 0);
+      waited = 0;
+      while (drained_beats < 20 && waited < 200) begin
+        step(1);
+        waited++;
+      end
+      @(negedge clk);
+      idle();
+      session_tcprx_reset_valid   = 1'b1;
+      session_tcprx_reset_session = GY_SESS_W'(SESSION);
+      step(60);
+      if (drained_kills != 1) fail($sformatf("%0d drained runs killed, want 1", drained_kills));
+      if (runs_held() != 0 || blocks_used() != 0) fail("store not freed after the reset");
+      if (rcv_nxt() != 0) fail("RCV.NXT after the reset");
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_writeback")) begin
+      logic [31:0] base;
+      logic [31:0] other_base;
+      int unsigned waited;
+      test_name = "rx_pair_ooo_writeback";
+      errors    = 0;
+      // Shortest segments of one session back to back at the minimum gap,
+      // the second filling the gap, so the drain starts in its first legal
+      // cycle behind them. A frame of another session then stops the run
+      // right after its first transfer, and a frame of the draining session
+      // arrives while it drains. The frame checker asserts that no first
+      // beat reads a deframer state whose write-back is pending.
+      make_stream(120);
+      base       = 32'h9000_0001;
+      other_base = 32'h0000_1000;
+      fresh(base);
+      open(other_base, 5);
+      send(base, 2, stream.size() - 2, 0);
+      step(12);
+      send(base, 0, 1, 0);
+      step(1);
+      send(base, 1, 1, 3);
+      waited = 0;
+      while (drained_beats == 0 && waited < 40) begin
+        step(1);
+        waited++;
+      end
+      send(other_base, 0, 0, 0, .sess(5));
+      step(3);
+      waited = 0;
+      while (drained_runs < 2 && waited < 100) begin
+        step(1);
+        waited++;
+      end
+      send(base, 300, 40, 0);
+      step(600);
+      expect_all(base, "end");
+      if (drained_runs < 2) fail($sformatf("%0d drained runs, want the run split", drained_runs));
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
       end_test();
     end
 

@@ -9,8 +9,12 @@ TCPRX_TESTS   := tcprx_synack tcprx_in_order tcprx_delayed_ack tcprx_full_size \
 TCPRX_DIR     := $(BUILD_DIR)/dv_unit_tcprx
 TCPRX_SIM     := $(TCPRX_DIR)/tb_gy_tcprx
 TCPRX_SEED    ?= 5
-TCPRX_SOURCES := rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
-                 rtl/gy_tcprx.sv rtl/chk/gy_tcprx_chk.sv dv/unit/tcprx/tb_gy_tcprx.sv
+TCPRX_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
+                 rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
+                 rtl/gy_ram_1r1w.sv rtl/gy_ram_1r1w_chk.sv rtl/gy_tcprx_ooo_wr.sv \
+                 rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo.sv \
+                 rtl/gy_tcprx.sv rtl/chk/gy_tcprx_chk.sv rtl/chk/gy_tcprx_ooo_chk.sv \
+                 dv/unit/tcprx/tb_gy_tcprx.sv
 TCPRX_VLT     := dv/unit/tcprx/tb_tcprx.vlt
 
 FRSMOKE_TESTS   := frame_smoke_whole frame_smoke_three_ends frame_smoke_split_length \
@@ -28,13 +32,17 @@ FRSMOKE_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
                    rtl/gy_frame_rec.sv rtl/gy_frame.sv rtl/chk/gy_frame_chk.sv \
                    dv/unit/tcprx/tb_gy_frame_smoke.sv
 
-PAIR_TESTS   := rx_pair_lag rx_pair_room rx_pair_reset
+PAIR_TESTS   := rx_pair_lag rx_pair_room rx_pair_reset rx_pair_ooo_drain rx_pair_ooo_fifth \
+                rx_pair_ooo_full rx_pair_ooo_overlap rx_pair_ooo_bridge rx_pair_ooo_wrap \
+                rx_pair_ooo_kill rx_pair_ooo_reset rx_pair_ooo_writeback
 PAIR_DIR     := $(BUILD_DIR)/dv_unit_rx_pair
 PAIR_SIM     := $(PAIR_DIR)/tb_gy_rx_pair
 PAIR_SEED    ?= 3
 PAIR_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
                 rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
-                rtl/gy_tcprx.sv rtl/chk/gy_tcprx_chk.sv rtl/gy_frame_pkg.sv rtl/gy_ram_1r1w.sv \
+                rtl/gy_tcprx_ooo_wr.sv rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo.sv \
+                rtl/gy_tcprx.sv rtl/chk/gy_tcprx_chk.sv rtl/chk/gy_tcprx_ooo_chk.sv \
+                rtl/gy_frame_pkg.sv rtl/gy_ram_1r1w.sv \
                 rtl/gy_ram_1r1w_chk.sv rtl/gy_fifo.sv rtl/gy_fifo_chk.sv rtl/gy_frame_pre.sv \
                 rtl/gy_frame_chain.sv rtl/gy_frame_rec.sv rtl/gy_frame.sv rtl/chk/gy_frame_chk.sv \
                 dv/unit/tcprx/tb_gy_rx_pair.sv

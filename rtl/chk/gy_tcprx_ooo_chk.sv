@@ -1,0 +1,201 @@
+// =============================================================================
+// gy_tcprx_ooo_chk.sv : Bound assertions for the out-of-order store
+// =============================================================================
+
+module gy_tcprx_ooo_chk
+  import gy_pkg::*;
+  import gy_tcprx_pkg::*;
+#(
+    parameter int unsigned PORTS     = GY_MAX_PORTS,
+    parameter int unsigned SESSIONS  = GY_MAX_SESSIONS,
+    parameter int unsigned OOO_BYTES = GY_LARGE_OOO_BYTES,
+    localparam int unsigned Blocks   = OOO_BYTES / GY_OOO_BLOCK_BYTES,
+    localparam int unsigned BlockW   = $clog2(Blocks)
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input gy_seq_t          [SESSIONS-1:0]        rcv_nxt,
+    input gy_acc_beat_t     [   PORTS-1:0]        drain_beat,
+    input gy_ooo_end_t      [   PORTS-1:0]        ooo_end,
+    // internal
+    input gy_ooo_runs_t     [SESSIONS-1:0]        runs_q,
+    input logic             [  Blocks-1:0]        tag_valid_q,
+    input gy_sess_t         [  Blocks-1:0]        tag_session_q,
+    input gy_ooo_win_t      [  Blocks-1:0]        tag_win_q,
+    input logic             [  Blocks-1:0]        release_now,
+    input logic             [   PORTS-1:0]        word_valid,
+    input logic             [   PORTS-1:0]        alloc_ok,
+    input logic             [   PORTS-1:0]        alloc_new,
+    input logic             [   PORTS-1:0][BlockW-1:0] alloc_block,
+    input logic             [   PORTS-1:0]        wr_overflow,
+    input logic             [   PORTS-1:0]        drain_fault,
+    input logic             [   PORTS-1:0]        run_we,
+    input logic             [   PORTS-1:0]        rd_grant,
+    input logic             [   PORTS-1:0]        rmw_grant
+);
+
+  localparam int unsigned Runs = GY_OOO_RUNS;
+
+  logic unused_chk;
+  assign unused_chk = ^{drain_beat, ooo_end, release_now, alloc_block};
+
+  // ---- Blocks ----------------------------------------------------------------
+  // Allocations and releases are counted against the valid tags, so no block
+  // is lost or counted twice.
+
+  int unsigned taken_q;
+  int unsigned taken_now;
+
+  always_comb begin
+    taken_now = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (word_valid[p] && alloc_ok[p] && alloc_new[p]) taken_now++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 0;
+    end else begin
+      taken_q <= taken_q + taken_now;
+    end
+  end
+
+  int unsigned valid_count;
+  assign valid_count = $countones(tag_valid_q);
+
+  logic [Blocks-1:0] fell_q;
+  logic [Blocks-1:0] prev_q;
+  int unsigned       fell_total_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_q       <= '0;
+      fell_total_q <= 0;
+    end else begin
+      prev_q       <= tag_valid_q;
+      fell_total_q <= fell_total_q + $countones(prev_q & ~tag_valid_q);
+    end
+  end
+
+  assign fell_q = prev_q & ~tag_valid_q;
+
+  a_blocks_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_count == (taken_q - fell_total_q - $countones(fell_q)));
+
+  // Two ports never take the same block
+  if (PORTS > 1) begin : g_two
+    a_take_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (word_valid[0] && alloc_new[0] && alloc_ok[0] && word_valid[1] && alloc_new[1] && alloc_ok[1])
+        |-> (alloc_block[0] != alloc_block[1]));
+  end
+
+  // No window has two blocks
+  logic dup_tag;
+
+  always_comb begin
+    dup_tag = 1'b0;
+    for (int a = 0; a < Blocks; a++) begin
+      for (int b = a + 1; b < Blocks; b++) begin
+        if (tag_valid_q[a] && tag_valid_q[b] && (tag_session_q[a] == tag_session_q[b])
+            && (tag_win_q[a] == tag_win_q[b])) begin
+          dup_tag = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_block_per_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_tag);
+
+  // Every window holding a held byte has a valid block, so no block is both
+  // free and held
+  function automatic bit window_free(input gy_ooo_runs_t [SESSIONS-1:0] runs,
+                                     input logic [Blocks-1:0] valid,
+                                     input gy_sess_t [Blocks-1:0] tsess,
+                                     input gy_ooo_win_t [Blocks-1:0] twin);
+    for (int s = 0; s < SESSIONS; s++) begin
+      for (int i = 0; i < Runs; i++) begin
+        if (runs[s][i].valid) begin
+          gy_ooo_win_t first;
+          gy_ooo_win_t last;
+          first = runs[s][i].seq[GY_SEQ_W-1:GY_SEQ_W-GY_OOO_WIN_W];
+          last  = GY_OOO_WIN_W'((runs[s][i].fin - GY_SEQ_W'(1)) >> 8);
+          for (int w = 0; w <= Blocks; w++) begin
+            gy_ooo_win_t win;
+            bit          found;
+            win   = first + GY_OOO_WIN_W'(w);
+            found = 0;
+            if ((win - first) <= (last - first)) begin
+              for (int b = 0; b < Blocks; b++) begin
+                if (valid[b] && (tsess[b] == GY_SESS_W'(s)) && (twin[b] == win)) found = 1;
+              end
+              if (!found) return 1;
+            end
+          end
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  logic held_free;
+  assign held_free = window_free(runs_q, tag_valid_q, tag_session_q, tag_win_q);
+
+  a_held_has_block :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_free);
+
+  // ---- Runs ------------------------------------------------------------------
+  // Valid runs come first, are not empty, and are sorted and disjoint with a
+  // gap between neighbours, all measured from RCV.NXT.
+
+  function automatic bit runs_wrong(input gy_ooo_runs_t [SESSIONS-1:0] runs);
+    for (int s = 0; s < SESSIONS; s++) begin
+      for (int i = 0; i < Runs; i++) begin
+        gy_seq_t len;
+        gy_seq_t gap;
+        len = runs[s][i].fin - runs[s][i].seq;
+        gap = (i > 0) ? runs[s][i].seq - runs[s][i-1].fin : '1;
+        if (runs[s][i].valid && ((len == '0) || len[GY_SEQ_W-1])) return 1;
+        if ((i > 0) && runs[s][i].valid && !runs[s][i-1].valid) return 1;
+        if ((i > 0) && runs[s][i].valid && ((gap == '0) || gap[GY_SEQ_W-1])) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  logic runs_bad;
+  assign runs_bad = runs_wrong(runs_q);
+
+  a_runs_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) !runs_bad);
+
+  logic unused_rcv;
+  assign unused_rcv = ^rcv_nxt;
+
+  // ---- Writes and drains -----------------------------------------------------
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_overflow == '0);
+
+  a_drain_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_fault == '0);
+
+  a_one_run_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(run_we) <= PORTS);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $countones({rd_grant, rmw_grant}) <= 1);
+
+endmodule
+
+bind gy_tcprx_ooo gy_tcprx_ooo_chk #(
+    .PORTS    (PORTS),
+    .SESSIONS (SESSIONS),
+    .OOO_BYTES(OOO_BYTES)
+) u_ooo_chk (
+    .*
+);
