@@ -249,9 +249,12 @@ difference and hold across wraparound. The classes are given below.
                                                      ACK
    FIN        FIN with SEG.SEQ <= RCV.NXT <= segment RCV.NXT past the FIN,
               end in a data state                    immediate ACK
-   Dropped    Duplicate, ahead of RCV.NXT, outside   Immediate ACK
-              the window, no room, SYN after the
-              open, data in another state
+   Stored     Data above RCV.NXT in the window, or   Written to the out-of-order
+              any data of a session whose drain is   store, immediate ACK
+              under way
+   Dropped    Duplicate, outside the window, no      Immediate ACK
+              room, SYN after the open, data in
+              another state
    ========== ====================================== ============================
 
 New data is taken only when every record its payload can make fits the
@@ -269,9 +272,8 @@ payload is counted as a drop, and a kill changes nothing. A session reset from
 gy_session clears RCV.NXT and the ACK request, cancels an open frame of that
 session and clears its deframer state in the next cycle.
 
-The out-of-order store is not built. A segment above RCV.NXT is dropped and
-acknowledged at once, and its bytes arrive again with the venue's
-retransmission.
+A stored segment goes to the out-of-order store (section 3.7) instead of
+the deframer, and the store counts it as a drop only if it does not keep it.
 
 3.4 ACK policy and receive window
 ---------------------------------
@@ -333,8 +335,10 @@ its close.
 
 The commit or kill mark rides the last data transfer when the segment closes in
 the cycle that deframes its last beat, and otherwise follows on a null transfer
-(TKEEP zero, TLAST high). ``ts`` is latched at the first beat and ``drained``
-is always zero. One segment per port is in flight. It closes once its last beat
+(TKEEP zero, TLAST high). ``ts`` is latched at the first beat. A drained
+segment (``drained`` set on its beats) has no frame verdict. It closes with
+its last beat as a good segment, and port verdicts that arrive meanwhile
+belong to frames that delivered nothing to the deframer. One segment per port is in flight. It closes once its last beat
 is deframed and the verdict is known, and a committed segment of a live session
 sends ``frame_session_commit`` with its count of sequenced messages, an
 activity flag and the framing error.
@@ -384,7 +388,131 @@ t + 3, or in t + 4 when the terminate beat itself holds payload.
 
 The next frame of a session reads its deframer state no earlier than t + 11,
 with its first payload beat, well after the write-back. Its header pulse reads
-RCV.NXT no earlier than t + 9. Neither read needs a forwarding path.
+RCV.NXT no earlier than t + 9. Neither read needs a forwarding path. Drains
+keep the same property, as section 3.7 shows, and the frame checker asserts
+that no first beat reads a session whose committed segment closed in the
+same cycle or the two before. Because a live first beat may follow a drained
+run's last beat in its close cycle, the write-back takes the session and the
+carried state from registers loaded at the close.
+
+3.7 Out-of-order store
+----------------------
+
+The store (gy_tcprx_ooo) is shared by every port and session. It is one 1R1W
+RAM of 32-byte words behind gy_ram_1r1w, 512 words (16 fakeregfile tiles of
+128 x 64) in the large build and 128 words (4 tiles) in the small build. A
+256-byte block of 8 words holds one 256-byte window of one session's
+sequence space, and each byte sits at lane SEQ[4:0] of word SEQ[7:5]. Every
+block has a tag in flops (valid, session, window, pending, port). The block
+of a window is found by comparing all tags in parallel, and a free block is
+taken by a priority encoder over the valid bits, lowest first for port 0 and
+highest first for port 1. No search walks a RAM.
+
+Each session holds at most four runs of contiguous bytes in flops, as
+sequence and end, in order and with a gap between neighbours. Because bytes
+sit at their sequence position, merging runs needs no data movement: a new
+range and every run it overlaps or touches become one run, so overlap alone
+never uses a descriptor.
+
+3.7.1 Write path
+''''''''''''''''
+
+The acceptance lane reads the session's runs and RCV.NXT at the header and
+registers, for each run, its start and end as 12-bit offsets from SEG.SEQ.
+In each payload beat a byte is new when its offset is at or above RCV.NXT
+and outside every run, a 12-bit compare per lane and run. New bytes go to
+the port's writer (gy_tcprx_ooo_wr) in their wire lanes with the sequence
+number of lane 0. The writer rotates them into the 32 lanes of a word,
+merges them into a tail word held in flops, and passes on a word when a beat
+reaches its last lane or the segment ends. One word per cycle at most leaves
+the writer, because a last beat that spills into the next word hands that
+word over one cycle later. The word then finds its block or takes a free one
+and waits in a four-entry queue.
+
+The RAM has no write mask, so each word is written by a read-modify-write
+that keeps the lanes not marked new. A killed frame therefore changes no
+held byte, and its blocks are released. The read port serves the drains
+first and then the write queues, and a queue never reads in two cycles
+running, so its write lands before its next read of the same word. A write
+checks the block tag again and is dropped if the block was released in the
+meantime, which happens only after a session reset.
+
+The arithmetic of the read and write ports is given below. A port delivers
+at most 8 bytes a cycle, so one 32-byte word every 4 cycles, plus one extra
+word at each segment end. A segment of L bytes takes at least (L + 78) / 8
+cycles on the wire and makes at most (L + 38) / 32 words, so a port needs at
+most 0.26 words a cycle and each write costs one read and one write.
+
+.. table:: Store RAM ports at line rate
+
+   ======================== ============== =============== ================
+   User                     Reads a cycle  Writes a cycle  Priority
+   ======================== ============== =============== ================
+   Drain, per port          0.25           0               first
+   Write queue, per port    0.26           0.26            after the drains
+   Two ports                0.52 at most   0.52 at most    one each a cycle
+   ======================== ============== =============== ================
+
+A drain runs only while its port has no live segment, so a port never
+drains and writes at once, and the two ports together need at most 0.52
+reads and 0.52 writes a cycle.
+
+3.7.2 Merge
+'''''''''''
+
+At the verdict of a stored frame each lane runs a three-stage merge. S1
+reads the session's runs and RCV.NXT and forms 32-bit distances from
+RCV.NXT. S2 compares them in parallel (touch, inside, below, which end wins).
+S3 counts the runs kept below, builds the new list and writes it, with the
+drop decided in the order: killed or cancelled, a word that found no free
+block, duplicate, more than four runs. The next frame of the session reaches
+its header no earlier than the fifth cycle after the verdict, so it always
+reads the merged runs. S3 also clears the pending marks of the port's blocks
+and asks for a release check of the session. A dropped frame's count is sent
+one cycle after S3, three cycles after the lane's own count of that frame.
+
+3.7.3 Release
+'''''''''''''
+
+Sessions whose runs or pending blocks changed set a bit in a request vector.
+One session a cycle goes through a three-stage check that releases every
+block of the session that is neither pending nor inside one of its runs. A
+check whose runs were rewritten in its first two stages is dropped, and the
+writer has already asked again. A session reset clears the runs at once,
+so the check releases all of the session's blocks that no frame in flight
+holds pending.
+
+3.7.4 Drain
+'''''''''''
+
+Each port has a drain engine (gy_tcprx_ooo_drain). A registered vector marks
+the sessions whose first run starts at or below RCV.NXT. A three-stage
+candidate pipeline picks the lowest such session of the port, takes its
+run length (at most 1,460 bytes) and the records that length can make. The
+run starts when the port has been quiet for 6 cycles after its last
+verdict, the port's write queue and read-modify-write are empty and the
+deframer has room. The quiet time covers the merge of the port's last
+frame and the deframer write-back of the last live segment, which lands at
+most 3 cycles after the verdict.
+
+The engine reads words two ahead into a buffer, so a read that loses
+arbitration to the other port's drain costs no transfer, and it selects one
+8-byte group per cycle into a beat register. The lane loads that beat into
+its output register in place of a live beat. A header pulse on the port
+forces the beat of its cycle to be the last, so the live frame's first beat,
+at least two cycles behind the pulse, reaches the deframer after the drained
+run has closed, possibly in its close cycle. The run's end updates RCV.NXT
+and the first run two cycles after the lane takes the last beat, when the
+deframer has closed the run, and requests an immediate ACK. A header read
+before that update sees the session as draining, and the lane takes its
+frame into the store, because the drain may already have delivered bytes
+above the RCV.NXT it read.
+
+The write-back hazard is closed by timing alone. A live segment's write-back
+lands at the end of cycle t + 5 or t + 6, and the first drained beat reaches
+the deframer in t + 14 at the earliest. A drained run's write-back lands two
+cycles after its close, and the next first beat of the same session, drained
+or live, comes at least three cycles after that close.
 
 4 Transmit path
 ===============

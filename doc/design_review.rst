@@ -59,15 +59,23 @@ The findings of the first review are listed in the following table.
        a segment stored during a drain starts no drain.
      - Trim at insert and compare the head descriptor with RCV.NXT after
        every commit, insert and drain end.
-     - Not built: the out-of-order store is not built, and out-of-order
-       segments are dropped and acknowledged.
+     - ``rx_pair_ooo_overlap``, ``rx_pair_ooo_bridge``, ``rx_pair_ooo_drain``,
+       ``rx_pair_ooo_fifth``, ``rx_pair_ooo_wrap``, ``rx_pair_room`` (venue
+       returning to RCV.NXT over held runs), bound checker
+       ``a_runs_sorted``. Top level, not run here:
+       ``top_small_rx_ooo_overlap_delivered``,
+       ``top_small_rx_ooo_overlap_held``, ``top_small_rx_reorder``,
+       ``top_large_rx_reorder``
    * - DR-06
      - serious
      - A drain delivered between a live frame's last beat and its kill has
        its committed records rolled back with the live frame.
      - A drain runs only while no live segment is open on the port, and its
-       records commit at once.
-     - Not built, as DR-05.
+       records commit at its own close.
+     - ``rx_pair_ooo_writeback`` (a frame of another session stops a run),
+       ``rx_pair_ooo_reset``, bound checker ``a_drain_not_live``. Top
+       level, not run here: ``top_small_rx_ooo_reset_drain``,
+       ``top_large_rx_ooo_random``
    * - DR-07
      - serious
      - Three message ends in one beat, each depending on the one before,
@@ -212,3 +220,18 @@ cases below. Each was checked against the design as built.
      - gy_tcprx refuses, before any byte is delivered, a segment whose
        worst-case record count does not fit the room that gy_frame reports.
      - ``tcprx_room_refuse``, ``rx_pair_room``, ``rx_pair_lag``
+   * - DR-25
+     - serious
+     - RCV.NXT commits 3 cycles after the terminate, but the deframer
+       write-back lands 5 to 6 cycles after it. A drain that starts at once
+       behind a live frame of its session reads the old state. A live first
+       beat that follows a drained run in its close cycle changes the
+       session register, and the run's write-back goes to the live session.
+     - A drain starts 6 cycles after the port's last verdict, and the
+       write-back takes its session and carried state from registers loaded
+       at the close. The frame checker asserts that no first beat reads a
+       session with a write-back pending.
+     - ``rx_pair_ooo_writeback`` (shortest frames of one session at the
+       minimum gap, a drain in its first legal cycle, a frame of another
+       session right behind the first drained transfer), frame checker
+       ``a_no_forward``

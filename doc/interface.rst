@@ -436,10 +436,14 @@ frame's header is parsed on the port, whichever comes first.
 The drain delivers one transfer per cycle. A transfer holds the bytes of one
 8-byte group of sequence space (equal SEQ[31:3]) in lane SEQ mod 8, with
 TKEEP marking them, so only the first and last transfer of a run can be
-partial. A drained byte is on ``dec_tdata`` 5 cycles after the cycle in
-which the drain addresses its store word. The first transfer of a run is on
-``dec_tdata`` 5 cycles after the start cycle, so no earlier than ``t + 14``
-when a frame with its terminate in cycle ``t`` made the session ready.
+partial. The drain selects each transfer from store words it has read
+ahead, and that selection takes the place of the parser output of a live
+byte: the 5-cycle latency of a drained byte is counted from the cycle before
+its selection, so the byte is on ``dec_tdata`` 4 cycles after it is
+selected. The first transfer of a run is on ``dec_tdata`` 7 cycles after the
+start cycle. When the verdict of a frame in cycle ``t + 3`` makes a session
+ready and the port stays idle, the run starts in ``t + 9`` and its first
+transfer is on ``dec_tdata`` in ``t + 16``.
 
 A drained run is one segment for the deframer. Its bytes carry over the
 session's deframer state and make records exactly as live bytes do, and its
@@ -454,8 +458,9 @@ requested.
 4.9.3 Frames that meet a drain
 ''''''''''''''''''''''''''''''
 
-A drain is under way for its session from its start cycle to the cycle in
-which its last transfer is on ``dec_tdata``. A live frame on the port stops
+A drain is under way for its session from the cycle after it selects its
+first transfer to the cycle before its last transfer is on ``dec_tdata``. A
+run stopped before its first transfer changes nothing. A live frame on the port stops
 the drain. The drained transfer that reaches ``dec_tdata`` 3 cycles after
 the frame's header is parsed is the last of the run, and the frame's first
 payload transfer follows it by at least one cycle. The frame is handled as
@@ -726,7 +731,7 @@ Small    132                     Order-table sweep of 128 sets
 
 A session reset through SESSION_CMD ends that session alone. It sends an
 RST, clears the session's receive and deframer state, frees its retransmit
-ring and its out-of-order runs and blocks (section 4.9.6) and keeps its
+ring and its out-of-order runs and blocks (section 4.9.4) and keeps its
 order-table entries. A reset during a received frame of
 the session follows section 4.5.
 

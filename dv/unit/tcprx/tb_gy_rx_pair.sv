@@ -127,6 +127,8 @@ module tb_gy_rx_pair;
   int unsigned drained_kills;
   int unsigned live_after_drain;
   int unsigned last_drained_cycle;
+  int unsigned last_verdict_cycle;
+  int unsigned run_delay[$];
   gy_vrec_t    got_app  [$];
   int unsigned kills;
   int unsigned refused;
@@ -141,6 +143,12 @@ module tb_gy_rx_pair;
       end
       if (dec_tvalid && dec_tuser.kill && !dec_tuser.drained) begin
         kills++;
+      end
+      if (rxparse_verdict[0].valid) begin
+        last_verdict_cycle = cycle;
+      end
+      if (dec_tvalid && dec_tuser.drained && dec_tuser.seg_first) begin
+        run_delay.push_back(cycle - last_verdict_cycle);
       end
       if (dec_tvalid && dec_tuser.drained) begin
         drained_beats++;
@@ -794,6 +802,7 @@ module tb_gy_rx_pair;
       open(other_base, 5);
       send(base, 2, stream.size() - 2, 0);
       step(12);
+      run_delay = {};
       send(base, 0, 1, 0);
       step(1);
       send(base, 1, 1, 3);
@@ -813,6 +822,12 @@ module tb_gy_rx_pair;
       step(600);
       expect_all(base, "end");
       if (drained_runs < 2) fail($sformatf("%0d drained runs, want the run split", drained_runs));
+      // The drain starts GY_OOO_QUIET cycles after the verdict, and its first
+      // transfer is on the stream 7 cycles after the start
+      if (run_delay.size() == 0 || run_delay[0] != GY_OOO_QUIET + 7) begin
+        fail($sformatf("first drained transfer %0d cycles after the verdict, want %0d",
+                       (run_delay.size() != 0) ? run_delay[0] : 0, GY_OOO_QUIET + 7));
+      end
       if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
       end_test();
     end

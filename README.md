@@ -29,6 +29,7 @@ timestamps exact to the byte lane.
 | Ports | 2 | 1 |
 | Sessions | 64 | 8 |
 | Retransmit store | 256 KiB | 32 KiB |
+| Out-of-order store | 16 KiB | 4 KiB |
 | Order table | 4,096 | 512 |
 
 ## Layout of the repository
@@ -76,6 +77,11 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
 - Deframer at 8 bytes per cycle with up to three message ends per beat,
   length prefixes split across segments, commit and kill of delivered bytes,
   and records released only at commit.
+- Shared out-of-order store of 256-byte blocks with up to four held runs per
+  session. Overlaps with held runs and RCV.NXT are trimmed, touching runs
+  merge, killed frames leave no trace, and held runs drain through the
+  deframer at one transfer per cycle when RCV.NXT reaches them. The
+  advertised window gives up the bytes held.
 - Per-session 4 KiB retransmit rings with re-segmented retransmission.
 - Timestamps to the byte lane with per-port, per-direction offsets.
 - AXI4-Lite registers with a shadow configuration set, counters and an
@@ -113,8 +119,11 @@ kept in the suite or a weakness found by reasoning.
 | Item | Reason |
 |---|---|
 | `top_large_rx_line_rate` fails | Both ports ran at the 5-byte minimum gap with every byte delivered once in 5 cycles, but the venue peer skips frame lengths when it trims segments to the receive window, so the test's every-length check fails. The test is listed in `dv/known_issues.txt`. |
-| Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
-| Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
+| Out-of-order store at the top level | The store is covered by the `rx_pair_ooo_*` unit tests. The top-level reorder tests were not run on this branch, and `top_small_rx_reorder` and `top_large_rx_reorder` stay in `dv/known_issues.txt` until they are. |
+| Drains wait for a quiet port | A drain starts only 6 cycles after the port's last verdict and stops at the next header. Under back-to-back frames at the minimum gap a held run can wait, and frames of its session that arrive while it drains are stored and delivered by a later run. |
+| Session messages in a drained run | A drained run is one segment for the deframer, so a fifth session-layer message in one run is a framing error even when the venue sent it in two segments. Runs are cut at 1,460 bytes. |
+| Window shrinks while bytes are held | The window field is 0xFFFF less the held bytes in units of the scale, so storing a segment moves the right edge of the window left. |
+| Store timing | The merge stage S3 (list build and held-byte sum) and the block lookup with allocation are the longest new paths. `make synth` has not been run on them. |
 | MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
 | Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
 | Reconnect | No automatic reconnect with backoff. A new connection is opened by SESSION_CMD. SESSION_IN_VSEQ and SESSION_OUT_VSEQ are cleared only by reset. |
