@@ -254,22 +254,26 @@ module gy_tcprx
   // ---- Receive state read port -----------------------------------------------
 
   // The window field gives up the bytes held in the store, in units of the
-  // scale, rounded up
+  // scale, rounded up. held is at most the 16 KiB store and the scale at most
+  // 14, so the rounded sum fits 16 bits.
+  gy_ooo_held_t [PORTS-1:0] rsp_held;
+  gy_ooo_held_t [PORTS-1:0] rsp_units;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rsp_held[p]  = ooo_held[SessW'(txspec_tcprx_rcv_session[p])];
+      rsp_units[p] = (rsp_held[p] + (GY_OOO_HELD_W'(1) << rcv_scale[SessW'(txspec_tcprx_rcv_session[p])])
+                      - 1'b1) >> rcv_scale[SessW'(txspec_tcprx_rcv_session[p])];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tcprx_txspec_rcv <= '0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
-        logic [GY_OOO_HELD_W-1:0] held;
-        logic [GY_WSCALE_W-1:0]   scale;
-        logic [GY_OOO_HELD_W-1:0] units;
-        // held is at most the 16 KiB store and the scale at most 14, so the
-        // rounded sum fits 16 bits
-        held  = ooo_held[SessW'(txspec_tcprx_rcv_session[p])];
-        scale = rcv_scale[SessW'(txspec_tcprx_rcv_session[p])];
-        units = (held + (GY_OOO_HELD_W'(1) << scale) - 1'b1) >> scale;
         tcprx_txspec_rcv[p].rcv_nxt <= rcv_nxt_q[SessW'(txspec_tcprx_rcv_session[p])];
-        tcprx_txspec_rcv[p].window  <= GY_TRX_WINDOW - units;
+        tcprx_txspec_rcv[p].window  <= GY_TRX_WINDOW - rsp_units[p];
       end
     end
   end

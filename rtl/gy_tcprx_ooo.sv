@@ -655,18 +655,25 @@ module gy_tcprx_ooo
     end
   end
 
+  logic [SESSIONS-1:0] free_ask_now;
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      free_ask_now[s] = reset_valid && (reset_session == GY_SESS_W'(s));
+      for (int p = 0; p < PORTS; p++) begin
+        free_ask_now[s] = free_ask_now[s]
+                       || (free_ask[p] && (free_ask_session[p] == GY_SESS_W'(s)))
+                       || (drain_end[p].valid && (drain_end[p].session == GY_SESS_W'(s)));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_req_q <= '0;
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
-        logic ask;
-        ask = reset_valid && (reset_session == GY_SESS_W'(s));
-        for (int p = 0; p < PORTS; p++) begin
-          ask = ask || (free_ask[p] && (free_ask_session[p] == GY_SESS_W'(s)))
-              || (drain_end[p].valid && (drain_end[p].session == GY_SESS_W'(s)));
-        end
-        if (ask) begin
+        if (free_ask_now[s]) begin
           free_req_q[s] <= 1'b1;
         end else if (f_any && (f_pick == SessW'(s))) begin
           free_req_q[s] <= 1'b0;

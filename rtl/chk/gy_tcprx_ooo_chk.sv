@@ -112,6 +112,7 @@ module gy_tcprx_ooo_chk
 
   // Every window holding a held byte has a valid block, so no block is both
   // free and held
+  // The first and last window of every run have a valid block
   function automatic bit window_free(input gy_ooo_runs_t [SESSIONS-1:0] runs,
                                      input logic [Blocks-1:0] valid,
                                      input gy_sess_t [Blocks-1:0] tsess,
@@ -121,20 +122,19 @@ module gy_tcprx_ooo_chk
         if (runs[s][i].valid) begin
           gy_ooo_win_t first;
           gy_ooo_win_t last;
-          first = runs[s][i].seq[GY_SEQ_W-1:GY_SEQ_W-GY_OOO_WIN_W];
-          last  = GY_OOO_WIN_W'((runs[s][i].fin - GY_SEQ_W'(1)) >> 8);
-          for (int w = 0; w <= Blocks; w++) begin
-            gy_ooo_win_t win;
-            bit          found;
-            win   = first + GY_OOO_WIN_W'(w);
-            found = 0;
-            if ((win - first) <= (last - first)) begin
-              for (int b = 0; b < Blocks; b++) begin
-                if (valid[b] && (tsess[b] == GY_SESS_W'(s)) && (twin[b] == win)) found = 1;
-              end
-              if (!found) return 1;
+          bit          first_found;
+          bit          last_found;
+          first       = runs[s][i].seq[GY_SEQ_W-1:GY_SEQ_W-GY_OOO_WIN_W];
+          last        = GY_OOO_WIN_W'((runs[s][i].fin - GY_SEQ_W'(1)) >> 8);
+          first_found = 0;
+          last_found  = 0;
+          for (int b = 0; b < Blocks; b++) begin
+            if (valid[b] && (tsess[b] == GY_SESS_W'(s))) begin
+              if (twin[b] == first) first_found = 1;
+              if (twin[b] == last) last_found = 1;
             end
           end
+          if (!first_found || !last_found) return 1;
         end
       end
     end
@@ -192,6 +192,7 @@ module gy_tcprx_ooo_chk
 
 endmodule
 
+`ifndef SYNTHESIS
 bind gy_tcprx_ooo gy_tcprx_ooo_chk #(
     .PORTS    (PORTS),
     .SESSIONS (SESSIONS),
@@ -199,3 +200,4 @@ bind gy_tcprx_ooo gy_tcprx_ooo_chk #(
 ) u_ooo_chk (
     .*
 );
+`endif

@@ -143,6 +143,7 @@ module tb_gy_tcprx;
   typedef struct {
     bit          deliver;
     bit          refused;
+    bit          stored;
     int unsigned trim;
     bit          advance;
     logic [31:0] rcv_next;
@@ -206,6 +207,9 @@ module tb_gy_tcprx;
       x.trim    = -d;
       x.acc_len = e;
     end
+    // Data ahead of RCV.NXT goes to the out-of-order store, which keeps it
+    // in these tests
+    x.stored = !syn && data_ok && (d > 0) && (longint'(d) < longint'(wnd)) && (len > 0);
     if (!syn && data_ok && (x.deliver || (fin_ok && !x.refused))) begin
       x.advance  = 1;
       x.rcv_next = seq + len + (fin ? 1 : 0);
@@ -500,7 +504,7 @@ module tb_gy_tcprx;
           fail($sformatf("descriptor in_window %0d want %0d", sd.seg.in_window, x.in_window));
         end
       end
-      if (drops[port] != ndrop + ((len > 0 && !(x.deliver && !cancel)) ? 1 : 0)) begin
+      if (drops[port] != ndrop + ((len > 0 && !((x.deliver || x.stored) && !cancel)) ? 1 : 0)) begin
         fail("drop count");
       end
     end else begin
@@ -836,7 +840,7 @@ module tb_gy_tcprx;
       tx_ack(1, 6, model_rcv[6]);
       segment(1, 6, model_rcv[6] + 32'h8000_0000, 64, .salt(13));
       tx_ack(1, 6, model_rcv[6]);
-      // above RCV.NXT inside the window: dropped and acknowledged
+      // above RCV.NXT inside the window: stored and acknowledged
       segment(1, 6, model_rcv[6] + 10, 64, .salt(14));
       check_ack(6, 1, "gap");
       tx_ack(1, 6, model_rcv[6]);
