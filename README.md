@@ -106,6 +106,7 @@ one is named.
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
+| First drained transfer after the terminate of the frame that fills the gap | stated in the specification (t + 16 on an idle port) | t + 16 | `rx_pair_ooo_writeback` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
 
 tshark's TCP analysis of every captured frame found no bad checksum and no
