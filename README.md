@@ -56,6 +56,15 @@ to a copy of the tree and runs the one unit test named in the row there. It
 fails when a row survives that is not proved equivalent or waived, and
 `dv/mutants/README.rst` describes the rules.
 
+The time of the test command on 2 cores was measured with
+`taskset -c 0,1 make -j2 lint elab test mutants` from an empty build folder,
+on a machine whose other 6 cores were busy with other builds (load about 20).
+Lint and elaboration took 9.5 minutes. After 41 minutes 12 of the 25 unit
+and top-level simulators were built and no test had run, so the whole
+command did not finish within the 120 minutes that CI allows and was not
+timed to its end. Each session testbench build takes about 25 minutes
+there, because gcc compiles its 7 MB model at -Os.
+
 `make model` runs the Murphi models with rumur (outside CI). `make synth`
 and `make pnr` call the OpenROAD flow and are not run in CI.
 
@@ -141,4 +150,6 @@ kept in the suite or a weakness found by reasoning.
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
-| Mutant table short of 30 live rows | Rows M02, M22 and M25 lost their lines to later RTL edits and are marked removed, and their replacements are drawn as rows added at the end of the table. |
+| Mutant rows of gy_tcprx not yet run | Rows M34 to M37 were drawn from the tree with the out-of-order store and committed, but their run had not finished when this was written, so `make mutants` fails until they are killed. The other 29 live rows were killed by the test in their row, and M28 survives as proved equivalent. |
+| Mutant rows on the merged deframer | M06 to M08 were run on the tree after the out-of-order store merge, while their test had passed on the tree before it. |
+| M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port. The clamp does not depend on the session count, but the proof was not run at 64 sessions, where eqy makes about 7,000 partitions. |
