@@ -150,6 +150,6 @@ kept in the suite or a weakness found by reasoning.
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
-| Mutant rows of gy_tcprx not yet run | Rows M34 to M37 were drawn from the tree with the out-of-order store and committed, but their run had not finished when this was written, so `make mutants` fails until they are killed. The other 29 live rows were killed by the test in their row, and M28 survives as proved equivalent. |
+| Mutant rows of gy_tcprx not yet run | Rows M34 to M37 were drawn from the tree with the out-of-order store and committed, but their run had not finished when this was written. gy_tcprx is therefore not yet listed in `dv/mutants/units.txt`, and `make mutants` reports the four rows as not run. The other 29 live rows were killed by the test in their row, and M28 survives as proved equivalent. |
 | Mutant rows on the merged deframer | M06 to M08 were run on the tree after the out-of-order store merge, while their test had passed on the tree before it. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port. The clamp does not depend on the session count, but the proof was not run at 64 sessions, where eqy makes about 7,000 partitions. |
