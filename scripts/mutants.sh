@@ -210,7 +210,7 @@ run() {
   else
     echo "$row not-run $test recorded no result" > "$result"
   fi
-  find "$copy/build" -depth -type d -name 'obj*' -exec rm -rf {} +
+  [ ! -d "$copy/build" ] || find "$copy/build" -depth -type d -name 'obj*' -exec rm -rf {} +
   cat "$result"
 }
 
