@@ -59,10 +59,11 @@ fails when a row survives that is not proved equivalent or waived, and
 The time of the test command on 2 cores was measured with
 `taskset -c 0,1 make -j2 lint elab test mutants` from an empty build folder,
 on a machine whose other 6 cores were busy with other builds (load about 20).
-Lint and elaboration took 9.5 minutes. After 41 minutes 12 of the 25 unit
-and top-level simulators were built and no test had run, so the whole
-command did not finish within the 120 minutes that CI allows and was not
-timed to its end. Each session testbench build takes about 25 minutes
+Lint and elaboration took 9.5 minutes. After 56 minutes 13 of the 21
+Verilator simulators were built and no test had run, because make builds
+the simulators ahead of the tests. The run was not timed to its end, and on
+such a machine the command does not finish within the 120 minutes that CI
+allows. Each session testbench build takes about 25 minutes
 there, because gcc compiles its 7 MB model at -Os.
 
 `make model` runs the Murphi models with rumur (outside CI). `make synth`
