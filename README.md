@@ -29,6 +29,7 @@ timestamps exact to the byte lane.
 | Ports | 2 | 1 |
 | Sessions | 64 | 8 |
 | Retransmit store | 256 KiB | 32 KiB |
+| Out-of-order store | 16 KiB | 4 KiB |
 | Order table | 4,096 | 512 |
 
 ## Layout of the repository
@@ -47,8 +48,23 @@ timestamps exact to the byte lane.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -j$(nproc) lint elab test
+make -j$(nproc) lint elab test mutants
 ```
+
+`make mutants` applies each row of the mutant table (`dv/mutants/table.tsv`)
+to a copy of the tree and runs the one unit test named in the row there. It
+fails when a row survives that is not proved equivalent or waived, and
+`dv/mutants/README.rst` describes the rules.
+
+The time of the test command on 2 cores was measured with
+`taskset -c 0,1 make -j2 lint elab test mutants` from an empty build folder,
+on a machine whose other 6 cores were busy with other builds (load about 20).
+Lint and elaboration took 9.5 minutes. After 56 minutes 13 of the 21
+Verilator simulators were built and no test had run, because make builds
+the simulators ahead of the tests. The run was not timed to its end, and on
+such a machine the command does not finish within the 120 minutes that CI
+allows. Each session testbench build takes about 25 minutes
+there, because gcc compiles its 7 MB model at -Os.
 
 `make model` runs the Murphi models with rumur (outside CI). `make synth`
 and `make pnr` call the OpenROAD flow and are not run in CI.
@@ -76,6 +92,11 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
 - Deframer at 8 bytes per cycle with up to three message ends per beat,
   length prefixes split across segments, commit and kill of delivered bytes,
   and records released only at commit.
+- Shared out-of-order store of 256-byte blocks with up to four held runs per
+  session. Overlaps with held runs and RCV.NXT are trimmed, touching runs
+  merge, killed frames leave no trace, and held runs drain through the
+  deframer at one transfer per cycle when RCV.NXT reaches them. The
+  advertised window gives up the bytes held.
 - Per-session 4 KiB retransmit rings with re-segmented retransmission.
 - Timestamps to the byte lane with per-port, per-direction offsets.
 - AXI4-Lite registers with a shadow configuration set, counters and an
@@ -100,6 +121,7 @@ one is named.
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
+| First drained transfer after the terminate of the frame that fills the gap | stated in the specification (t + 16 on an idle port) | t + 16 | `rx_pair_ooo_writeback` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
 
 tshark's TCP analysis of every captured frame found no bad checksum and no
@@ -113,8 +135,11 @@ kept in the suite or a weakness found by reasoning.
 | Item | Reason |
 |---|---|
 | `top_large_rx_line_rate` fails | Both ports ran at the 5-byte minimum gap with every byte delivered once in 5 cycles, but the venue peer skips frame lengths when it trims segments to the receive window, so the test's every-length check fails. The test is listed in `dv/known_issues.txt`. |
-| Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
-| Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
+| Out-of-order store at the top level | The store is covered by the `rx_pair_ooo_*` unit tests. The top-level reorder tests were not run on this branch, and `top_small_rx_reorder` and `top_large_rx_reorder` stay in `dv/known_issues.txt` until they are. |
+| Drains wait for a quiet port | A drain starts only 6 cycles after the port's last verdict and stops at the next header. Under back-to-back frames at the minimum gap a held run can wait, and frames of its session that arrive while it drains are stored and delivered by a later run. |
+| Session messages in a drained run | A drained run is one segment for the deframer, so a fifth session-layer message in one run is a framing error even when the venue sent it in two segments. Runs are cut at 1,460 bytes. |
+| Window shrinks while bytes are held | The window field is 0xFFFF less the held bytes in units of the scale, so storing a segment moves the right edge of the window left. |
+| Store timing | The merge stage S3 (list build and held-byte sum) and the block lookup with allocation are the longest new paths. `make synth` has not been run on them. |
 | MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
 | Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
 | Reconnect | No automatic reconnect with backoff. A new connection is opened by SESSION_CMD. SESSION_IN_VSEQ and SESSION_OUT_VSEQ are cleared only by reset. |
@@ -126,4 +151,6 @@ kept in the suite or a weakness found by reasoning.
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
-| Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
+| Mutant rows of gy_tcprx not yet run | Rows M34 to M37 were drawn from the tree with the out-of-order store and committed, but their run had not finished when this was written. gy_tcprx is therefore not yet listed in `dv/mutants/units.txt`, and `make mutants` reports the four rows as not run. The other 29 live rows were killed by the test in their row, and M28 survives as proved equivalent. |
+| Mutant rows on the merged deframer | M06 to M08 were run on the tree after the out-of-order store merge, while their test had passed on the tree before it. |
+| M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port. The clamp does not depend on the session count, but the proof was not run at 64 sessions, where eqy makes about 7,000 partitions. |
