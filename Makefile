@@ -77,18 +77,42 @@ model:
 	bash model/run.sh
 
 # ---- OpenROAD flow ----------------------------------------------------------
-# synth runs the large build, and pnr lays out the small build.
-ORFS_DIR = $(abspath $(BUILD_DIR))/orfs
+# synth synthesizes the large build and synth-small the small one. Each run is
+# timed at the slow corner by syn/sta.tcl and summarized by
+# scripts/synth_report.sh. SYNTH_TOP and SYNTH_PARAMS synthesize one unit
+# alone from the same configuration and constraints, for example
+# make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64". pnr lays out the
+# small build.
+ORFS_DIR     = $(abspath $(BUILD_DIR))/orfs
+ORFS_CORES   ?= 2
+STA          ?= sta
+SYNTH_TOP    ?= gy_toe
+SYNTH_PARAMS ?=
 
-synth:
+orfs_make   = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(ORFS_DIR)/$(1) \
+              GY_SMALL=$(small_$(1)) GY_TOP=$(SYNTH_TOP) NUM_CORES=$(ORFS_CORES) \
+              $(if $(SYNTH_PARAMS),GY_PARAMS="$(SYNTH_PARAMS)")
+orfs_stage  = $(ORFS_DIR)/$(1)/$(2)/asap7/$(SYNTH_TOP)_$(1)/base
+
+.PHONY: synth-large synth-small
+
+synth: synth-large
+
+synth-large synth-small: synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(ORFS_DIR)/large GY_SMALL=0 synth
+	$(call orfs_make,$*) synth
+	GY_LIBS="$$($(call orfs_make,$*) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	GY_TOP=$(SYNTH_TOP) GY_NETLIST=$(call orfs_stage,$*,results)/1_2_yosys.v \
+	GY_SDC=$(CURDIR)/syn/constraints.sdc \
+	GY_UNITS=$(call orfs_stage,$*,reports)/gy_units.txt \
+	GY_PATHS=$(call orfs_stage,$*,reports)/gy_paths.txt \
+	  $(STA) -no_splash -exit syn/sta.tcl > $(call orfs_stage,$*,logs)/gy_sta.log 2>&1
+	scripts/synth_report.sh $(call orfs_stage,$*,reports) $(call orfs_stage,$*,logs)
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(ORFS_DIR)/small GY_SMALL=1 finish
+	$(call orfs_make,small) finish
 
 # ---- Clean ------------------------------------------------------------------
 clean:

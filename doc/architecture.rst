@@ -989,8 +989,9 @@ A session reset through ``SESSION_CMD`` acts on that session alone, as section
 9 Memories
 ==========
 
-Every array sits behind ``gy_ram_1r1w`` or ``gy_ram_1p``. An array of up to
-4,096 bits is built from flops. A larger one is tiled from the ASAP7
+Every array sits behind ``gy_ram_1r1w`` or ``gy_ram_1p``, except the session
+CAM, whose entries are compared in every cycle and are therefore flops in both
+builds. An array of up to 4,096 bits is built from flops. A larger one is tiled from the ASAP7
 fakeregfile (1R1W) or fakeram (single-port) macros, choosing the tiling with
 the least outline including the placement halo, with at most 128 tiles and at
 least half of their bits used. Macros are written in whole words. A FIFO over

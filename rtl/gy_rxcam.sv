@@ -38,9 +38,11 @@ module gy_rxcam
   } tuple_t;
 
   // ---- Entries -----------------------------------------------------------------
+  // Every entry is compared in every cycle, so the entries are flops. They are
+  // packed to keep synthesis from inferring a memory of them.
 
   logic   [SESSIONS-1:0] enable_q;
-  tuple_t                tuple_q     [SESSIONS];
+  tuple_t [SESSIONS-1:0] tuple_q;
   logic                  write;
   logic   [  IndexW-1:0] write_index;
   tuple_t                write_tuple;

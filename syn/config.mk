@@ -6,26 +6,36 @@ GY_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 GY_SMALL ?= 0
 
 # ---- Design -----------------------------------------------------------------
+# GY_TOP names a unit to synthesize alone, with its parameters in GY_PARAMS
+# (for example GY_TOP=gy_txspec GY_PARAMS="SESSIONS 64").
+GY_TOP    ?= gy_toe
+GY_PARAMS ?= SMALL $(GY_SMALL)
+
 export PLATFORM    = asap7
-export DESIGN_NAME = gy_toe
+export DESIGN_NAME = $(GY_TOP)
 
 ifeq ($(GY_SMALL),1)
-export DESIGN_NICKNAME = gy_toe_small
+export DESIGN_NICKNAME = $(GY_TOP)_small
 GY_FLIST              ?= $(GY_ROOT)/rtl/gy_toe_small.f
 else
-export DESIGN_NICKNAME = gy_toe_large
+export DESIGN_NICKNAME = $(GY_TOP)_large
 GY_FLIST              ?= $(GY_ROOT)/rtl/gy_toe_large.f
 endif
 
-# The slang frontend needs the macro models to resolve the instances, and
-# turns every cell of ADDITIONAL_LIBS into a black box.
-GY_SOURCES = $(filter-out -% +%,$(shell sed -e 's|//.*||' $(1)))
+# File lists name one file or one nested list (-f) per line, relative to the
+# repository root. Checkers are bound for simulation only, so the checker list
+# is left out. Macros resolve to the black boxes read from ADDITIONAL_LIBS, so
+# their simulation models are not read either.
+GY_LIST_ITEMS = $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]]*|-f:|' $(1))
+GY_EXPAND     = $(foreach item,$(call GY_LIST_ITEMS,$(1)), \
+                  $(if $(filter -f:%,$(item)), \
+                    $(call GY_EXPAND,$(GY_ROOT)/$(patsubst -f:%,%,$(item))), \
+                    $(GY_ROOT)/$(item)))
+GY_CHK_FILES  = $(call GY_EXPAND,$(GY_ROOT)/rtl/gy_chk.f)
 
-export VERILOG_FILES        = $(foreach file,$(call GY_SOURCES,$(GY_FLIST)) \
-                                $(call GY_SOURCES,$(GY_ROOT)/rtl/macro/gy_macro.f), \
-                                $(abspath $(if $(filter /%,$(file)),$(file),$(GY_ROOT)/$(file))))
+export VERILOG_FILES        = $(filter-out $(GY_CHK_FILES),$(call GY_EXPAND,$(GY_FLIST)))
 export VERILOG_INCLUDE_DIRS = $(GY_ROOT)/rtl
-export VERILOG_TOP_PARAMS   = SMALL $(GY_SMALL)
+export VERILOG_TOP_PARAMS   = $(GY_PARAMS)
 export SDC_FILE             = $(GY_ROOT)/syn/constraints.sdc
 
 # ---- Synthesis --------------------------------------------------------------
@@ -34,10 +44,13 @@ export SYNTH_ARGS            = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 export ADDER_MAP_FILE       :=
 
+# Every module is kept so that timing reports name the unit of each path.
+export SYNTH_HIERARCHICAL    = 1
+
 # ---- Macros -----------------------------------------------------------------
-GY_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_256x34 \
-            fakeram7_2048x39 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 \
-            fakeram7_64x28 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+# The macros that gy_ram_1p and gy_ram_1r1w pick in either build. A size
+# change that picks another kind fails in synthesis until it is added here.
+GY_MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(GY_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(GY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -1,8 +1,6 @@
 # =============================================================================
-# constraints.sdc : gy_toe timing at 390.625 MHz on ASAP7
+# constraints.sdc : Timing at 390.625 MHz on ASAP7
 # =============================================================================
-
-current_design gy_toe
 
 # ---- Clock ------------------------------------------------------------------
 # ASAP7 libraries are in picoseconds.
