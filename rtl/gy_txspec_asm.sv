@@ -367,6 +367,7 @@ module gy_txspec_asm
 
   // ---- Order late fields, go and decision ---------------------------------------------------
 
+  logic               late_now;
   gy_price_t          late_price;
   gy_qty_t            late_qty;
   logic        [ 7:0] field_keep;
@@ -399,6 +400,7 @@ module gy_txspec_asm
       .asm_order_clid           (clid_q),
       .asm_order_orig           (orig_q),
       .asm_order_word           (use_word_q),
+      .order_asm_late_now       (late_now),
       .order_asm_price          (late_price),
       .order_asm_qty            (late_qty),
       .order_asm_field_keep     (field_keep),
@@ -428,20 +430,35 @@ module gy_txspec_asm
   );
   assign tcp_checksum = gy_oc_checksum(gy_oc_add(acc_q, extra_q));
 
+  // Late fields that arrive in the deadline cycle come through the arm checks
+  // of the scheduler, late in the cycle. Both sums are formed ahead, so the
+  // arrival only selects one of them.
+  logic [15:0] held_sum;
+  logic [15:0] arriving_sum;
+
+  assign held_sum = gy_oc_sum6(
+      late_price[63:48],
+      late_price[47:32],
+      late_price[31:16],
+      late_price[15:0],
+      late_qty[31:16],
+      late_qty[15:0]
+  );
+  assign arriving_sum = gy_oc_sum6(
+      txsched_txspec_late.price[63:48],
+      txsched_txspec_late.price[47:32],
+      txsched_txspec_late.price[31:16],
+      txsched_txspec_late.price[15:0],
+      txsched_txspec_late.qty[31:16],
+      txsched_txspec_late.qty[15:0]
+  );
+
   always_comb begin
     extra_now = 16'h0000;
     case (kind_q)
       GY_TXK_ORDER: begin
         if (okind_q != GY_OKIND_CANCEL) begin
-          extra_now = gy_oc_swap(
-            gy_oc_sum6(
-              late_price[63:48],
-              late_price[47:32],
-              late_price[31:16],
-              late_price[15:0],
-              late_qty[31:16],
-              late_qty[15:0])
-          );
+          extra_now = gy_oc_swap(late_now ? arriving_sum : held_sum);
         end
       end
       GY_TXK_LOGIN: begin

@@ -34,6 +34,7 @@ module gy_txspec_order
     input gy_tx_step_t  asm_order_word,
 
     // ---- Results ---------------------------------------------------------------
+    output logic             order_asm_late_now,
     output gy_price_t        order_asm_price,
     output gy_qty_t          order_asm_qty,
     output logic      [ 7:0] order_asm_field_keep,
@@ -142,9 +143,10 @@ module gy_txspec_order
     end
   end
 
-  // Values folded into the checksum in the last late-field step
-  assign order_asm_price = late_in_time ? txsched_txspec_late.price : cur_price_q;
-  assign order_asm_qty   = late_in_time ? txsched_txspec_late.qty : cur_qty_q;
+  // Held values, and whether the late fields of this cycle replace them
+  assign order_asm_late_now = late_in_time;
+  assign order_asm_price    = cur_price_q;
+  assign order_asm_qty      = cur_qty_q;
 
   // ---- Field bytes ----------------------------------------------------------------------
   // Bytes of message word m (offsets 8m to 8m+7) that carry the client order

@@ -15,14 +15,18 @@ read_sdc $::env(GY_SDC)
 set sta_recovery_removal_checks_enabled 0
 
 # ---- Unit of a pin ----------------------------------------------------------
-# A unit is the first instance below gy_toe. Anything placed in gy_toe itself
-# is counted as gy_toe.
+# A unit is the instance below gy_toe, with its port copy named. Synthesis
+# flattens some wrappers into gy_toe, so the unit is read from the start of the
+# instance name. Anything else placed in gy_toe is counted as gy_toe.
 proc unit_of {name} {
-  set first [lindex [split $name /] 0]
-  if {$first eq $name} {
+  set path [string map {\\ {}} $name]
+  if {[llength [split $path /]] < 2} {
     return gy_toe
   }
-  return [string map {\\ {}} $first]
+  if {[regexp {^(g_port\[[0-9]+\]\.u_[a-z0-9_]+|u_[a-z0-9_]+)} $path unit]} {
+    return $unit
+  }
+  return gy_toe
 }
 
 # ---- Worst path per unit ----------------------------------------------------

@@ -105,6 +105,46 @@ one is named.
 tshark's TCP analysis of every captured frame found no bad checksum and no
 flag the test did not cause, and every FCS matched zlib's crc32.
 
+### Synthesis and timing
+
+`make synth` synthesizes the large build in the OpenROAD flow (Yosys with the
+slang frontend, hierarchy kept) and times the netlist with OpenSTA at the slow
+corner against `syn/constraints.sdc`. Timing is before placement, so it
+covers data pins only and no net is buffered. `make synth-small` does the same
+for the small build. `scripts/synth_report.sh` prints the figures below from
+the flow's reports. The timed netlist is from the tree before the late-field
+fix in gy_txspec (see known issues).
+
+| Figure | Large build | Small build | Target |
+|---|---|---|---|
+| Standard cells | 920,952 | not run | `make synth` |
+| Flops | 106,988 | not run | `make synth` |
+| Latches | 0 | not run | `make synth` |
+| Macros | 246 fakeregfile 128x64, 20 fakeregfile 64x64, 32 fakeram7 256x256 | not run | `make synth` |
+| Synthesis wall time, peak memory | 1 h 48 min, 2.4 GB | not run | `make synth` |
+
+The worst setup slack of each unit in the large build, in ps at 2,560 ps, is
+listed below. A unit with two ports gives the worse port.
+
+| Unit | Worst slack | Start of the worst path |
+|---|---|---|
+| gy_ordtab | -2,875 | gy_frame record FIFO, through the key hash to the key RAM address |
+| gy_txspec | -32 | order-table key RAM, through the arm checks to the late-field sum |
+| gy_csr | 191 | input port `ord_arm` |
+| gy_mac | 368 | input port `ord_arm` |
+| gy_frame | 620 | gy_frame |
+| gy_rtx | 717 | gy_rtx |
+| gy_time | 769 | input port `time_in` |
+| gy_txsched | 803 | input port `ord_arm` |
+| gy_toe (glue) | 833 | gy_toe |
+| gy_session | 1,198 | gy_session |
+| gy_rxparse | 1,280 | gy_mac |
+| gy_tcprx | 1,356 | gy_rxparse |
+
+`make pnr` has not been run. The large build has 920,952 cells, far past the
+40,000 at which the requirements allow a reduced size or unit-by-unit
+layout, so `make pnr` lays out the small build.
+
 ## Known issues
 
 Each line below is a feature not yet built, a missed target, a failing test
@@ -124,6 +164,6 @@ kept in the suite or a weakness found by reasoning.
 | Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
-| Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
+| Timing | `make synth` on the large build fails setup before placement in gy_ordtab (-2,875 ps to the key RAM address and -597 ps in the pipeline, mostly two unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path now selects between two precomputed late-field sums and has not been timed again. The small build was not synthesized and `make pnr` has not been run. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
 | Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
