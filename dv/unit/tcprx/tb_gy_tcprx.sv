@@ -133,6 +133,7 @@ module tb_gy_tcprx;
   bit                 model_ack      [SESSIONS];
   // receive window scale in use and MSS, as configured
   int unsigned        model_scale    [SESSIONS];
+  int unsigned        model_held     [SESSIONS];
   int unsigned        model_cfg_scale[SESSIONS];
   int unsigned        model_mss      [SESSIONS];
 
@@ -267,8 +268,13 @@ module tb_gy_tcprx;
     txspec_tcprx_rcv_session[port] = GY_SESS_W'(session);
     @(negedge clk);
     value = tcprx_txspec_rcv[port].rcv_nxt;
-    if (tcprx_txspec_rcv[port].window != 16'hFFFF) begin
-      fail("window field is not 0xFFFF");
+    // The window field gives up the bytes held in the store, rounded up to
+    // the scale unit
+    if (int'(tcprx_txspec_rcv[port].window)
+        != 32'hFFFF - ((model_held[session] + (1 << model_scale[session]) - 1)
+                       >> model_scale[session])) begin
+      fail($sformatf("window field %0d with %0d bytes held", tcprx_txspec_rcv[port].window,
+                     model_held[session]));
     end
   endtask
 
@@ -540,11 +546,15 @@ module tb_gy_tcprx;
     if (good && !cancel && x.ack_now) begin
       model_ack[session] = 1;
     end
+    if (good && !cancel && x.stored) begin
+      model_held[session] += len;
+    end
     if (good && !cancel && syn && ack && state == GY_TCP_SYN_SENT) begin
       model_scale[session] = opt_wscale ? model_cfg_scale[session] : 0;
     end
     if (reset_seen) begin
       model_rcv[session]   = '0;
+      model_held[session] = 0;
       model_ack[session]   = 0;
       model_scale[session] = 0;
     end
@@ -622,6 +632,7 @@ module tb_gy_tcprx;
     session_hot[session].tcp_state = GY_TCP_CLOSED;
     step(3);
     model_rcv[session]   = '0;
+    model_held[session] = 0;
     model_ack[session]   = 0;
     model_scale[session] = 0;
     void'(clears.pop_back());
@@ -736,6 +747,7 @@ module tb_gy_tcprx;
     txspec_tcprx_rcv_session = '0;
     for (int s = 0; s < SESSIONS; s++) begin
       model_rcv[s]       = '0;
+      model_held[s] = 0;
       model_ack[s]       = 0;
       model_scale[s]     = 0;
       model_cfg_scale[s] = 0;
@@ -907,6 +919,7 @@ module tb_gy_tcprx;
       session_tcprx_reset_session = GY_SESS_W'(1);
       step(2);
       model_rcv[1] = '0;
+      model_held[1] = 0;
       model_ack[1] = 0;
       check_ack(1, 0, "after reset");
       begin
