@@ -309,10 +309,10 @@ in SYN-SENT, for any unacceptable or duplicate segment, for data or a FIN
 above RCV.NXT (stored or not), for every segment of a session whose drain is
 under way, for the end of every drained run, for an accepted FIN and for
 every second segment of at least the MSS. Other data is acknowledged by a
-delayed ACK 20 to 40 us later. The MSS and scale are
-taken from a configuration commit to a CLOSED session (536 and 0 after
-reset), and the host must write the same values to template word 10, which
-the SYN carries.
+delayed ACK 20 to 40 us later. The MSS and scale come from header
+template word 10, which the SYN carries, and are taken by each
+configuration commit to a CLOSED session (section 6.3). 536 and 0 apply
+until the first such commit.
 
 4.7 Decoded-message TUSER
 -------------------------
