@@ -301,9 +301,10 @@ follows the frame, which commits without writing back its deframer state.
 The engine consumes in-order data at line rate, so only bytes held in the
 out-of-order store take room in the window. Let S be the configured receive
 window scale once the SYN-ACK carried a window-scale option, and 0
-otherwise, and let H be the number of bytes the session holds in the store
-when the frame's acknowledgment field is read. The window field sent is
-0xFFFF - ceil(H / 2^S). A segment is in the window when 0 <= SEG.SEQ -
+otherwise, and let H be the number of bytes the session held in the store
+one cycle after its RCV.NXT last changed. The window field sent is
+0xFFFF - ceil(H / 2^S), so every acknowledgment of one RCV.NXT carries the
+same window and the duplicate ACKs of stored segments remain duplicates. A segment is in the window when 0 <= SEG.SEQ -
 RCV.NXT < 0xFFFF << S, whatever H is. An ACK is sent at once for a SYN-ACK
 in SYN-SENT, for any unacceptable or duplicate segment, for data or a FIN
 above RCV.NXT (stored or not), for every segment of a session whose drain is

@@ -133,6 +133,7 @@ module gy_tcprx
   gy_ooo_runs_t [SESSIONS-1:0]      ooo_runs;
   logic         [SESSIONS-1:0]      drain_busy;
   gy_ooo_held_t [SESSIONS-1:0]      ooo_held;
+  gy_ooo_held_t [SESSIONS-1:0]      held_window_q;
   gy_ooo_end_t  [   PORTS-1:0]      ooo_end;
   gy_cnt_evt_t  [   PORTS-1:0]      ooo_cnt;
   gy_cnt_evt_t  [   PORTS-1:0]      lane_cnt;
@@ -249,6 +250,24 @@ module gy_tcprx
         rcv_nxt_q[s] <= value;
       end
     end
+
+    // The held bytes are taken for the window one cycle after RCV.NXT moves,
+    // when a drain end has also updated them, and kept until it moves again.
+    // Every acknowledgment of one RCV.NXT then carries one window, so the
+    // duplicate ACKs of stored segments stay duplicates for the peer.
+    logic load_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_q          <= 1'b0;
+        held_window_q[s] <= '0;
+      end else begin
+        load_q <= load;
+        if (load_q) begin
+          held_window_q[s] <= ooo_held[s];
+        end
+      end
+    end
   end
 
   // ---- Receive state read port -----------------------------------------------
@@ -261,7 +280,7 @@ module gy_tcprx
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      rsp_held[p]  = ooo_held[SessW'(txspec_tcprx_rcv_session[p])];
+      rsp_held[p]  = held_window_q[SessW'(txspec_tcprx_rcv_session[p])];
       rsp_units[p] = (rsp_held[p] + (GY_OOO_HELD_W'(1) << rcv_scale[SessW'(txspec_tcprx_rcv_session[p])])
                       - 1'b1) >> rcv_scale[SessW'(txspec_tcprx_rcv_session[p])];
     end

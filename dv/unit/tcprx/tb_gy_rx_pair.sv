@@ -550,8 +550,7 @@ module tb_gy_rx_pair;
       test_name = "rx_pair_ooo_drain";
       errors    = 0;
       // B and C arrive ahead of A and are held as one run. A fills the gap
-      // and the run drains behind it. While held, the window field gives up
-      // the held bytes.
+      // and the run drains behind it.
       make_stream(60);
       base = 32'h2000_0010;
       fresh(base);
@@ -562,9 +561,10 @@ module tb_gy_rx_pair;
       step(12);
       if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
       if (rcv_nxt() != base) fail("RCV.NXT moved before the gap was filled");
-      if (tcprx_txspec_rcv[0].window != 16'(32'hFFFF - (stream.size() - 200))) begin
-        fail($sformatf("window %0d with %0d bytes held", tcprx_txspec_rcv[0].window,
-                       stream.size() - 200));
+      // RCV.NXT has not moved since the bytes were stored, so the window
+      // is the one of the last acknowledgment
+      if (tcprx_txspec_rcv[0].window != 16'hFFFF) begin
+        fail($sformatf("window %0d before RCV.NXT moved", tcprx_txspec_rcv[0].window));
       end
       if (got_app.size() != 0) fail("held bytes were delivered");
       send(base, 0, 200, 0);
