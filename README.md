@@ -123,7 +123,7 @@ kept in the suite or a weakness found by reasoning.
 | Out-of-order store at the top level | The store is covered by the `rx_pair_ooo_*` unit tests. The top-level reorder tests were not run on this branch, and `top_small_rx_reorder` and `top_large_rx_reorder` stay in `dv/known_issues.txt` until they are. |
 | Drains wait for a quiet port | A drain starts only 6 cycles after the port's last verdict and stops at the next header. Under back-to-back frames at the minimum gap a held run can wait, and frames of its session that arrive while it drains are stored and delivered by a later run. |
 | Session messages in a drained run | A drained run is one segment for the deframer, so a fifth session-layer message in one run is a framing error even when the venue sent it in two segments. Runs are cut at 1,460 bytes. |
-| Window shrinks while bytes are held | The window field is 0xFFFF less the held bytes in units of the scale, so storing a segment moves the right edge of the window left. |
+| Window and held bytes | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, in units of the scale. It stays fixed between moves so duplicate ACKs stay duplicates, and a move while more bytes are held than before moves the right edge of the window left. |
 | Store timing | The merge stage S3 (list build and held-byte sum) and the block lookup with allocation are the longest new paths. `make synth` has not been run on them. |
 | MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
 | Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
