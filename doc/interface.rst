@@ -250,8 +250,9 @@ than cycle ``t + 8``, which is 3 cycles after the terminate beat's lanes
 reach the stream. The mark is carried on the segment's last data transfer
 when the result is known in time, and otherwise on one null transfer
 (TKEEP zero, TLAST high). A segment taken into the out-of-order store
-delivers nothing on the stream and has no mark. A drained run always carries
-its mark on its last data transfer (section 4.9).
+delivers nothing on the stream and has no mark. A drained run carries its
+commit mark on its last data transfer (section 4.9), and a run ended by a
+session reset carries its kill mark on a null transfer.
 
 4.3 Record room and refusal
 ---------------------------
@@ -479,7 +480,8 @@ follows.
    ============================ ==============================================
 
 A session reset that reaches a drained run before its last transfer ends the
-run with a kill mark, and its records are rolled back.
+run with a kill mark on a null transfer (TKEEP zero, TLAST and ``drained``
+set), and its records are rolled back.
 
 4.9.4 Resets
 ''''''''''''
