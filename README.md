@@ -120,7 +120,7 @@ kept in the suite or a weakness found by reasoning.
 | Item | Reason |
 |---|---|
 | `top_large_rx_line_rate` fails | Both ports ran at the 5-byte minimum gap with every byte delivered once in 5 cycles, but the venue peer skips frame lengths when it trims segments to the receive window, so the test's every-length check fails. The test is listed in `dv/known_issues.txt`. |
-| Out-of-order store at the top level | The store is covered by the `rx_pair_ooo_*` unit tests. With the first window rule, `top_small_rx_reorder`, `top_small_rx_kill` and `top_small_rx_impair` matched the model in data, records and latency but failed on tshark window-update flags, and `top_small_rx_deframe` and `top_small_rx_cases` passed. The rule was changed so the window moves only with RCV.NXT, and the three failing tests and `top_large_rx_reorder` have not been rerun. They are listed in `dv/known_issues.txt`. |
+| Out-of-order store at the top level | `top_small_rx_reorder`, `top_small_rx_kill`, `top_small_rx_impair`, `top_small_rx_deframe` and `top_small_rx_cases` pass with the store. `top_large_rx_reorder` has not been run against it and stays in `dv/known_issues.txt`. |
 | Drains wait for a quiet port | A drain starts only 6 cycles after the port's last verdict and stops at the next header. Under back-to-back frames at the minimum gap a held run can wait, and frames of its session that arrive while it drains are stored and delivered by a later run. |
 | Session messages in a drained run | A drained run is one segment for the deframer, so a fifth session-layer message in one run is a framing error even when the venue sent it in two segments. Runs are cut at 1,460 bytes. |
 | Window and held bytes | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, in units of the scale. It stays fixed between moves so duplicate ACKs stay duplicates, and a move while more bytes are held than before moves the right edge of the window left. |
