@@ -250,8 +250,9 @@ than cycle ``t + 8``, which is 3 cycles after the terminate beat's lanes
 reach the stream. The mark is carried on the segment's last data transfer
 when the result is known in time, and otherwise on one null transfer
 (TKEEP zero, TLAST high). A segment taken into the out-of-order store
-delivers nothing on the stream and has no mark. A drained run always carries
-its mark on its last data transfer (section 4.9).
+delivers nothing on the stream and has no mark. A drained run carries its
+commit mark on its last data transfer (section 4.9), and a run ended by a
+session reset carries its kill mark on a null transfer.
 
 4.3 Record room and refusal
 ---------------------------
@@ -301,18 +302,19 @@ follows the frame, which commits without writing back its deframer state.
 The engine consumes in-order data at line rate, so only bytes held in the
 out-of-order store take room in the window. Let S be the configured receive
 window scale once the SYN-ACK carried a window-scale option, and 0
-otherwise, and let H be the number of bytes the session holds in the store
-when the frame's acknowledgment field is read. The window field sent is
-0xFFFF - ceil(H / 2^S). A segment is in the window when 0 <= SEG.SEQ -
+otherwise, and let H be the number of bytes the session held in the store
+one cycle after its RCV.NXT last changed. The window field sent is
+0xFFFF - ceil(H / 2^S), so every acknowledgment of one RCV.NXT carries the
+same window and the duplicate ACKs of stored segments remain duplicates. A segment is in the window when 0 <= SEG.SEQ -
 RCV.NXT < 0xFFFF << S, whatever H is. An ACK is sent at once for a SYN-ACK
 in SYN-SENT, for any unacceptable or duplicate segment, for data or a FIN
 above RCV.NXT (stored or not), for every segment of a session whose drain is
 under way, for the end of every drained run, for an accepted FIN and for
 every second segment of at least the MSS. Other data is acknowledged by a
-delayed ACK 20 to 40 us later. The MSS and scale are
-taken from a configuration commit to a CLOSED session (536 and 0 after
-reset), and the host must write the same values to template word 10, which
-the SYN carries.
+delayed ACK 20 to 40 us later. The MSS and scale come from header
+template word 10, which the SYN carries, and are taken by each
+configuration commit to a CLOSED session (section 6.3). 536 and 0 apply
+until the first such commit.
 
 4.7 Decoded-message TUSER
 -------------------------
@@ -478,7 +480,8 @@ follows.
    ============================ ==============================================
 
 A session reset that reaches a drained run before its last transfer ends the
-run with a kill mark, and its records are rolled back.
+run with a kill mark on a null transfer (TKEEP zero, TLAST and ``drained``
+set), and its records are rolled back.
 
 4.9.4 Resets
 ''''''''''''
