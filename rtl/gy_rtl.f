@@ -46,6 +46,7 @@ rtl/gy_tcprx_ack.sv
 rtl/gy_tcprx_lane.sv
 rtl/gy_time.sv
 rtl/gy_txsched.sv
+rtl/gy_txsched_fwd.sv
 rtl/gy_txsched_arm.sv
 rtl/gy_txsched_port.sv
 rtl/gy_txsched_throttle.sv

@@ -108,6 +108,11 @@ module gy_txsched
   gy_tx_grant_t [PORTS-1:0] arm_port_order;
   logic         [PORTS-1:0] port_arm_order_grant;
 
+  gy_sess_t                 arm_fwd_session;
+  logic         [PORTS-1:0] fwd_arm_hit;
+  gy_seq_t      [PORTS-1:0] fwd_arm_snd_nxt;
+  gy_len_t      [PORTS-1:0] fwd_arm_flight_len;
+
   gy_txsched_arm #(
       .PORTS   (PORTS),
       .SESSIONS(SESSIONS)
@@ -134,6 +139,10 @@ module gy_txsched
       .txsched_ordtab_arm_req       (txsched_ordtab_arm_req),
       .ordtab_txsched_arm_rsp       (ordtab_txsched_arm_rsp),
       .txsched_ordtab_arm_take      (txsched_ordtab_arm_take),
+      .arm_fwd_session              (arm_fwd_session),
+      .fwd_arm_hit                  (fwd_arm_hit),
+      .fwd_arm_snd_nxt              (fwd_arm_snd_nxt),
+      .fwd_arm_flight_len           (fwd_arm_flight_len),
       .txspec_commit                (txspec_commit),
       .mac_time_tx_start            (mac_time_tx_start),
       .mac_time_tx_lane4            (mac_time_tx_lane4),
@@ -160,6 +169,24 @@ module gy_txsched
       .arm_port_order               (arm_port_order),
       .port_arm_order_grant         (port_arm_order_grant)
   );
+
+  // ---- Own commits for the arm check --------------------------------------------------
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_fwd
+    gy_txsched_fwd #(
+        .SESSIONS(SESSIONS)
+    ) u_fwd (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .session_hot         (session_hot),
+        .txsched_txspec_grant(txsched_txspec_grant[p]),
+        .txspec_commit       (txspec_commit[p]),
+        .arm_fwd_session     (arm_fwd_session),
+        .fwd_arm_hit         (fwd_arm_hit[p]),
+        .fwd_arm_snd_nxt     (fwd_arm_snd_nxt[p]),
+        .fwd_arm_flight_len  (fwd_arm_flight_len[p])
+    );
+  end : g_fwd
 
   // ---- Throttle --------------------------------------------------------------------
 

@@ -37,6 +37,12 @@ module gy_txsched_arm
     input  gy_ot_arm_rsp_t                ordtab_txsched_arm_rsp,
     output logic                          txsched_ordtab_arm_take,
 
+    // ---- Own commits and frames in flight, per port ----------------------------
+    output gy_sess_t                      arm_fwd_session,
+    input  logic          [PORTS-1:0]     fwd_arm_hit,
+    input  gy_seq_t       [PORTS-1:0]     fwd_arm_snd_nxt,
+    input  gy_len_t       [PORTS-1:0]     fwd_arm_flight_len,
+
     // ---- Transmit path ---------------------------------------------------------
     input  gy_tx_commit_t [PORTS-1:0] txspec_commit,
     input  logic          [PORTS-1:0] mac_time_tx_start,
@@ -76,6 +82,7 @@ module gy_txsched_arm
     logic [GY_TPL_W-1:0] tpl;
     gy_clid_t            clid;
     gy_clid_t            orig_clid;
+    gy_len_t             len;
     logic                admitted;
     logic                was_full;
     gy_cyc_t             oldest;
@@ -189,6 +196,46 @@ module gy_txsched_arm
 
   assign s1_hot = session_hot[s1_arm_q.session[SESS_IDX_W-1:0]];
 
+  // ---- Cycle 1: SND.NXT with the session's own frames ------------------------------
+  // session_hot lags the commit broadcast by several cycles. SND.NXT is taken
+  // from the port's recent commits where session_hot does not show them yet,
+  // and a frame of the session already granted adds its length. A session
+  // message in flight always commits. An order in flight may still abort,
+  // so both fits are formed and cycle 2 picks one from its decision.
+
+  gy_port_t s1_port;
+  logic     s1_port_ok;
+  gy_seq_t  s1_snd_nxt;
+  gy_len_t  s1_msg_extra;
+  logic     s1_order_flight;
+  gy_len_t  s1_extra;
+  logic     s1_order_commit;
+
+  order_slot_t [PORTS-1:0] flight_q;
+  logic        [PORTS-1:0] flight_valid_q;
+  logic        [PORTS-1:0] order_decided;
+
+  assign arm_fwd_session = s1_arm_q.session;
+  assign s1_port         = s1_hot.port;
+  assign s1_port_ok      = port_in_range(s1_port);
+
+  always_comb begin
+    s1_snd_nxt      = s1_hot.snd_nxt;
+    s1_msg_extra    = '0;
+    s1_order_flight = 1'b0;
+    s1_extra        = '0;
+    s1_order_commit = 1'b0;
+    if (s1_port_ok) begin
+      if (fwd_arm_hit[s1_port]) begin
+        s1_snd_nxt = fwd_arm_snd_nxt[s1_port];
+      end
+      s1_msg_extra    = fwd_arm_flight_len[s1_port];
+      s1_order_flight = flight_valid_q[s1_port] && (flight_q[s1_port].session == s1_arm_q.session);
+      s1_extra        = s1_order_flight ? flight_q[s1_port].len : s1_msg_extra;
+      s1_order_commit = order_decided[s1_port] && txspec_commit[s1_port].commit;
+    end
+  end
+
   // ---- Cycle 2: checks, order-table response and decision --------------------------
 
   logic     s2_valid_q;
@@ -196,7 +243,13 @@ module gy_txsched_arm
   gy_port_t s2_port_q;
   logic     s2_session_ok_q;
   logic     s2_tpl_ok_q;
-  logic     s2_fit_q;
+  gy_len_t  s2_len_q;
+  logic     s2_fit_plain_q;
+  logic     s2_fit_more_q;
+  logic     s2_more_sure_q;
+  logic     s2_order_flight_q;
+  logic     s2_order_commit_q;
+  logic     s2_fit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,12 +269,27 @@ module gy_txsched_arm
           s1_hot.port
       ) && s1_hot.arm_ok;
       s2_tpl_ok_q <= s1_tpl_ok_q;
-      s2_fit_q <= gy_fits_limit(s1_hot.send_limit, s1_hot.snd_nxt, s1_len_q);
+      s2_len_q <= s1_len_q;
+      s2_fit_plain_q <= gy_fits_limit(s1_hot.send_limit, s1_snd_nxt, s1_len_q);
+      s2_fit_more_q <= gy_fits_limit(s1_hot.send_limit, s1_snd_nxt, s1_len_q + s1_extra);
+      s2_more_sure_q <= !s1_order_flight && (s1_msg_extra != '0);
+      s2_order_flight_q <= s1_order_flight;
+      s2_order_commit_q <= s1_order_flight && s1_order_commit;
     end
   end
 
+  // An order in flight at cycle 1 counts once its commit is broadcast in
+  // cycle 1 or 2. Still undecided in cycle 2, it refuses the arm UNDECIDED.
+  logic s2_order_commit_now;
+
+  assign s2_order_commit_now = port_in_range(s2_port_q) && order_decided[s2_port_q]
+                            && txspec_commit[s2_port_q].commit
+                            && (txspec_commit[s2_port_q].session == s2_arm_q.session);
+  assign s2_fit = (s2_more_sure_q
+                   || (s2_order_flight_q && (s2_order_commit_q || s2_order_commit_now)))
+                ? s2_fit_more_q : s2_fit_plain_q;
+
   // Orders decided in this cycle no longer count as undecided
-  logic [PORTS-1:0] order_decided;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -266,7 +334,7 @@ module gy_txsched_arm
       s2_cause = GY_REFUSE_PORT_BUSY;
     end else if (s2_undecided) begin
       s2_cause = GY_REFUSE_UNDECIDED;
-    end else if (!s2_fit_q) begin
+    end else if (!s2_fit) begin
       s2_cause = GY_REFUSE_SEND_LIMIT;
     end else if (throttle_arm_fail) begin
       s2_cause = GY_REFUSE_THROTTLE;
@@ -319,9 +387,7 @@ module gy_txsched_arm
   // ---- Waiting and flying orders per port ------------------------------------------------
 
   order_slot_t [PORTS-1:0] wait_q;
-  logic        [PORTS-1:0] flight_valid_q;
   logic        [PORTS-1:0] flight_start_q;
-  order_slot_t [PORTS-1:0] flight_q;
 
   order_slot_t             accept_slot;
 
@@ -330,6 +396,7 @@ module gy_txsched_arm
     accept_slot.tpl       = s2_arm_q.tpl;
     accept_slot.clid      = s2_arm_q.clid;
     accept_slot.orig_clid = s2_arm_q.orig_clid;
+    accept_slot.len       = s2_len_q;
     accept_slot.admitted  = throttle_arm_admitted;
     accept_slot.was_full  = throttle_arm_was_full;
     accept_slot.oldest    = throttle_arm_oldest;

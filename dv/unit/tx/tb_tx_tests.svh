@@ -1034,6 +1034,158 @@ task automatic test_reset_traffic();
   end
 endtask
 
+// ---- Send limit at arm with the session's own frames --------------------------------------
+// Each second order B is armed so that its cycle 2 falls d cycles after the
+// decision of order A on the same session, while session_hot still lags
+// the commit. The send limit leaves room for A plus 40 bytes, so B (41
+// bytes) must be refused SEND_LIMIT exactly when A committed, and accepted
+// and sent when A aborted or when the limit leaves room for both.
+
+// Arms order A, aborted or not, and returns its arm and decision cycles
+task automatic arm_first(input order_t o, input bit abort, output longint a, output longint at);
+  int ci;
+  arm(o.session, o.tpl, o.clid, o.orig, a);
+  if (abort) begin
+    go(o.session, 1'b1);
+  end else begin
+    late_and_go(o.session, o.price, o.qty);
+  end
+  at = -1;
+  for (int i = 0; i < 60 && at < 0; i++) begin
+    ci = find_commit(port_of(o.session), o.session, a);
+    if (ci >= 0) begin
+      at = commits[port_of(o.session)][ci].at;
+    end else begin
+      @(negedge clk);
+    end
+  end
+  if (at < 0) begin
+    fail($sformatf("order armed at %0d never decided", a));
+  end
+endtask
+
+// Waits until the stand-in session shows every commit and the port is idle
+task automatic settle_session(input int s);
+  idle(SessionLatency + 30);
+endtask
+
+task automatic second_arm(input int d, input bit abort, input int room, input int expect_cause);
+  order_t         first;
+  order_t         second;
+  longint         a;
+  longint         decided;
+  longint         offset;
+  longint         b;
+  longint         s_at;
+  bit             lane4;
+  int             mark;
+  int             cause;
+  settle_session(0);
+  hot[0].send_limit = hot[0].snd_nxt + 32'(room);
+  first = new_order(0, 0, 64'hF1F1_0000 + 64'(d + 16) + (abort ? 64'h100 : 64'h0)
+                    + 64'(room << 12));
+  // Calibration: the decision of an order on an idle port falls a fixed
+  // number of cycles after its arm
+  arm_first(first, abort, a, decided);
+  offset = decided - a;
+  settle_session(0);
+  hot[0].send_limit = hot[0].snd_nxt + 32'(room);
+  first      = new_order(0, 0, first.clid + 64'h1_0000_0000);
+  second     = new_order(0, 0, first.clid + 64'h2_0000_0000);
+  second.seq = abort ? first.seq : first.seq + 32'd41;
+  second.vseq = abort ? first.vseq : first.vseq + 1;
+  mark       = start_count[0];
+  arm(first.session, first.tpl, first.clid, first.orig, a);
+  if (abort) begin
+    go(first.session, 1'b1);
+  end else begin
+    late_and_go(first.session, first.price, first.qty);
+  end
+  wait_cycle(a + offset + d - 2);
+  arm(second.session, second.tpl, second.clid, second.orig, b);
+  idle(3);
+  cause = took(b + 2) ? 0 : find_refusal(b + 3);
+  if (cyc <= a + offset) begin
+    wait_cycle(a + offset + 1);
+  end
+  if (find_commit(0, 0, a) < 0 || commits[0][find_commit(0, 0, a)].at != a + offset) begin
+    fail($sformatf("d %0d: first order not decided in cycle %0d", d, a + offset));
+  end
+  if (cause != expect_cause) begin
+    fail($sformatf(
+         "d %0d abort %0d room %0d: second arm cause %0d, expected %0d",
+         d,
+         abort,
+         room,
+         cause,
+         expect_cause
+         ));
+  end
+  if (cause == 0) begin
+    late_and_go(second.session, second.price, second.qty);
+    wait_start(0, mark + 1, 60, s_at, lane4);
+    check_order(second, s_at, lane4, GY_OSTAT_SENT);
+  end
+endtask
+
+task automatic test_arm_send_limit();
+  // Committed first order: refused at arm from the decision cycle on
+  for (int d = -2; d <= 14; d++) begin
+    second_arm(d, 1'b0, 81, (d < 0) ? int'(GY_REFUSE_UNDECIDED) : int'(GY_REFUSE_SEND_LIMIT));
+  end
+  // Aborted first order: nothing committed, the second one fits
+  for (int d = 0; d <= 3; d++) begin
+    second_arm(d, 1'b1, 81, 0);
+  end
+  // Room for both
+  for (int d = 0; d <= 3; d++) begin
+    second_arm(d, 1'b0, 82, 0);
+  end
+
+  // A heartbeat in flight at arm commits 3 bytes before the order can
+  for (int j = 0; j <= 9; j++) begin
+    for (int room = 43; room <= 44; room++) begin
+      order_t o;
+      longint g;
+      longint b;
+      int     seen;
+      int     cause;
+      longint s_at;
+      bit     lane4;
+      int     mark;
+      settle_session(0);
+      hot[0].send_limit = hot[0].snd_nxt + 32'(room);
+      o      = new_order(0, 0, 64'hF2F2_0000 + 64'(j * 2 + room));
+      o.seq  = o.seq + 32'd3;
+      seen   = grant_at[0].size();
+      mark   = start_count[0];
+      request_msg(0, GY_TXK_HEARTBEAT);
+      for (int i = 0; i < 40 && grant_at[0].size() == seen; i++) begin
+        @(negedge clk);
+      end
+      if (grant_at[0].size() == seen || grant_log[0][seen].kind != GY_TXK_HEARTBEAT) begin
+        fail("heartbeat not granted");
+        return;
+      end
+      g = grant_at[0][seen];
+      wait_cycle(g + 1 + j);
+      arm(o.session, o.tpl, o.clid, o.orig, b);
+      idle(3);
+      cause = took(b + 2) ? 0 : find_refusal(b + 3);
+      if (cause != ((room == 43) ? int'(GY_REFUSE_SEND_LIMIT) : 0)) begin
+        fail($sformatf("heartbeat granted %0d, arm %0d room %0d: cause %0d", g, b, room, cause));
+      end
+      if (cause == 0) begin
+        late_and_go(o.session, o.price, o.qty);
+        wait_start(0, mark + 1, 60, s_at, lane4);
+        check_order(o, s_at, lane4, GY_OSTAT_SENT);
+      end
+    end
+  end
+  settle_session(0);
+  hot[0].send_limit = hot[0].snd_nxt + 32'd4064;
+endtask
+
 // ---- Dispatch ----------------------------------------------------------------------------------------
 
 task automatic run_test(input string name);
@@ -1056,6 +1208,7 @@ task automatic run_test(input string name);
     "tx_ord_start_fields":  test_ord_start_fields();
     "tx_back_to_back":      test_back_to_back();
     "tx_reset_traffic":     test_reset_traffic();
+    "tx_arm_send_limit":    test_arm_send_limit();
     default:                fail("unknown test");
   endcase
 endtask
