@@ -37,6 +37,9 @@ module gy_rtx
     input  logic [PORTS-1:0][ 4:0] txspec_rtx_rd_addr,
     output logic [PORTS-1:0][63:0] rtx_txspec_rd_data,
 
+    // ---- Header template writes ------------------------------------------------
+    input gy_tpl_wr_t csr_tpl_wr,
+
     output logic rtx_init_done
 );
 
@@ -51,6 +54,27 @@ module gy_rtx
       rtx_init_done <= 1'b1;
     end
   end
+
+  // ---- VLAN tag per session ----------------------------------------------------
+  // Snooped from header template word 3, the same write the assemblers take.
+  // A tagged frame carries four header bytes more, so its segments are cut
+  // shorter to keep every retransmission within 256 bytes with its FCS.
+  localparam int unsigned TplVlanWord = 3;
+  localparam int unsigned TplVlanBit = 31;
+
+  logic [SESSIONS-1:0] tagged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tagged_q <= '0;
+    end else if (csr_tpl_wr.valid && (32'(csr_tpl_wr.word) == TplVlanWord)
+                 && (32'(csr_tpl_wr.session) < SESSIONS)) begin
+      tagged_q[csr_tpl_wr.session[SESS_IDX_W-1:0]] <= csr_tpl_wr.data[TplVlanBit];
+    end
+  end
+
+  logic unused_tpl;
+  assign unused_tpl = ^{csr_tpl_wr.data[TplVlanBit-1:0]};
 
   // ---- Command routing -------------------------------------------------------
   logic     [PORTS-1:0] cmd_full;
@@ -137,6 +161,7 @@ module gy_rtx
         .session_hot        (session_hot),
         .session_rtx_free   (session_rtx_free),
         .stage_session      (stage_session[p]),
+        .stage_tagged       (tagged_q[stage_session[p][SESS_IDX_W-1:0]]),
         .stage_busy         (stage_busy[p]),
         .stage_arb_req      (stage_arb_req[p]),
         .stage_arb_addr     (stage_arb_addr[p]),

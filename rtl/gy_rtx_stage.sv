@@ -24,6 +24,7 @@ module gy_rtx_stage
     input  gy_sess_hot_t [SESSIONS-1:0] session_hot,
     input  gy_rtx_free_t                session_rtx_free,
     output gy_sess_t                    stage_session,
+    input  logic                        stage_tagged,
     input  logic                        stage_busy,
 
     // ---- RAM arbiter -----------------------------------------------------------
@@ -42,9 +43,6 @@ module gy_rtx_stage
     output logic                 stage_held
 );
 
-  // The VLAN tag of a session is not visible here, so every retransmitted
-  // segment is cut to the tagged limit.
-  localparam int unsigned SEG_MAX = GY_RTX_PAY_TAGGED;
   localparam int unsigned BEATS = (GY_RTX_PAY_UNTAGGED + 7) / 8;
   localparam int unsigned CHUNK_BEATS = WORD_BYTES / 8;
   localparam int unsigned LEN_W = 8;
@@ -101,6 +99,7 @@ module gy_rtx_stage
   gy_seq_t                       una_q;
   gy_seq_t                       nxt_q;
   logic                          open_q;
+  logic                          tagged_q;
   gy_seq_t                       start_q;
   gy_seq_t                       limit_q;
   gy_seq_t                       rem_q;
@@ -119,6 +118,7 @@ module gy_rtx_stage
   gy_sess_hot_t                  hot;
   logic                          rtx_commit;
   logic                          load_go;
+  logic         [     LEN_W-1:0] seg_max;
   logic         [     LEN_W-1:0] size_len;
   logic         [       LEN_W:0] size_span;
   logic         [SESS_IDX_W-1:0] session_idx;
@@ -131,7 +131,8 @@ module gy_rtx_stage
   assign cmd_pop       = (state_q == ST_IDLE) && !cmd_empty;
 
   // Segment length and the number of ring words it touches
-  assign size_len      = (rem_q > gy_seq_t'(SEG_MAX)) ? LEN_W'(SEG_MAX) : rem_q[LEN_W-1:0];
+  assign seg_max       = tagged_q ? LEN_W'(GY_RTX_PAY_TAGGED) : LEN_W'(GY_RTX_PAY_UNTAGGED);
+  assign size_len      = (rem_q > gy_seq_t'(seg_max)) ? seg_max : rem_q[LEN_W-1:0];
   assign size_span     = (LEN_W + 1)'(start_q[OFF_W-1:0]) + (LEN_W + 1)'(size_len) - 1'b1;
 
   always_comb begin
@@ -224,12 +225,14 @@ module gy_rtx_stage
   // cuts one segment from it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      una_q  <= '0;
-      nxt_q  <= '0;
-      open_q <= 1'b0;
+      una_q    <= '0;
+      nxt_q    <= '0;
+      open_q   <= 1'b0;
+      tagged_q <= 1'b0;
     end else if (load_go) begin
       una_q <= hot.snd_una;
       nxt_q <= hot.snd_nxt;
+      tagged_q <= stage_tagged;
       open_q <= (hot.tcp_state == GY_TCP_ESTABLISHED) || (hot.tcp_state == GY_TCP_FIN_WAIT_1)
               || (hot.tcp_state == GY_TCP_CLOSING) || (hot.tcp_state == GY_TCP_CLOSE_WAIT)
               || (hot.tcp_state == GY_TCP_LAST_ACK);

@@ -464,6 +464,7 @@ module gy_toe
     .txsched_rtx_discard   (txsched_rtx_discard),
     .txspec_rtx_rd_addr    (txspec_rtx_rd_addr),
     .rtx_txspec_rd_data    (rtx_txspec_rd_data),
+    .csr_tpl_wr            (csr_tpl_wr),
     .rtx_init_done         (rtx_init_done)
   );
 

@@ -27,7 +27,8 @@ module gy_rtx_chk
     input logic           [   PORTS-1:0][        1:0] merge_queue_push,
     input logic           [   PORTS-1:0]              stage_held,
     input logic           [   PORTS-1:0]              merge_arb_refill,
-    input logic           [   PORTS-1:0]              arb_merge_grant
+    input logic           [   PORTS-1:0]              arb_merge_grant,
+    input logic           [SESSIONS-1:0]              tagged_q
 );
 
   // ---- Start-up --------------------------------------------------------------
@@ -133,9 +134,81 @@ module gy_rtx_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       !(txsched_rtx_grant[p] && txsched_rtx_discard[p]));
 
+    // Largest payload that keeps the frame within 256 bytes with its FCS
+    gy_len_t stage_max;
+
+    assign stage_max = tagged_q[stage.session[SESS_IDX_W-1:0]] ? gy_len_t'(GY_RTX_PAY_TAGGED)
+                                                              : gy_len_t'(GY_RTX_PAY_UNTAGGED);
+
     a_stage_len :
     assert property (@(posedge clk) disable iff (!rst_n)
-      stage.valid |-> ((stage.len != '0) && (stage.len <= gy_len_t'(GY_RTX_PAY_TAGGED))));
+      stage.valid |-> ((stage.len != '0) && (stage.len <= stage_max)));
+
+    // ---- Committed frames owed to the ring -----------------------------------
+    // Every committed new-data frame of the port queues its session, sequence
+    // and length, and every append run must match the oldest entry. An
+    // aborted frame queues nothing, so any byte of it that reached the store
+    // fails here.
+    localparam int unsigned OwedDepth = 8;
+
+    typedef struct packed {
+      gy_sess_t session;
+      gy_seq_t  seq;
+      gy_len_t  len;
+    } owed_t;
+
+    owed_t                           owed_q      [OwedDepth];
+    logic    [$clog2(OwedDepth)-1:0] owed_head_q;
+    logic    [$clog2(OwedDepth)-1:0] owed_tail_q;
+    logic    [  $clog2(OwedDepth):0] owed_count_q;
+    logic    [                 11:0] run_bytes_q;
+    logic                            owed_push;
+    logic                            owed_pop;
+    owed_t                           owed_head;
+    gy_tx_commit_t                   commit;
+
+    assign commit    = txspec_commit[p];
+    assign owed_push = commit.valid && commit.commit && (commit.len != '0)
+                    && ((commit.kind == GY_TXK_ORDER) || (commit.kind == GY_TXK_LOGIN)
+                        || (commit.kind == GY_TXK_LOGOUT) || (commit.kind == GY_TXK_HEARTBEAT));
+    assign owed_pop  = beat.valid && beat.last;
+    assign owed_head = owed_q[owed_head_q];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_head_q  <= '0;
+        owed_tail_q  <= '0;
+        owed_count_q <= '0;
+        run_bytes_q  <= '0;
+      end else begin
+        if (owed_push) begin
+          owed_q[owed_tail_q] <= '{session: commit.session, seq: commit.seq, len: commit.len};
+          owed_tail_q         <= owed_tail_q + 1'b1;
+        end
+        if (owed_pop) begin
+          owed_head_q <= owed_head_q + 1'b1;
+        end
+        owed_count_q <= owed_count_q + ($clog2(OwedDepth) + 1)'(owed_push)
+                      - ($clog2(OwedDepth) + 1)'(owed_pop);
+        if (beat.valid) begin
+          run_bytes_q <= beat.last ? '0 : ((beat.first ? 12'd0 : run_bytes_q) + 12'(beat.bytes));
+        end
+      end
+    end
+
+    a_owed_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owed_push |-> (32'(owed_count_q) < OwedDepth));
+
+    a_append_committed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (beat.valid && beat.first) |-> ((owed_count_q != '0) && (owed_head.session == beat.session)
+                                      && (owed_head.seq == beat.seq)));
+
+    a_append_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (beat.valid && beat.last) |-> ((owed_count_q != '0) && (((beat.first ? 12'd0 : run_bytes_q)
+                                     + 12'(beat.bytes)) == 12'(owed_head.len))));
 
     a_rtx_commit_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,7 +218,7 @@ module gy_rtx_chk
     assert property (@(posedge clk) disable iff (!rst_n) stage_held[p] |-> !stage.valid);
 
     logic unused_port;
-    assign unused_port = ^{beat.data, beat_hot, stage};
+    assign unused_port = ^{beat.data, beat_hot, stage, commit};
   end : g_port
 
   logic unused_chk;

@@ -9,7 +9,6 @@ module tb_gy_rtx;
 
   localparam int unsigned PORTS = SMALL ? GY_SMALL_PORTS : GY_LARGE_PORTS;
   localparam int unsigned SESSIONS = SMALL ? GY_SMALL_SESSIONS : GY_LARGE_SESSIONS;
-  localparam int unsigned SEG_MAX = GY_RTX_PAY_TAGGED;
   localparam int unsigned BEATS = 25;
 
   // ---- DUT -------------------------------------------------------------------
@@ -27,6 +26,7 @@ module tb_gy_rtx;
   logic           [   PORTS-1:0][ 4:0] rd_addr;
   logic           [   PORTS-1:0][63:0] rd_data;
   logic                                init_done;
+  gy_tpl_wr_t                          tpl_wr;
 
   gy_rtx #(
       .PORTS   (PORTS),
@@ -45,6 +45,7 @@ module tb_gy_rtx;
       .txsched_rtx_discard  (discard),
       .txspec_rtx_rd_addr   (rd_addr),
       .rtx_txspec_rd_data   (rd_data),
+      .csr_tpl_wr           (tpl_wr),
       .rtx_init_done        (init_done)
   );
 
@@ -111,6 +112,26 @@ module tb_gy_rtx;
       @(posedge clk);
       #1;
     end
+  endtask
+
+  // VLAN tag of each session, as written to header template word 3. A
+  // retransmitted frame is at most 256 bytes with its FCS, so a segment
+  // carries at most 256 - 4 - 54 bytes untagged and 4 fewer tagged.
+  bit vlan_tag[SESSIONS];
+
+  function automatic int seg_max(int s);
+    return 256 - 4 - 54 - (vlan_tag[s] ? 4 : 0);
+  endfunction
+
+  task automatic set_tag(int s, bit tag);
+    tpl_wr         = '0;
+    tpl_wr.valid   = 1'b1;
+    tpl_wr.session = gy_sess_t'(s);
+    tpl_wr.word    = 4'd3;
+    tpl_wr.data    = {tag, 15'd0, 16'h2000 + 16'(s)};
+    vlan_tag[s]    = tag;
+    tick();
+    tpl_wr = '0;
   endtask
 
   task automatic set_session(int s, int p, gy_seq_t iss);
@@ -295,7 +316,7 @@ module tb_gy_rtx;
         stop - at
     ) > 0) begin
       int len;
-      len = ((stop - at) > SEG_MAX) ? SEG_MAX : int'(stop - at);
+      len = ((stop - at) > gy_seq_t'(seg_max(s))) ? seg_max(s) : int'(stop - at);
       wait_stage(p, 200, seen);
       if (int'(($time - since) / 10) > int'(stage_gap_max)) begin
         stage_gap_max = int'(($time - since) / 10);
@@ -322,14 +343,20 @@ module tb_gy_rtx;
     grant   = '0;
     discard = '0;
     rd_addr = '0;
+    tpl_wr  = '0;
     for (int s = 0; s < SESSIONS; s++) begin
-      hot[s] = '0;
+      hot[s]    = '0;
+      vlan_tag[s] = 1'b0;
     end
     tick(3);
     rst_n = 1'b1;
     tick();
     if (!init_done) begin
       tick();
+    end
+    // Sessions 2, 3, 6, 7 and so on are tagged
+    for (int s = 0; s < SESSIONS; s++) begin
+      set_tag(s, s[1]);
     end
   endtask
 
@@ -410,7 +437,7 @@ module tb_gy_rtx;
     expect_segments(0, 4, iss + 32'd123, iss + 32'd400);
   endtask
 
-  // [start, stop) cut into 194, 194 and 112 bytes
+  // [start, stop) cut into 198, 198 and 104 bytes for untagged session 5
   task automatic test_resegment();
     gy_seq_t iss;
     iss = 32'd20_000;
@@ -423,7 +450,8 @@ module tb_gy_rtx;
     expect_segments(0, 5, iss + 32'd7, iss + 32'd507);
   endtask
 
-  // Staged [1000,1194) goes stale: SND.UNA moves to 1100, then to 1198
+  // Staged [1000,1194) of tagged session 6 goes stale: SND.UNA moves to
+  // 1100, then to 1198
   task automatic test_stale();
     bit seen;
     set_session(6, 0, 32'd1000);
@@ -432,7 +460,7 @@ module tb_gy_rtx;
     tick(10);
     do_cmd(6, 32'd1000, 32'd1198);
     wait_stage(0, 100, seen);
-    check_stage(0, 6, 32'd1000, SEG_MAX);
+    check_stage(0, 6, 32'd1000, seg_max(6));
     do_free(6, 32'd1100);
     tick(2);
     do_free(6, 32'd1198);
@@ -466,6 +494,32 @@ module tb_gy_rtx;
     check_stage(0, 6, 32'd1250, 80);
     pulse_grant(0);
     rtx_commit(0, 6, 1'b1);
+  endtask
+
+  // Full segments are cut at the largest payload of a 256-byte frame, 198
+  // bytes untagged and 194 tagged, and a tag written between two commands
+  // takes effect at the next one
+  task automatic test_cut(bit tag);
+    gy_seq_t iss;
+    int      s;
+    int      p;
+    s   = 4;
+    p   = 0;
+    iss = 32'hFFFF_FF70;
+    set_tag(s, tag);
+    set_session(s, p, iss);
+    for (int i = 0; i < 4; i++) begin
+      do_append(p, s, 230);
+    end
+    tick(10);
+    if (54 + (vlan_tag[s] ? 4 : 0) + seg_max(s) + 4 != 256) begin
+      fail("segment bound is not the 256-byte frame");
+    end
+    do_cmd(s, iss + 32'd3, iss + 32'd603);
+    expect_segments(p, s, iss + 32'd3, iss + 32'd603);
+    set_tag(s, !tag);
+    do_cmd(s, iss + 32'd11, iss + 32'd920);
+    expect_segments(p, s, iss + 32'd11, iss + 32'd920);
   endtask
 
   // An aborted retransmission is staged again, a committed one is not
@@ -707,7 +761,7 @@ module tb_gy_rtx;
     end
   endtask
 
-  task automatic pulse_commit(int p, int s);
+  task automatic pulse_commit(int p, int s, int len);
     while (commit_busy[p]) begin
       tick();
     end
@@ -717,6 +771,8 @@ module tb_gy_rtx;
     commit[p].commit  = 1'b1;
     commit[p].session = gy_sess_t'(s);
     commit[p].kind    = GY_TXK_HEARTBEAT;
+    commit[p].seq     = hot[s].snd_nxt;
+    commit[p].len     = gy_len_t'(len);
     tick();
     commit[p]      = '0;
     commit_busy[p] = 1'b0;
@@ -729,8 +785,10 @@ module tb_gy_rtx;
       // Bring the three short sessions to word offset 30
       for (int k = 1; k <= 3; k++) begin
         if (hot[base+k].snd_nxt[4:0] != 5'd30) begin
-          pulse_commit(p, base + k);
-          stream_beats(p, base + k, int'(5'(5'd30 - hot[base+k].snd_nxt[4:0])) + 32);
+          int len;
+          len = int'(5'(5'd30 - hot[base+k].snd_nxt[4:0])) + 32;
+          pulse_commit(p, base + k, len);
+          stream_beats(p, base + k, len);
           append[p] = '0;
         end
         if (hot[base+k].snd_nxt - hot[base+k].snd_una > 3000) begin
@@ -741,7 +799,7 @@ module tb_gy_rtx;
         hot[base].snd_una = hot[base].snd_nxt - 32'd500;
       end
       tick(30);
-      pulse_commit(p, base);
+      pulse_commit(p, base, 230);
       fork
         begin
           stream_beats(p, base, 230);
@@ -752,11 +810,11 @@ module tb_gy_rtx;
         end
         begin
           tick(6);
-          pulse_commit(p, base + 1);
+          pulse_commit(p, base + 1, 3);
           tick(9);
-          pulse_commit(p, base + 2);
+          pulse_commit(p, base + 2, 3);
           tick(9);
-          pulse_commit(p, base + 3);
+          pulse_commit(p, base + 3, 3);
         end
       join
     end
@@ -822,6 +880,8 @@ module tb_gy_rtx;
       "rate":         test_rate();
       "burst":        test_burst();
       "jobs":         test_jobs();
+      "cut_untagged": test_cut(1'b0);
+      "cut_tagged":   test_cut(1'b1);
       default:        fail("unknown test");
     endcase
     tick(5);
