@@ -184,6 +184,52 @@ module gy_txspec_chk
   a_push_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) asm_app_push |-> open_q);
 
+  // ---- Send window of new data ----------------------------------------------------------
+  // A committed segment carrying new data lies in [SND.UNA, send limit], and
+  // the send limit is SND.UNA + min(cwnd, SND.WND, 4064). A session message
+  // is held to the state of the cycle before its grant, an order to that of
+  // the cycle before its decision, two cycles before its commit broadcast.
+
+  localparam int unsigned IdxW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+
+  gy_sess_hot_t [SESSIONS-1:0] hot_prev_q;
+  gy_sess_hot_t [SESSIONS-1:0] hot_prev2_q;
+  gy_seq_t                     grant_una_q;
+  gy_seq_t                     grant_limit_q;
+
+  always_ff @(posedge clk) begin
+    hot_prev_q  <= session_hot;
+    hot_prev2_q <= hot_prev_q;
+    if (txsched_txspec_grant.valid) begin
+      grant_una_q   <= hot_prev_q[txsched_txspec_grant.session[IdxW-1:0]].snd_una;
+      grant_limit_q <= hot_prev_q[txsched_txspec_grant.session[IdxW-1:0]].send_limit;
+    end
+  end
+
+  logic         new_data;
+  gy_sess_hot_t order_hot;
+  gy_seq_t      window_una;
+  gy_seq_t      window_limit;
+  gy_seq_t      segment_end;
+
+  assign new_data     = txspec_commit.valid && txspec_commit.commit
+                     && gy_txk_new_data(txspec_commit.kind) && (txspec_commit.len != '0);
+  assign order_hot    = hot_prev2_q[txspec_commit.session[IdxW-1:0]];
+  assign window_una   = (txspec_commit.kind == GY_TXK_ORDER) ? order_hot.snd_una : grant_una_q;
+  assign window_limit = (txspec_commit.kind == GY_TXK_ORDER) ? order_hot.send_limit
+                                                            : grant_limit_q;
+  assign segment_end  = txspec_commit.seq + gy_seq_t'(txspec_commit.len);
+
+  a_new_data_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    new_data |-> ($signed(txspec_commit.seq - window_una) >= 0)
+                 && ($signed(window_limit - segment_end) >= 0));
+
+  logic unused_window;
+  assign unused_window = ^{order_hot.tcp_state, order_hot.ven_state, order_hot.port,
+                           order_hot.arm_ok, order_hot.snd_nxt, order_hot.out_vseq,
+                           order_hot.in_vseq};
+
 endmodule
 
 `ifndef SYNTHESIS
