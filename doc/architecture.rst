@@ -446,7 +446,8 @@ An arm passes the stages below. Cycle 0 is the cycle of the handshake, and
    ====== ====================================================================
    0      Handshake, port of the session looked up and reserved
    1      Arm registered, template checks, order-table key reads issued,
-          throttle state read, session_hot read
+          throttle state read, session_hot and own commits read, both
+          send-limit fits formed
    2      Order-table answer, throttle compare, cause chosen. An accepted arm
           takes its way and throttle slot, fills the port's wait slot and sets
           the session's undecided flag
@@ -462,8 +463,18 @@ type is new order, cancel or replace, its length lies between that of its type
 and 230 bytes, and its words up to that length were written in ascending order
 after word 0. PORT_BUSY is raised by a waiting order or an order granted on the
 port in the previous cycle. SEND_LIMIT compares SND.NXT plus the template
-length with the send limit. A commit broadcast in cycle 2 already clears the
-undecided flag. The way and the throttle slot are taken only by an accepted
+length with the send limit of cycle 1. session_hot shows a commit about
+eight cycles after its broadcast, so SND.NXT is taken from a four-entry
+table per port (gy_txsched_fwd) that holds the end sequence of each commit
+that moves SND.NXT until session_hot has caught up. The same unit keeps the
+frame in flight on its port from grant to commit, and a login, logout,
+heartbeat or FIN of the arm's session adds its length, because it always
+commits. An order of the session in flight in cycle 1 may still abort, so
+cycle 1 forms the fit without it and the fit with its template length, and
+cycle 2 takes the second when that order's commit has been broadcast in
+cycle 1 or 2. An order still undecided in cycle 2 refuses the arm
+UNDECIDED. A commit broadcast in cycle 2 already clears the undecided
+flag. The way and the throttle slot are taken only by an accepted
 arm, and the port reservation of a refused arm ends after cycle 2.
 
 Late fields and go or abort are registered for one cycle and sent to the port
@@ -810,7 +821,7 @@ queued four deep at the session's port and served by the port's staging
 sequencer one segment at a time. The sequencer waits while its port has words
 queued or the session has an append or commit in progress. It then clips the
 range to [max(resume point, SND.UNA), min(stop, SND.NXT)], cuts a segment of at
-most 194 bytes, reads its ring words, aligns them into a 25-beat staging buffer
+most 198 bytes untagged or 194 bytes tagged, reads its ring words, aligns them into a 25-beat staging buffer
 of flops and forms the ones-complement payload sum. The segment is offered on
 ``rtx_txsched_stage``.
 
@@ -882,6 +893,22 @@ lost-order sweep visits every set for one session, one set every two cycles,
 and frees with a LOST event each entry of the session whose outbound sequence
 is at or above the venue's figure. A new request for the session under way
 restarts the sweep.
+
+The record rate of the wire is highest with 1,460-byte segments of the
+shortest message at the minimum receive gap of 5 bytes. Such a frame takes
+8 + 1,518 + 5 bytes, rounded up to a lane-4 start, which is 1,532 bytes or
+191.5 cycles, and carries 1,460 / 12 = 121.7 REJECT records, 0.635 per
+cycle. ACK records give 91.3 per frame (0.477 per cycle) and FILL records
+41.7 (0.218). A replace order frame is at least 54 + 31 + 4 = 89 bytes, and
+with the preamble and the 12-byte average gap it takes 109 bytes or 13.6
+cycles, so one port sends at most 0.073 replace orders per cycle. Each
+costs the records up to three cycles, the arm lookup that reads both key
+copies, the commit insert and the retire that follows the venue's ACK, which
+is 0.22 cycles per cycle per port. Two ports then need 1.27 + 0.44 = 1.71
+operations per cycle with REJECT records and 0.95 + 0.44 = 1.39 with ACK
+records, against one. The application FIFO of a port holds 128 records, and
+a 1,460-byte segment is accepted only with 122 of them free at its header,
+so any backlog above six records on a port refuses its next segment.
 
 7 Time, configuration and host
 ==============================

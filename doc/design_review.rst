@@ -37,8 +37,10 @@ The findings of the first review are listed in the following table.
        of the same session commits first and the order overruns the oldest
        unacknowledged bytes.
      - The send limit SND.UNA + min(cwnd, SND.WND, 4064) is checked again at
-       the go deadline, and every new-data frame must fit it at grant.
-     - ``tx_send_limit_go``
+       the go deadline, and every new-data frame must fit it at grant. The
+       arm check counts the session's own commits and frames in flight.
+     - ``tx_send_limit_go``, ``tx_arm_send_limit``, assertion
+       ``a_new_data_window`` in every test that instantiates gy_txspec
    * - DR-03
      - serious
      - Applying the go-deadline window check to every frame blocks the SYN,
@@ -88,7 +90,10 @@ The findings of the first review are listed in the following table.
        below the record and event rates of two ports.
      - The order table and session context use 1R1W RAMs or banks that
        retire one event per cycle.
-     - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``
+     - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``. Not closed
+       for the order table at two ports of 12-byte or 16-byte records with
+       back-to-back replace orders, which need 1.71 or 1.39 operations per
+       cycle (Gauley-TOE Interface Specification, section 3.5).
    * - DR-10
      - serious
      - The throttle ring is larger than 4,096 bits, so it maps to a

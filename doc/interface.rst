@@ -161,6 +161,16 @@ SET_FULL          9      No free way in the new ID's set
 
 A refused arm holds no reservation after its refusal cycle.
 
+SEND_LIMIT compares with the send limit of cycle 1 (section 3.4). The
+SND.NXT it uses counts every frame of the session committed up to cycle 2
+and every login, logout, heartbeat or FIN of the session granted before
+cycle 0, because such a frame always commits. An order of the session still
+undecided in cycle 2 refuses the arm UNDECIDED first. An arm is therefore
+refused SEND_LIMIT exactly when the session's committed and granted bytes
+plus the message length pass the send limit, and an accepted order fails its
+go deadline with ABORT_SEND_LIMIT only when the send limit fell after cycle
+1, from a peer window that closed or an RTO that collapsed cwnd.
+
 3.2 Arm to wire
 ---------------
 
@@ -227,7 +237,49 @@ The send limit of a session is SND.UNA + min(cwnd, SND.WND, 4064). The
 4,064-byte term is the 4,096-byte retransmit ring less one 32-byte RAM word,
 so the merged tail word of an append never shares a RAM word with SND.UNA.
 Every frame that carries new data (orders, login, logout, heartbeat) must
-end at or below the send limit.
+end at or below the send limit. An order is held to it at its arm (section
+3.1) and at its go deadline (section 3.3), and a session message at its
+grant.
+
+A retransmission resends bytes in [SND.UNA, SND.NXT) and ends at or below
+the send limit. It is cut at the largest payload that keeps the frame within
+256 bytes with its FCS, which is 198 bytes untagged and 194 bytes tagged.
+The tag is the one in the session's header template (word 3) when the
+segment is cut.
+
+3.5 Order-table rates
+---------------------
+
+The order table takes one operation per cycle. An operation is a venue
+record, the insert of a committed order, the retire of the original of an
+acknowledged replace or one set of a lost-order sweep. A replace arm looks
+up two IDs in its cycle 1, and no record, retire or sweep step is taken in
+that cycle. A replace order therefore takes up to three cycles from the
+venue records (arm lookup, insert and retire).
+
+The wire allows at most the rates below. Records are counted for
+1,460-byte segments of one message type at the minimum receive gap, and
+orders for back-to-back replace orders, one per order frame per port.
+
+.. table:: Worst-case order-table load
+
+   ============================== ================ ================
+   Source                         Per port         Two ports
+   ============================== ================ ================
+   REJECT records (12 bytes)      0.635 per cycle  1.27 per cycle
+   ACK records (16 bytes)         0.477 per cycle  0.95 per cycle
+   FILL records (35 bytes)        0.218 per cycle  0.44 per cycle
+   Replace orders                 0.073 per cycle  0.147 per cycle
+   Table cycles of replace orders 0.22 per cycle   0.44 per cycle
+   ============================== ================ ================
+
+With both ports at that mix the table needs 1.71 operations per cycle with
+REJECT records and 1.39 with ACK records, and takes one. The application
+FIFOs then fill. Because a 1,460-byte segment needs room for 122 of the 128
+records at its header (section 4.3), it is refused whenever more than six
+records of its port still wait, and its bytes are delivered on the venue's
+retransmission, so no record is lost. One port at the same mix needs 0.86
+operations per cycle with REJECT records and 0.70 with ACK records.
 
 4 Receive path
 ==============
@@ -609,7 +661,9 @@ session, port, ring, table set or register.
    * - Late fields or go for a session without an undecided order
      - Ignored
    * - Arm and a commit of the same session in flight
-     - The arm's send-limit check may see SND.NXT before the commit, and the order then aborts at go with ABORT_SEND_LIMIT
+     - A commit broadcast by cycle 2 counts in the SEND_LIMIT check. An order still undecided in cycle 2 refuses the arm UNDECIDED
+   * - Arm and a login, logout, heartbeat or FIN of the same session granted before it
+     - The frame's bytes count in the SEND_LIMIT check, and the order is granted after the frame commits
    * - Orders starting on both ports in one cycle
      - Port 0 reported in s + 1, port 1 in s + 2
    * - Staged retransmission and an ACK or window change before its grant

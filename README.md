@@ -69,14 +69,20 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
 - Venue session layer: login with the next expected inbound sequence, login
   accept with the venue's expected sequence and the lost-order sweep,
   heartbeats, silence timeout and logout.
-- Order-request port with arm checks in fixed cycles, late fields, go and
-  abort, a per-session throttle of exactly N messages in any W cycles, and
+- Order-request port with arm checks in fixed cycles, a send-limit check
+  that counts the session's own recent commits and frames in flight, late
+  fields, go and abort, a per-session throttle of exactly N messages in any W cycles, and
   an own-order table with events for acks, fills, rejects, cancels,
   replaces, lost orders, overfills and unknown IDs.
 - Deframer at 8 bytes per cycle with up to three message ends per beat,
   length prefixes split across segments, commit and kill of delivered bytes,
   and records released only at commit.
-- Per-session 4 KiB retransmit rings with re-segmented retransmission.
+- Per-session 4 KiB retransmit rings. Retransmissions are re-segmented to
+  the largest payload of a 256-byte frame, 198 bytes untagged and 194
+  tagged.
+- Bound checkers that hold every committed new-data segment inside the
+  send window and keep aborted frames out of the retransmit store, run by
+  every test that instantiates the units.
 - Timestamps to the byte lane with per-port, per-direction offsets.
 - AXI4-Lite registers with a shadow configuration set, counters and an
   interrupt, and AXI4-Stream host queues.
@@ -116,12 +122,10 @@ kept in the suite or a weakness found by reasoning.
 | Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
 | Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
 | MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
-| Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
 | Reconnect | No automatic reconnect with backoff. A new connection is opened by SESSION_CMD. SESSION_IN_VSEQ and SESSION_OUT_VSEQ are cleared only by reset. |
 | Fixed timers | Keepalive runs at twice the heartbeat interval, and TIME-WAIT and FIN-WAIT-2 last 1 s. No register sets them. |
 | Session event queues | Their depth rests on the event-rate bound of 0.61 events per cycle. An overflow is caught only by the bound checker. |
-| Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
-| Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
+| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
