@@ -237,8 +237,12 @@ module gy_txsched_port
   gy_seq_t                      settle_end;
   gy_seq_t                      settle_gap;
 
-  assign settle_insert = txspec_commit.valid && txspec_commit.commit
-                      && ((txspec_commit.len != '0) || txspec_commit.syn || txspec_commit.fin);
+  // A retransmission, keepalive or probe lies below SND.NXT. Inserting it
+  // would overwrite the end of an unsettled commit of the session with a
+  // lower one, and new data would then pass on a stale SND.NXT.
+  assign settle_insert = txspec_commit.valid && txspec_commit.commit && ((gy_txk_new_data(
+      txspec_commit.kind
+  ) && (txspec_commit.len != '0)) || txspec_commit.syn || txspec_commit.fin);
   assign settle_end = txspec_commit.seq + gy_seq_t'(txspec_commit.len)
                     + gy_seq_t'(txspec_commit.syn) + gy_seq_t'(txspec_commit.fin);
   assign settle_gap = settle_end_q[settle_check_q]
@@ -428,7 +432,7 @@ module gy_txsched_port
                          msg_hot.ven_state, msg_hot.port, msg_hot.arm_ok, msg_hot.snd_una,
                          msg_hot.out_vseq, msg_hot.in_vseq, rtx_last_q.valid,
                          rtx_last_q.pay_sum,
-                         txspec_commit.port, txspec_commit.kind, txspec_commit.ack_num,
+                         txspec_commit.port, txspec_commit.ack_num,
                          txspec_commit.sequenced, txspec_commit.vseq, txspec_commit.clid,
                          txspec_commit.status, txspec_commit.ts};
 
