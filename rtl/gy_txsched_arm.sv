@@ -38,10 +38,10 @@ module gy_txsched_arm
     output logic                          txsched_ordtab_arm_take,
 
     // ---- Own commits and frames in flight, per port ----------------------------
-    output gy_sess_t                      arm_fwd_session,
-    input  logic          [PORTS-1:0]     fwd_arm_hit,
-    input  gy_seq_t       [PORTS-1:0]     fwd_arm_snd_nxt,
-    input  gy_len_t       [PORTS-1:0]     fwd_arm_flight_len,
+    output gy_sess_t             arm_fwd_session,
+    input  logic     [PORTS-1:0] fwd_arm_hit,
+    input  gy_seq_t  [PORTS-1:0] fwd_arm_snd_nxt,
+    input  gy_len_t  [PORTS-1:0] fwd_arm_flight_len,
 
     // ---- Transmit path ---------------------------------------------------------
     input  gy_tx_commit_t [PORTS-1:0] txspec_commit,
@@ -203,13 +203,13 @@ module gy_txsched_arm
   // message in flight always commits. An order in flight may still abort,
   // so both fits are formed and cycle 2 picks one from its decision.
 
-  gy_port_t s1_port;
-  logic     s1_port_ok;
-  gy_seq_t  s1_snd_nxt;
-  gy_len_t  s1_msg_extra;
-  logic     s1_order_flight;
-  gy_len_t  s1_extra;
-  logic     s1_order_commit;
+  gy_port_t                s1_port;
+  logic                    s1_port_ok;
+  gy_seq_t                 s1_snd_nxt;
+  gy_len_t                 s1_msg_extra;
+  logic                    s1_order_flight;
+  gy_len_t                 s1_extra;
+  logic                    s1_order_commit;
 
   order_slot_t [PORTS-1:0] flight_q;
   logic        [PORTS-1:0] flight_valid_q;
@@ -282,9 +282,10 @@ module gy_txsched_arm
   // cycle 1 or 2. Still undecided in cycle 2, it refuses the arm UNDECIDED.
   logic s2_order_commit_now;
 
-  assign s2_order_commit_now = port_in_range(s2_port_q) && order_decided[s2_port_q]
-                            && txspec_commit[s2_port_q].commit
-                            && (txspec_commit[s2_port_q].session == s2_arm_q.session);
+  assign s2_order_commit_now = port_in_range(
+      s2_port_q
+  ) && order_decided[s2_port_q] && txspec_commit[s2_port_q].commit &&
+      (txspec_commit[s2_port_q].session == s2_arm_q.session);
   assign s2_fit = (s2_more_sure_q
                    || (s2_order_flight_q && (s2_order_commit_q || s2_order_commit_now)))
                 ? s2_fit_more_q : s2_fit_plain_q;

@@ -57,8 +57,9 @@ module gy_txsched_fwd
   logic    [ EntryW-1:0] insert_slot;
   logic    [ EntryW-1:0] victim_q;
 
-  assign moves_nxt = (gy_txk_new_data(txspec_commit.kind) && (txspec_commit.len != '0))
-                  || txspec_commit.syn || txspec_commit.fin;
+  assign moves_nxt = (gy_txk_new_data(
+      txspec_commit.kind
+  ) && (txspec_commit.len != '0)) || txspec_commit.syn || txspec_commit.fin;
   assign insert = txspec_commit.valid && txspec_commit.commit && moves_nxt;
   assign insert_end = txspec_commit.seq + gy_seq_t'(txspec_commit.len)
                     + gy_seq_t'(txspec_commit.syn) + gy_seq_t'(txspec_commit.fin);

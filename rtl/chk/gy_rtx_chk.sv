@@ -157,21 +157,21 @@ module gy_rtx_chk
       gy_len_t  len;
     } owed_t;
 
-    owed_t                           owed_q      [OwedDepth];
-    logic    [$clog2(OwedDepth)-1:0] owed_head_q;
-    logic    [$clog2(OwedDepth)-1:0] owed_tail_q;
-    logic    [  $clog2(OwedDepth):0] owed_count_q;
-    logic    [                 11:0] run_bytes_q;
-    logic                            owed_push;
-    logic                            owed_pop;
-    owed_t                           owed_head;
-    gy_tx_commit_t                   commit;
+    owed_t                                 owed_q       [OwedDepth];
+    logic          [$clog2(OwedDepth)-1:0] owed_head_q;
+    logic          [$clog2(OwedDepth)-1:0] owed_tail_q;
+    logic          [  $clog2(OwedDepth):0] owed_count_q;
+    logic          [                 11:0] run_bytes_q;
+    logic                                  owed_push;
+    logic                                  owed_pop;
+    owed_t                                 owed_head;
+    gy_tx_commit_t                         commit;
 
-    assign commit    = txspec_commit[p];
+    assign commit = txspec_commit[p];
     assign owed_push = commit.valid && commit.commit && (commit.len != '0)
                     && ((commit.kind == GY_TXK_ORDER) || (commit.kind == GY_TXK_LOGIN)
                         || (commit.kind == GY_TXK_LOGOUT) || (commit.kind == GY_TXK_HEARTBEAT));
-    assign owed_pop  = beat.valid && beat.last;
+    assign owed_pop = beat.valid && beat.last;
     assign owed_head = owed_q[owed_head_q];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -188,8 +188,11 @@ module gy_rtx_chk
         if (owed_pop) begin
           owed_head_q <= owed_head_q + 1'b1;
         end
-        owed_count_q <= owed_count_q + ($clog2(OwedDepth) + 1)'(owed_push)
-                      - ($clog2(OwedDepth) + 1)'(owed_pop);
+        owed_count_q <= owed_count_q + ($clog2(
+            OwedDepth
+        ) + 1)'(owed_push) - ($clog2(
+            OwedDepth
+        ) + 1)'(owed_pop);
         if (beat.valid) begin
           run_bytes_q <= beat.last ? '0 : ((beat.first ? 12'd0 : run_bytes_q) + 12'(beat.bytes));
         end

@@ -212,18 +212,20 @@ module gy_txspec_chk
   gy_seq_t      window_limit;
   gy_seq_t      segment_end;
 
-  assign new_data     = txspec_commit.valid && txspec_commit.commit
-                     && gy_txk_new_data(txspec_commit.kind) && (txspec_commit.len != '0);
-  assign order_hot    = hot_prev2_q[txspec_commit.session[IdxW-1:0]];
-  assign window_una   = (txspec_commit.kind == GY_TXK_ORDER) ? order_hot.snd_una : grant_una_q;
-  assign window_limit = (txspec_commit.kind == GY_TXK_ORDER) ? order_hot.send_limit
-                                                            : grant_limit_q;
-  assign segment_end  = txspec_commit.seq + gy_seq_t'(txspec_commit.len);
+  assign new_data = txspec_commit.valid && txspec_commit.commit && gy_txk_new_data(
+      txspec_commit.kind
+  ) && (txspec_commit.len != '0);
+  assign order_hot = hot_prev2_q[txspec_commit.session[IdxW-1:0]];
+  assign window_una = (txspec_commit.kind == GY_TXK_ORDER) ? order_hot.snd_una : grant_una_q;
+  assign window_limit = (txspec_commit.kind == GY_TXK_ORDER) ? order_hot.send_limit : grant_limit_q;
+  assign segment_end = txspec_commit.seq + gy_seq_t'(txspec_commit.len);
 
   a_new_data_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    new_data |-> ($signed(txspec_commit.seq - window_una) >= 0)
-                 && ($signed(window_limit - segment_end) >= 0));
+  assert property (@(posedge clk) disable iff (!rst_n) new_data |-> ($signed(
+      txspec_commit.seq - window_una
+  ) >= 0) && ($signed(
+      window_limit - segment_end
+  ) >= 0));
 
   logic unused_window;
   assign unused_window = ^{order_hot.tcp_state, order_hot.ven_state, order_hot.port,
