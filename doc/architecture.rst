@@ -466,7 +466,10 @@ port in the previous cycle. SEND_LIMIT compares SND.NXT plus the template
 length with the send limit of cycle 1. session_hot shows a commit about
 eight cycles after its broadcast, so SND.NXT is taken from a four-entry
 table per port (gy_txsched_fwd) that holds the end sequence of each commit
-that moves SND.NXT until session_hot has caught up. The same unit keeps the
+that moves SND.NXT until session_hot has caught up. A port commits at most
+one frame in eight cycles, so the table covers a session latency of up to 32
+cycles, and an entry dropped earlier can only let an arm pass to an abort at
+its go deadline. The same unit keeps the
 frame in flight on its port from grant to commit, and a login, logout,
 heartbeat or FIN of the arm's session adds its length, because it always
 commits. An order of the session in flight in cycle 1 may still abort, so
