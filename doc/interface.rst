@@ -255,7 +255,9 @@ record, the insert of a committed order, the retire of the original of an
 acknowledged replace or one set of a lost-order sweep. A replace arm looks
 up two IDs in its cycle 1, and no record, retire or sweep step is taken in
 that cycle. A replace order therefore takes up to three cycles from the
-venue records (arm lookup, insert and retire).
+venue records (arm lookup, insert and retire). The lookup is made for every
+arm with a usable template, refused or not, so the load below holds only
+while the strategy arms no more often than it sends orders.
 
 The wire allows at most the rates below. Records are counted for
 1,460-byte segments of one message type at the minimum receive gap, and
