@@ -828,9 +828,11 @@ most 198 bytes untagged or 194 bytes tagged, reads its ring words, aligns them i
 of flops and forms the ones-complement payload sum. The segment is offered on
 ``rtx_txsched_stage``.
 
-A grant holds the buffer until the frame commits, while the assembler reads it
-one beat per cycle. The commit moves the resume point to the segment end and
-the next segment is cut. A discard frees the buffer and the sequencer restages
+A grant holds the buffer while the assembler reads it one beat per cycle. The
+frame commits in step 8, before its last beats are read, so the buffer is
+held until the commit has arrived and the read address has passed the
+segment's last beat. The commit moves the resume point to the segment end,
+and the next segment is cut once the buffer is free. A discard frees the buffer and the sequencer restages
 from the larger of the segment start and the current SND.UNA. A cumulative ACK
 moves the resume point up. An empty range, a range over 4,064 bytes or a
 session in a state that sends no data ends the command.

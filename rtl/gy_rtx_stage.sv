@@ -49,7 +49,7 @@ module gy_rtx_stage
   localparam int unsigned CNT_W = 4;
   localparam int unsigned CMD_W = $bits(gy_rtx_cmd_t);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_LOAD,
     ST_PLAN,
@@ -57,7 +57,8 @@ module gy_rtx_stage
     ST_SIZE,
     ST_READ,
     ST_STAGED,
-    ST_HELD
+    ST_HELD,
+    ST_DRAIN
   } state_e;
 
   // ---- Command queue ---------------------------------------------------------
@@ -130,6 +131,16 @@ module gy_rtx_stage
   assign load_go       = (state_q == ST_LOAD) && !stage_busy;
   assign cmd_pop       = (state_q == ST_IDLE) && !cmd_empty;
 
+  // A retransmission commits in step 8 of its frame while the assembler still
+  // reads the buffer, one beat per cycle with a rising address. The buffer is
+  // kept until the address has passed the segment's last beat, because the
+  // next segment is staged into the same flops.
+  logic [CNT_W:0] seg_beats;
+  logic           read_done;
+
+  assign seg_beats = (CNT_W + 1)'((9'(seg_len_q) + 9'd7) >> 3);
+  assign read_done = ((CNT_W + 1)'(txspec_rtx_rd_addr) >= seg_beats);
+
   // Segment length and the number of ring words it touches
   assign seg_max       = tagged_q ? LEN_W'(GY_RTX_PAY_TAGGED) : LEN_W'(GY_RTX_PAY_UNTAGGED);
   assign size_len      = (rem_q > gy_seq_t'(seg_max)) ? seg_max : rem_q[LEN_W-1:0];
@@ -151,7 +162,12 @@ module gy_rtx_stage
           state_d = ST_LOAD;
         end
       end
-      ST_HELD: if (rtx_commit) state_d = ST_LOAD;
+      ST_HELD: begin
+        if (rtx_commit) begin
+          state_d = read_done ? ST_LOAD : ST_DRAIN;
+        end
+      end
+      ST_DRAIN: if (read_done) state_d = ST_LOAD;
       default: state_d = ST_IDLE;
     endcase
   end

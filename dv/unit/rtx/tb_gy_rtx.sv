@@ -276,10 +276,12 @@ module tb_gy_rtx;
     end
   endtask
 
+  // The assembler starts its reads at beat 0 a few cycles after the grant
   task automatic pulse_grant(int p);
     grant[p] = 1'b1;
     tick();
-    grant[p] = 1'b0;
+    grant[p]   = 1'b0;
+    rd_addr[p] = '0;
   endtask
 
   task automatic pulse_discard(int p);
@@ -288,7 +290,13 @@ module tb_gy_rtx;
     discard[p] = 1'b0;
   endtask
 
+  // A retransmission commits in step 8 of its frame, and the assembler keeps
+  // reading the held buffer afterwards. Here every beat is read after the
+  // commit, while the next segment may already be staging, and checked.
   task automatic rtx_commit(int p, int s, bit ok);
+    gy_rtx_stage_t st;
+    int            beats;
+    st = stage[p];
     while (commit_busy[p]) begin
       tick();
     end
@@ -301,6 +309,29 @@ module tb_gy_rtx;
     tick();
     commit[p]      = '0;
     commit_busy[p] = 1'b0;
+    beats          = (int'(st.len) + 7) / 8;
+    for (int i = 0; i <= beats; i++) begin
+      rd_addr[p] = 5'(i);
+      tick();
+      for (int b = 0; b < 8 && i < beats; b++) begin
+        int         off;
+        logic [7:0] expect_byte;
+        off = 8 * i + b;
+        expect_byte = (off < int'(st.len)) ? hist_byte(s, st.seq + gy_seq_t'(off)) : 8'h00;
+        if (rd_data[p][8*b+:8] !== expect_byte) begin
+          fail($sformatf(
+               "port %0d: byte %0d of [%0d,+%0d) read after the commit is %02x, expected %02x",
+               p,
+               off,
+               st.seq,
+               st.len,
+               rd_data[p][8*b+:8],
+               expect_byte
+               ));
+          return;
+        end
+      end
+    end
   endtask
 
   // Grant, read and commit every segment of [start, stop) in order
