@@ -142,19 +142,19 @@ module gy_rtx_stage
   assign read_done = ((CNT_W + 1)'(txspec_rtx_rd_addr) >= seg_beats);
 
   // Segment length and the number of ring words it touches
-  assign seg_max       = tagged_q ? LEN_W'(GY_RTX_PAY_TAGGED) : LEN_W'(GY_RTX_PAY_UNTAGGED);
-  assign size_len      = (rem_q > gy_seq_t'(seg_max)) ? seg_max : rem_q[LEN_W-1:0];
-  assign size_span     = (LEN_W + 1)'(start_q[OFF_W-1:0]) + (LEN_W + 1)'(size_len) - 1'b1;
+  assign seg_max   = tagged_q ? LEN_W'(GY_RTX_PAY_TAGGED) : LEN_W'(GY_RTX_PAY_UNTAGGED);
+  assign size_len  = (rem_q > gy_seq_t'(seg_max)) ? seg_max : rem_q[LEN_W-1:0];
+  assign size_span = (LEN_W + 1)'(start_q[OFF_W-1:0]) + (LEN_W + 1)'(size_len) - 1'b1;
 
   always_comb begin
     state_d = state_q;
     case (state_q)
-      ST_IDLE: if (cmd_pop) state_d = ST_LOAD;
-      ST_LOAD: if (load_go) state_d = ST_PLAN;
-      ST_PLAN: state_d = ST_TRIM;
-      ST_TRIM: state_d = ST_SIZE;
-      ST_SIZE: state_d = go_q ? ST_READ : ST_IDLE;
-      ST_READ: if (sum_done_q) state_d = ST_STAGED;
+      ST_IDLE:  if (cmd_pop) state_d = ST_LOAD;
+      ST_LOAD:  if (load_go) state_d = ST_PLAN;
+      ST_PLAN:  state_d = ST_TRIM;
+      ST_TRIM:  state_d = ST_SIZE;
+      ST_SIZE:  state_d = go_q ? ST_READ : ST_IDLE;
+      ST_READ:  if (sum_done_q) state_d = ST_STAGED;
       ST_STAGED: begin
         if (txsched_rtx_grant) begin
           state_d = ST_HELD;
@@ -168,7 +168,7 @@ module gy_rtx_stage
         end
       end
       ST_DRAIN: if (read_done) state_d = ST_LOAD;
-      default: state_d = ST_IDLE;
+      default:  state_d = ST_IDLE;
     endcase
   end
 
