@@ -127,6 +127,7 @@ kept in the suite or a weakness found by reasoning.
 | Session event queues | Their depth rests on the event-rate bound of 0.61 events per cycle. An overflow is caught only by the bound checker. |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. Every arm with a usable template looks up the table in its cycle 1, refused or not, so replace arms presented every cycle keep records out of the table altogether. |
 | Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before session_hot shows an earlier commit of the same session replaces that commit's end with a lower one, and the next new-data frame of the session can then reuse sequence space. Found by reasoning, no test yet. |
+| Order-table timing | Synthesis before placement at the slow corner shows the record set address into the key RAM read addresses at -2.9 ns (fanout of 64 or more per net) and the write address into the forwarding compare at -0.6 ns. A register stage ahead of the key read is needed and not built. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
