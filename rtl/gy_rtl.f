@@ -49,6 +49,7 @@ rtl/gy_tcprx_ooo_wr.sv
 rtl/gy_tcprx_ooo_drain.sv
 rtl/gy_time.sv
 rtl/gy_txsched.sv
+rtl/gy_txsched_fwd.sv
 rtl/gy_txsched_arm.sv
 rtl/gy_txsched_port.sv
 rtl/gy_txsched_throttle.sv

@@ -24,6 +24,7 @@ module gy_rtx_stage
     input  gy_sess_hot_t [SESSIONS-1:0] session_hot,
     input  gy_rtx_free_t                session_rtx_free,
     output gy_sess_t                    stage_session,
+    input  logic                        stage_tagged,
     input  logic                        stage_busy,
 
     // ---- RAM arbiter -----------------------------------------------------------
@@ -42,16 +43,13 @@ module gy_rtx_stage
     output logic                 stage_held
 );
 
-  // The VLAN tag of a session is not visible here, so every retransmitted
-  // segment is cut to the tagged limit.
-  localparam int unsigned SEG_MAX = GY_RTX_PAY_TAGGED;
   localparam int unsigned BEATS = (GY_RTX_PAY_UNTAGGED + 7) / 8;
   localparam int unsigned CHUNK_BEATS = WORD_BYTES / 8;
   localparam int unsigned LEN_W = 8;
   localparam int unsigned CNT_W = 4;
   localparam int unsigned CMD_W = $bits(gy_rtx_cmd_t);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_LOAD,
     ST_PLAN,
@@ -59,7 +57,8 @@ module gy_rtx_stage
     ST_SIZE,
     ST_READ,
     ST_STAGED,
-    ST_HELD
+    ST_HELD,
+    ST_DRAIN
   } state_e;
 
   // ---- Command queue ---------------------------------------------------------
@@ -101,6 +100,7 @@ module gy_rtx_stage
   gy_seq_t                       una_q;
   gy_seq_t                       nxt_q;
   logic                          open_q;
+  logic                          tagged_q;
   gy_seq_t                       start_q;
   gy_seq_t                       limit_q;
   gy_seq_t                       rem_q;
@@ -119,6 +119,7 @@ module gy_rtx_stage
   gy_sess_hot_t                  hot;
   logic                          rtx_commit;
   logic                          load_go;
+  logic         [     LEN_W-1:0] seg_max;
   logic         [     LEN_W-1:0] size_len;
   logic         [       LEN_W:0] size_span;
   logic         [SESS_IDX_W-1:0] session_idx;
@@ -130,19 +131,30 @@ module gy_rtx_stage
   assign load_go       = (state_q == ST_LOAD) && !stage_busy;
   assign cmd_pop       = (state_q == ST_IDLE) && !cmd_empty;
 
+  // A retransmission commits in step 8 of its frame while the assembler still
+  // reads the buffer, one beat per cycle with a rising address. The buffer is
+  // kept until the address has passed the segment's last beat, because the
+  // next segment is staged into the same flops.
+  logic [CNT_W:0] seg_beats;
+  logic           read_done;
+
+  assign seg_beats = (CNT_W + 1)'((9'(seg_len_q) + 9'd7) >> 3);
+  assign read_done = ((CNT_W + 1)'(txspec_rtx_rd_addr) >= seg_beats);
+
   // Segment length and the number of ring words it touches
-  assign size_len      = (rem_q > gy_seq_t'(SEG_MAX)) ? LEN_W'(SEG_MAX) : rem_q[LEN_W-1:0];
-  assign size_span     = (LEN_W + 1)'(start_q[OFF_W-1:0]) + (LEN_W + 1)'(size_len) - 1'b1;
+  assign seg_max   = tagged_q ? LEN_W'(GY_RTX_PAY_TAGGED) : LEN_W'(GY_RTX_PAY_UNTAGGED);
+  assign size_len  = (rem_q > gy_seq_t'(seg_max)) ? seg_max : rem_q[LEN_W-1:0];
+  assign size_span = (LEN_W + 1)'(start_q[OFF_W-1:0]) + (LEN_W + 1)'(size_len) - 1'b1;
 
   always_comb begin
     state_d = state_q;
     case (state_q)
-      ST_IDLE: if (cmd_pop) state_d = ST_LOAD;
-      ST_LOAD: if (load_go) state_d = ST_PLAN;
-      ST_PLAN: state_d = ST_TRIM;
-      ST_TRIM: state_d = ST_SIZE;
-      ST_SIZE: state_d = go_q ? ST_READ : ST_IDLE;
-      ST_READ: if (sum_done_q) state_d = ST_STAGED;
+      ST_IDLE:  if (cmd_pop) state_d = ST_LOAD;
+      ST_LOAD:  if (load_go) state_d = ST_PLAN;
+      ST_PLAN:  state_d = ST_TRIM;
+      ST_TRIM:  state_d = ST_SIZE;
+      ST_SIZE:  state_d = go_q ? ST_READ : ST_IDLE;
+      ST_READ:  if (sum_done_q) state_d = ST_STAGED;
       ST_STAGED: begin
         if (txsched_rtx_grant) begin
           state_d = ST_HELD;
@@ -150,8 +162,13 @@ module gy_rtx_stage
           state_d = ST_LOAD;
         end
       end
-      ST_HELD: if (rtx_commit) state_d = ST_LOAD;
-      default: state_d = ST_IDLE;
+      ST_HELD: begin
+        if (rtx_commit) begin
+          state_d = read_done ? ST_LOAD : ST_DRAIN;
+        end
+      end
+      ST_DRAIN: if (read_done) state_d = ST_LOAD;
+      default:  state_d = ST_IDLE;
     endcase
   end
 
@@ -224,12 +241,14 @@ module gy_rtx_stage
   // cuts one segment from it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      una_q  <= '0;
-      nxt_q  <= '0;
-      open_q <= 1'b0;
+      una_q    <= '0;
+      nxt_q    <= '0;
+      open_q   <= 1'b0;
+      tagged_q <= 1'b0;
     end else if (load_go) begin
       una_q <= hot.snd_una;
       nxt_q <= hot.snd_nxt;
+      tagged_q <= stage_tagged;
       open_q <= (hot.tcp_state == GY_TCP_ESTABLISHED) || (hot.tcp_state == GY_TCP_FIN_WAIT_1)
               || (hot.tcp_state == GY_TCP_CLOSING) || (hot.tcp_state == GY_TCP_CLOSE_WAIT)
               || (hot.tcp_state == GY_TCP_LAST_ACK);

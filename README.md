@@ -85,8 +85,9 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
 - Venue session layer: login with the next expected inbound sequence, login
   accept with the venue's expected sequence and the lost-order sweep,
   heartbeats, silence timeout and logout.
-- Order-request port with arm checks in fixed cycles, late fields, go and
-  abort, a per-session throttle of exactly N messages in any W cycles, and
+- Order-request port with arm checks in fixed cycles, a send-limit check
+  that counts the session's own recent commits and frames in flight, late
+  fields, go and abort, a per-session throttle of exactly N messages in any W cycles, and
   an own-order table with events for acks, fills, rejects, cancels,
   replaces, lost orders, overfills and unknown IDs.
 - Deframer at 8 bytes per cycle with up to three message ends per beat,
@@ -98,6 +99,12 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
   deframer at one transfer per cycle when RCV.NXT reaches them. The
   advertised window gives up the bytes held.
 - Per-session 4 KiB retransmit rings with re-segmented retransmission.
+- Per-session 4 KiB retransmit rings. Retransmissions are re-segmented to
+  the largest payload of a 256-byte frame, 198 bytes untagged and 194
+  tagged.
+- Bound checkers that hold every committed new-data segment inside the
+  send window and keep aborted frames out of the retransmit store, run by
+  every test that instantiates the units.
 - Timestamps to the byte lane with per-port, per-direction offsets.
 - AXI4-Lite registers with a shadow configuration set, counters and an
   interrupt, and AXI4-Stream host queues.
@@ -181,12 +188,12 @@ kept in the suite or a weakness found by reasoning.
 | Window and held bytes | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, in units of the scale. It stays fixed between moves so duplicate ACKs stay duplicates, and a move while more bytes are held than before moves the right edge of the window left. |
 | Store timing | The merge stage S3 (list build and held-byte sum) and the block lookup with allocation are the longest new paths. `make synth` has not been run on them. |
 | MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
-| Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
 | Reconnect | No automatic reconnect with backoff. A new connection is opened by SESSION_CMD. SESSION_IN_VSEQ and SESSION_OUT_VSEQ are cleared only by reset. |
 | Fixed timers | Keepalive runs at twice the heartbeat interval, and TIME-WAIT and FIN-WAIT-2 last 1 s. No register sets them. |
 | Session event queues | Their depth rests on the event-rate bound of 0.61 events per cycle. An overflow is caught only by the bound checker. |
-| Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
-| Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
+| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. Every arm with a usable template looks up the table in its cycle 1, refused or not, so replace arms presented every cycle keep records out of the table altogether. |
+| Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before session_hot shows an earlier commit of the same session replaces that commit's end with a lower one, and the next new-data frame of the session can then reuse sequence space. Found by reasoning, no test yet. |
+| Order-table timing | Synthesis before placement at the slow corner shows the record set address into the key RAM read addresses at -2.9 ns (fanout of 64 or more per net) and the write address into the forwarding compare at -0.6 ns. A register stage ahead of the key read is needed and not built. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` on the large build fails setup before placement in gy_ordtab (-2,875 ps to the key RAM address and -597 ps in the pipeline, mostly two unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path now selects between two precomputed late-field sums and has not been timed again. The small build was not synthesized and `make pnr` has not been run. |
