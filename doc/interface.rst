@@ -301,10 +301,11 @@ otherwise. A segment is in the window when 0 <= SEG.SEQ - RCV.NXT <
 0xFFFF << S. An ACK is sent at once for a SYN-ACK in SYN-SENT, for any
 unacceptable or duplicate segment, for data or a FIN above RCV.NXT, for an
 accepted FIN and for every second segment of at least the MSS. Other data
-is acknowledged by a delayed ACK 20 to 40 us later. The MSS and scale are
-taken from a configuration commit to a CLOSED session (536 and 0 after
-reset), and the host must write the same values to template word 10, which
-the SYN carries.
+is acknowledged by a delayed ACK 20 to 40 us later. The MSS and scale have
+one source, header template word 10 (section 6.3), which the SYN carries.
+The receive side takes the value last written to word 10 with each
+configuration commit to a CLOSED session, so word 10 must be written before
+that commit (536 and 0 apply until the first such commit).
 
 4.7 Decoded-message TUSER
 -------------------------
@@ -396,6 +397,147 @@ sequence number the venue expects from the engine. Every order-table entry
 whose outbound sequence is at or above that number is reported lost and
 freed, and outbound numbering resumes from it.
 
+5.1 Session timers
+------------------
+
+The session timers count the millisecond time base, which ticks once every
+390,625 cycles of ``clk`` on average. A timer of T ms started in cycle c
+expires between T - 1 and T ms after c, and its expiry is acted on within
+2 x SESSIONS + 32 cycles. The intervals come from the session's last
+configuration commit, and a commit does not move a deadline that is already
+running. The timers of a session and the registers that set them are listed
+below.
+
+.. table:: Session timers
+
+   ============== ================================ ================================= ==================================
+   Timer          Interval                         Started by                        Expiry
+   ============== ================================ ================================= ==================================
+   Heartbeat      SHADOW_TIMERS[15:0]              Every new-data commit in SWEEP    HEARTBEAT sent
+                                                   or LIVE, LOGIN_ACCEPT
+   Silence        SHADOW_TIMERS[31:16]             LOGIN commit, every committed     LOGOUT, then FIN
+                                                   segment with a message end,
+                                                   LOGOUT commit
+   Keepalive      SHADOW_KEEPALIVE[15:0], or twice Entry to ESTABLISHED, every       Keepalive sent when nothing is
+                  SHADOW_TIMERS[15:0] when zero    received segment in ESTABLISHED   outstanding, RST at the retry limit
+   FIN-WAIT-2     SHADOW_CLOSE[15:0]               Entry to FIN-WAIT-2               CLOSED
+   TIME-WAIT      SHADOW_CLOSE[31:16]              Entry to TIME-WAIT, a FIN         CLOSED
+                                                   received in TIME-WAIT
+   Reconnect wait SHADOW_RECONNECT (section 5.2)   A lost connection reaching CLOSED SYN of a new connection
+   ============== ================================ ================================= ==================================
+
+A heartbeat or silence interval of zero disables that timer. The keepalive
+timer is disabled when both SHADOW_KEEPALIVE[15:0] and the heartbeat
+interval are zero. Keepalives are counted from the last received segment,
+and an expiry that finds the count equal to the retry limit
+(SHADOW_RTO[19:16]) resets the connection with RST. A FIN-WAIT-2 or
+TIME-WAIT interval of zero closes the session at the first expiry check.
+Until its first configuration commit a session uses the reset values of
+SHADOW_KEEPALIVE, SHADOW_CLOSE and SHADOW_RECONNECT (section 6.2), which
+give a keepalive at twice the heartbeat interval, 1,000 ms in FIN-WAIT-2
+and TIME-WAIT, and no automatic reconnect.
+
+5.2 Reconnect
+-------------
+
+A session opened by SESSION_CMD open is armed for automatic reconnect. When
+an armed session loses its connection and its first reconnect wait F
+(SHADOW_RECONNECT[15:0]) is not zero, the session waits in CLOSED and then
+opens a new connection by itself, logs in and asks the venue to replay what
+it missed. This repeats with a doubling wait until a connection reaches LIVE
+or software stops it.
+
+The events below are a lost connection.
+
+* The retransmission timer expires with the retry count at the retry limit,
+  in SYN-SENT (no RST is sent) or in a later state (RST sent).
+* The keepalive timer expires with the keepalive count at the retry limit.
+* An RST from the venue is accepted, that is an in-window RST, or in
+  SYN-SENT an RST that acknowledges the SYN.
+* The silence timer expires in ESTABLISHED with venue state LOGIN_SENT,
+  SWEEP or LIVE.
+* A FIN from the venue is taken in ESTABLISHED with venue state LOGIN_SENT,
+  SWEEP or LIVE.
+
+The first three events close the connection at once. After a silence
+timeout the session sends LOGOUT and FIN, and after a venue FIN it sends its
+own FIN, as without reconnect. The loss then takes effect when the session
+reaches CLOSED, by whichever route it gets there (final ACK, FIN-WAIT-2 or
+TIME-WAIT expiry, RST or retry limit).
+
+SESSION_CMD close, SESSION_CMD reset, a LOGIN_REJECT, a LOGOUT from the
+venue and a committed framing error disarm the session, and a connection
+that ends after any of them is not reopened. A session stays armed across
+its own reconnects.
+
+When an armed session with a lost connection enters CLOSED and F is not
+zero, the session does the following in the cycle it closes.
+
+1. Its ISS is increased by 0x0100_0000, modulo 2^32.
+2. A reconnect wait of W ms starts. The first wait after the session was
+   last opened by SESSION_CMD open, or last reached venue state LIVE, is F.
+   Every later wait is twice the one before, but at most the larger of F
+   and M, where M is SHADOW_RECONNECT[31:16].
+3. SESSION_STATE[9] reads as one until the wait ends.
+
+With F = 10 and M = 50 the waits are 10, 20, 40, 50, 50 ms and so on. F and
+M are those of the session's last commit when the wait starts. When the
+wait expires the session opens exactly as for
+SESSION_CMD open: it sends a SYN from its ISS with the MSS and window scale
+of header template word 10, on its configured port. If a frame request of
+the old connection (its RST) is still pending at expiry, the wait is
+extended by 1 ms. The ISS of an open is thus the ISS of the last
+configuration commit to the CLOSED session plus 0x0100_0000 for every wait
+started since that commit.
+
+The LOGIN of the new connection carries SESSION_IN_VSEQ + 1 as the next
+expected inbound sequence. SESSION_IN_VSEQ counts every sequenced venue
+message committed since reset, over all connections. The venue's first
+sequenced message on the new connection is that number, so each message
+reaches the decoded stream once. The LOGIN_ACCEPT loads the next outbound
+sequence and starts the lost-order sweep as for any login (section 5). The
+table below gives what a reconnect keeps and what it clears.
+
+.. table:: State across a reconnect
+
+   ====================================== =========================================
+   Kept                                   Cleared
+   ====================================== =========================================
+   SESSION_IN_VSEQ                        Retransmit ring, at the close (SND.UNA is
+                                          set to SND.NXT)
+   SESSION_OUT_VSEQ, until LOGIN_ACCEPT   RCV.NXT, ACK state and out-of-order
+   loads it                               blocks, at the close
+   Order-table entries, until the sweep   Deframer state, at the SYN-ACK
+   Configuration, templates, CAM entry    cwnd, ssthresh, SRTT, RTTVAR, RTO,
+                                          duplicate ACK and retry counts, at the
+                                          open
+   Throttle state and session counters    Pending frame requests other than the
+                                          RST, at the close
+   Arming and the length of the last wait
+   ====================================== =========================================
+
+Software stops automatic reconnect by committing F = 0, which also ends a
+wait in progress, or by SESSION_CMD close. The commands act as follows
+during a wait.
+
+.. table:: Commands during a reconnect wait
+
+   ====================== =========================================================
+   Request                Effect
+   ====================== =========================================================
+   SESSION_CMD open       Ends the wait and opens at once with the current ISS.
+                          The session stays armed, and its next wait is F
+   SESSION_CMD close      Ends the wait. The session stays CLOSED and is disarmed
+   SESSION_CMD reset      As close. No RST is sent
+   Configuration commit   Applies as to any CLOSED session (port, ISS, timers).
+                          F = 0 ends the wait and the session stays CLOSED.
+                          Otherwise the wait keeps its deadline, and new F and M
+                          apply from the next wait
+   ====================== =========================================================
+
+SESSION_CMD open of a session that is not CLOSED does nothing, and does not
+arm it.
+
 6 Registers
 ===========
 
@@ -443,27 +585,41 @@ session by a write to SHADOW_COMMIT. The commit takes effect between the
 session's frames. While it is pending, SHADOW_COMMIT[31] reads as one and
 writes to the shadow set and to SHADOW_COMMIT are held off (AWREADY low)
 until it completes. A configuration commit to a session that is not CLOSED
-changes only its timers and throttle.
+changes only its timers, reconnect waits and throttle. The registers and
+their reset values are listed below.
 
-======= ==================== ==== =============================================
-Offset  Name                 Type Fields
-======= ==================== ==== =============================================
-0x0040  SHADOW_PORT          RW   [0] port of the session
-0x0044  SHADOW_ISS           RW   Initial send sequence number
-0x0048  SHADOW_MSS           RW   [15:0] MSS sent in the SYN, [19:16] receive
-                                  window scale
-0x004C  SHADOW_USER_HI       RW   Login user [63:32]
-0x0050  SHADOW_USER_LO       RW   Login user [31:0]
-0x0054  SHADOW_TIMERS        RW   [15:0] heartbeat interval in ms,
-                                  [31:16] venue silence timeout in ms
-0x0058  SHADOW_THROTTLE_N    RW   [4:0] N, 0 disables the throttle, at most 16
-0x005C  SHADOW_THROTTLE_W    RW   W in cycles of ``clk``
-0x0060  SHADOW_RTO           RW   [15:0] minimum RTO in ms, [19:16] retry limit
-0x0064  SHADOW_COMMIT        RW   Write [5:0] session with [31] set to commit.
-                                  Read [31] pending
-0x0068  SESSION_CMD          WO   [5:0] session, [9:8] command: 1 open,
-                                  2 close (logout then FIN), 3 reset (RST)
-======= ==================== ==== =============================================
+======= ==================== ==== =========== ====================================
+Offset  Name                 Type Reset       Fields
+======= ==================== ==== =========== ====================================
+0x0040  SHADOW_PORT          RW   0x0000_0000 [0] port of the session
+0x0044  SHADOW_ISS           RW   0x0000_0000 Initial send sequence number
+0x0048  Reserved             RO   0x0000_0000 Reads as zero
+0x004C  Reserved             RO   0x0000_0000 Reads as zero
+0x0050  Reserved             RO   0x0000_0000 Reads as zero
+0x0054  SHADOW_TIMERS        RW   0x0000_0000 [15:0] heartbeat interval in ms,
+                                              [31:16] venue silence timeout in ms
+0x0058  SHADOW_THROTTLE_N    RW   0x0000_0000 [4:0] N, 0 disables the throttle, at
+                                              most 16
+0x005C  SHADOW_THROTTLE_W    RW   0x0000_0000 W in cycles of ``clk``
+0x0060  SHADOW_RTO           RW   0x0000_0000 [15:0] minimum RTO in ms,
+                                              [19:16] retry limit
+0x0064  SHADOW_COMMIT        RW   0x0000_0000 Write [5:0] session with [31] set to
+                                              commit. Read [31] pending
+0x0068  SESSION_CMD          WO   0x0000_0000 [5:0] session, [9:8] command: 1 open,
+                                              2 close (logout then FIN),
+                                              3 reset (RST)
+0x0090  SHADOW_KEEPALIVE     RW   0x0000_0000 [15:0] keepalive interval in ms,
+                                              0 for twice the heartbeat interval
+0x0094  SHADOW_CLOSE         RW   0x03E8_03E8 [15:0] FIN-WAIT-2 time in ms,
+                                              [31:16] TIME-WAIT time in ms
+0x0098  SHADOW_RECONNECT     RW   0x0000_0000 [15:0] first reconnect wait F in ms,
+                                              0 disables automatic reconnect,
+                                              [31:16] maximum wait M in ms
+======= ==================== ==== =========== ====================================
+
+The MSS and receive window scale sent in the SYN and used by the receive
+side come from header template word 10, and the login user from words 8
+and 9 (section 6.3). No shadow register holds them.
 
 6.3 Templates and CAM
 ---------------------
@@ -474,6 +630,11 @@ MTPL_ADDR[13:8] of message template MTPL_ADDR[3:0]. A write to CAM_CTRL
 writes the CAM entry of the session named in it from CAM_REMOTE_IP,
 CAM_LOCAL_IP and CAM_PORTS. The word layout of header templates is given in
 the architecture document, section "Configuration writes".
+Word 10 holds the MSS in [15:0] and the receive window scale in [19:16],
+and words 8 and 9 hold the login user, bits [63:32] and [31:0]. gy_csr
+keeps the last word 10 written for each session and passes it to the
+receive side with every configuration commit to the session while it is
+CLOSED (section 4.6). The MSS and scale read 536 and 0 after reset.
 
 ======= ==================== ==== =============================================
 Offset  Name                 Type Fields
@@ -500,7 +661,7 @@ Offset  Name                 Type Fields
 ======= ==================== ==== =============================================
 0x0100  SESSION_SELECT       RW   [5:0] session
 0x0104  SESSION_STATE        RO   [3:0] TCP state, [6:4] venue state,
-                                  [8] arms accepted
+                                  [8] arms accepted, [9] reconnect wait
 0x0108  SESSION_SND_UNA      RO   SND.UNA
 0x010C  SESSION_SND_NXT      RO   SND.NXT
 0x0110  SESSION_OUT_VSEQ     RO   Next outbound venue sequence
@@ -550,11 +711,14 @@ counted in RX_HOST_DROP.
 RW registers take the strobed bytes of a write. W1C and write-only
 registers treat unstrobed bytes as zero, and write-only registers read as
 zero. While a shadow commit is pending, AWREADY is low for addresses 0x0040
-to 0x0067 and high for the others. In the small build, SHADOW_COMMIT and
+to 0x0067 and 0x0090 to 0x009B and high for the others. Reserved addresses
+answer OKAY, read as zero and ignore writes. In the small build, SHADOW_COMMIT and
 SESSION_CMD naming a session of 8 or above do nothing and answer OKAY, and
 status and counter reads of such a session return zero. SHADOW_COMMIT reads
-back the pending bit and the last session written. IRQ_STATUS[0] is set by
-any session event and stays set until cleared.
+back the pending bit and the last session written. A session event is a
+change of the session's TCP state, venue state, arms-accepted bit or
+reconnect-wait bit, and it sets the session's SESSION_EVENT bit.
+IRQ_STATUS[0] is set by any session event and stays set until cleared.
 
 7 Reset
 =======
@@ -583,7 +747,7 @@ Small    132                     Order-table sweep of 128 sets
 
 A session reset through SESSION_CMD ends that session alone. It sends an
 RST, clears the session's receive and deframer state, frees its retransmit
-ring and keeps its order-table entries. A reset during a received frame of
+ring, keeps its order-table entries and disarms automatic reconnect. A reset during a received frame of
 the session follows section 4.5.
 
 8 Requests that meet
@@ -626,3 +790,7 @@ session, port, ring, table set or register.
      - See section 4.5
    * - Several session records in one segment
      - All are kept up to four. A fifth is a framing error (section 4.4)
+   * - SESSION_CMD or a configuration commit during a reconnect wait
+     - See section 5.2
+   * - A lost connection and SESSION_CMD close or reset in the same cycle range
+     - Events of a session take effect in arrival order. A close or reset taken before the session reaches CLOSED disarms it, so no wait starts. One taken after the wait started ends the wait

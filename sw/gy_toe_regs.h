@@ -43,21 +43,17 @@
 
 #define GY_REG_SHADOW_PORT              0x0040u
 #define GY_REG_SHADOW_ISS               0x0044u
-#define GY_REG_SHADOW_MSS               0x0048u
-#define GY_REG_SHADOW_USER_HI           0x004Cu
-#define GY_REG_SHADOW_USER_LO           0x0050u
 #define GY_REG_SHADOW_TIMERS            0x0054u
 #define GY_REG_SHADOW_THROTTLE_N        0x0058u
 #define GY_REG_SHADOW_THROTTLE_W        0x005Cu
 #define GY_REG_SHADOW_RTO               0x0060u
 #define GY_REG_SHADOW_COMMIT            0x0064u
+#define GY_REG_SHADOW_KEEPALIVE         0x0090u
+#define GY_REG_SHADOW_CLOSE             0x0094u
+#define GY_REG_SHADOW_RECONNECT         0x0098u
 #define GY_REG_SESSION_CMD              0x0068u
 
 #define GY_REG_SHADOW_PORT_MASK         0x00000001u
-#define GY_REG_SHADOW_MSS_MSS_SHIFT     0u
-#define GY_REG_SHADOW_MSS_MSS_MASK      0x0000FFFFu
-#define GY_REG_SHADOW_MSS_WSCALE_SHIFT  16u
-#define GY_REG_SHADOW_MSS_WSCALE_MASK   0x000F0000u
 #define GY_REG_SHADOW_TIMERS_HB_SHIFT   0u
 #define GY_REG_SHADOW_TIMERS_HB_MASK    0x0000FFFFu
 #define GY_REG_SHADOW_TIMERS_SIL_SHIFT  16u
@@ -72,6 +68,18 @@
 #define GY_REG_SHADOW_COMMIT_SESSION_MASK 0x0000003Fu
 #define GY_REG_SHADOW_COMMIT_GO         0x80000000u
 #define GY_REG_SHADOW_COMMIT_PENDING    0x80000000u
+
+#define GY_REG_SHADOW_KEEPALIVE_MASK    0x0000FFFFu
+#define GY_REG_SHADOW_CLOSE_FW2_SHIFT   0u
+#define GY_REG_SHADOW_CLOSE_FW2_MASK    0x0000FFFFu
+#define GY_REG_SHADOW_CLOSE_TW_SHIFT    16u
+#define GY_REG_SHADOW_CLOSE_TW_MASK     0xFFFF0000u
+#define GY_REG_SHADOW_CLOSE_RESET       0x03E803E8u
+#define GY_REG_SHADOW_RECONNECT_FIRST_SHIFT 0u
+#define GY_REG_SHADOW_RECONNECT_FIRST_MASK  0x0000FFFFu
+#define GY_REG_SHADOW_RECONNECT_MAX_SHIFT   16u
+#define GY_REG_SHADOW_RECONNECT_MAX_MASK    0xFFFF0000u
+#define GY_RECONNECT_ISS_STEP           0x01000000u
 
 #define GY_REG_SESSION_CMD_SESSION_MASK 0x0000003Fu
 #define GY_REG_SESSION_CMD_CMD_SHIFT    8u
@@ -125,6 +133,14 @@
 #define GY_TPL_WORD_USER_LO             9u
 #define GY_TPL_WORD_MSS_WSCALE          10u
 
+/* Word 10 is the only source of the MSS and receive window scale, and words
+ * 8 and 9 of the login user. Write word 10 before the configuration commit
+ * that precedes an open. */
+#define GY_TPL_MSS_SHIFT                0u
+#define GY_TPL_MSS_MASK                 0x0000FFFFu
+#define GY_TPL_WSCALE_SHIFT             16u
+#define GY_TPL_WSCALE_MASK              0x000F0000u
+
 /* ---- Session status and counters -------------------------------------------------- */
 
 #define GY_REG_SESSION_SELECT           0x0100u
@@ -144,6 +160,7 @@
 #define GY_REG_SESSION_STATE_VEN_SHIFT  4u
 #define GY_REG_SESSION_STATE_VEN_MASK   0x00000070u
 #define GY_REG_SESSION_STATE_ARMS_OK    0x00000100u
+#define GY_REG_SESSION_STATE_RC_WAIT   0x00000200u
 
 #define GY_TCP_STATE_CLOSED             0u
 #define GY_TCP_STATE_SYN_SENT           1u
