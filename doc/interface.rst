@@ -466,9 +466,11 @@ reaches CLOSED, by whichever route it gets there (final ACK, FIN-WAIT-2 or
 TIME-WAIT expiry, RST or retry limit).
 
 SESSION_CMD close, SESSION_CMD reset, a LOGIN_REJECT, a LOGOUT from the
-venue and a committed framing error disarm the session, and a connection
-that ends after any of them is not reopened. A session stays armed across
-its own reconnects.
+venue received in venue state LOGIN_SENT, SWEEP or LIVE, and a committed
+framing error disarm the session, and a connection that ends after any of
+them is not reopened. A venue LOGOUT received in LOGOUT_SENT, which answers
+the engine's own LOGOUT, or in any later state does not disarm. A session
+stays armed across its own reconnects.
 
 When an armed session with a lost connection enters CLOSED and F is not
 zero, the session does the following in the cycle it closes.
@@ -537,6 +539,87 @@ during a wait.
 
 SESSION_CMD open of a session that is not CLOSED does nothing, and does not
 arm it.
+
+5.3 Session event rate
+-----------------------
+
+The session state machine retires one event per cycle. Three kinds of event
+arrive without backpressure, each at most once per frame of a port: a
+received segment of a session, the commit of a delivered segment, and the
+commit of a sent order or session message (pure ACKs and retransmissions
+make none). A received frame with its preamble and the shortest receive gap
+takes at least 77 bytes (64 + 8 + 5), a sent frame at least 81 bytes
+(64 + 8 + 9), and a start falls only in lane 0 or 4. Each kind therefore
+arrives at most once in any 10 cycles per port, and both ports together give
+at most 0.6 events per cycle. Each kind has its own queue per port, of 4
+entries (8 for delivered-segment commits), and the queues are served round
+robin in every cycle in which one of them holds an event, so no queue holds
+more than one entry under this bound. The bound assumes that a drain of the
+out-of-order store posts at most one delivered-segment commit in any 10
+cycles per port.
+
+Timer expiries, commands, configuration commits, sweep completions and
+venue session records are not counted in the bound. They wait as
+per-session flags or behind a ready handshake and take the cycles that the
+three kinds leave free, so none is lost. The worst case for verification is
+both ports receiving back-to-back 64-byte segments at the 5-byte gap, each
+carrying a complete venue message for a session, while both ports send
+minimum-size orders or heartbeats, with timers expiring on every session.
+
+5.4 Send side
+-------------
+
+The send side follows RFC 5681 and RFC 6298 with the integer rules below.
+Times are whole microseconds of the 1 MHz time base. SMSS is the peer's MSS
+option of the SYN-ACK (536 when absent), at most 230 bytes, and "flight" is
+SND.NXT - SND.UNA.
+
+.. table:: Send-side rules
+
+   ===================== ==========================================================
+   Item                  Rule
+   ===================== ==========================================================
+   Initial window        cwnd = 4 SMSS and ssthresh = 65,535 at the SYN-ACK
+   Slow start            While cwnd < ssthresh, every new ACK adds
+                         min(bytes acknowledged, SMSS) to cwnd
+   Congestion avoidance  A byte count adds the bytes acknowledged by every new ACK.
+                         When it reaches cwnd, cwnd grows by SMSS and the count
+                         drops by the old cwnd
+   Duplicate ACK         ACK = SND.UNA, no data, no SYN or FIN, unchanged window and
+                         data outstanding
+   Fast retransmit       The third duplicate ACK sets ssthresh = max(flight / 2,
+                         2 SMSS) and cwnd = ssthresh + 3 SMSS and resends one SMSS
+                         from SND.UNA. Each further duplicate adds SMSS to cwnd, and
+                         the next new ACK sets cwnd = ssthresh
+   Timed segment         The first commit that advances SND.NXT (SYN, FIN, order,
+                         login, logout or heartbeat) while no segment is timed.
+                         A timeout or a fast retransmit drops the timed segment,
+                         and a retransmission is never timed
+   RTT sample            From the commit of the timed segment to the new ACK that
+                         covers its end
+   Estimator             First sample R: SRTT8 = 8R and RTTVAR4 = 2R. Later
+                         samples: RTTVAR4 = RTTVAR4 - floor(RTTVAR4 / 4) +
+                         abs(R - floor(SRTT8 / 8)), then SRTT8 = SRTT8 + R -
+                         floor(SRTT8 / 8)
+   RTO                   floor(SRTT8 / 8) + RTTVAR4, clamped to [minimum, 60 s],
+                         where the minimum is SHADOW_RTO[15:0] ms (1 ms when zero).
+                         Before the first sample and after every open the RTO is
+                         the minimum
+   Timer start           When data or a SYN or FIN becomes outstanding, and again
+                         at every new ACK that leaves data outstanding
+   Timeout               The RTO doubles (at most 60 s) and is kept until the next
+                         sample. ssthresh = max(flight / 2, 2 SMSS), cwnd = SMSS,
+                         the recovery point is SND.NXT, and the session resends
+                         from SND.UNA. Arms are refused (SESSION) until SND.UNA
+                         passes the recovery point
+   Retry limit           A timeout that finds SHADOW_RTO[19:16] timeouts since the
+                         last new ACK, or since the last ACK that showed a zero
+                         window, closes the connection (section 5.2)
+   ===================== ==========================================================
+
+The timer expires between RTO - 1 us and RTO after its start, and the
+expiry is acted on within 2 x SESSIONS + 32 cycles. When the peer window opens from zero,
+the RTO is recomputed from SRTT8 and RTTVAR4 at once.
 
 6 Registers
 ===========
