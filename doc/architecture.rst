@@ -645,7 +645,14 @@ of a frame of its kind. The undecided-order flag is kept in gy_txsched.
 Events enter from the queues below. The fast queues of both ports are served
 round robin in every cycle in which one of them holds an event, and venue
 records and the flag candidate share the free cycles round robin. A full fast
-queue drops a new entry, which the bound checker reports.
+queue drops a new entry, which the bound checker reports. The fast queues have
+no backpressure, because their sources cannot stall. Their depth rests on the
+rate bound of the specification (section "Session event rate"): each fast
+source posts at most one event in any 10 cycles, so the six sources of the
+large build give at most 0.6 events per cycle, and round robin service keeps
+every queue at one entry or less. The bound is checked by the assertions
+``a_seg_queue``, ``a_commit_queue`` and ``a_frame_queue``, which stay armed in
+every test.
 
 .. table:: Event sources
 
@@ -726,14 +733,14 @@ that recomputes it from SND.UNA. With nothing outstanding and a zero window in
 ESTABLISHED or CLOSE-WAIT, the retransmission timer runs as a persist timer
 that requests zero-window probes and backs off.
 
-Close follows RFC 793, with TIME-WAIT and FIN-WAIT-2 held 1 s, and an RST
-inside the window closes the session. Any close requests an RST where one is
+Close follows RFC 793, with TIME-WAIT and FIN-WAIT-2 held for the configured
+times (1 s after reset), and an RST inside the window closes the session. Any close requests an RST where one is
 due, sets SND.UNA to SND.NXT, frees the ring, resets the receive state and
 leaves the order-table entries. The CSR reset command closes with an RST. A
 frame granted before the close still commits and its sequence space is passed
-over. A keepalive is sent in ESTABLISHED after twice the heartbeat interval
-without a received segment, and the retry limit of keepalives resets the
-session.
+over. A keepalive is sent in ESTABLISHED after the keepalive interval without
+a received segment, or after twice the heartbeat interval when the keepalive
+interval is zero, and the retry limit of keepalives resets the session.
 
 5.5 Venue layer
 ---------------
@@ -753,6 +760,23 @@ with RST. The CSR close logs out and then sends a FIN, or sends the FIN at once
 when not logged in. A logout still unsent when the silence timer expires again
 is given up. A zero interval disables its timer.
 
+Automatic reconnect keeps four bits and a wait length in the cold group. The
+open command arms the session, and close, reset, LOGIN_REJECT, a venue
+LOGOUT and a framing error disarm it. An RST from the venue, the retry
+limit and the keepalive limit are losses that close at once. A silence
+timeout or a venue FIN while logged in marks the connection lost, and the
+loss takes effect at the close that follows. The close of an armed, lost
+connection with a nonzero first wait adds 0x0100_0000 to the ISS, sets the
+wait length to the first wait or to twice the last one capped at the larger
+of the first and the maximum, and arms the state timer with it. The expiry
+opens the session as the open command does, or rearms the timer for 1 ms
+while the RST of the old connection is still requested. The wait length
+returns to zero at the open command and on entry to LIVE. The inbound and
+outbound venue sequences are hot fields that no close or open touches, so
+the login of the new connection asks for replay from the inbound count
+plus one. Open and close commands and a commit with a zero first wait end
+a wait in progress. The wait bit is published to gy_csr for SESSION_STATE.
+
 5.6 Timers
 ----------
 
@@ -768,8 +792,8 @@ arm or disarm in stage 7 and carries a 4-bit epoch kept in the context.
                           persist
    Heartbeat  ms, 18 bit  New-data commit, login accept  Heartbeat request
    Silence    ms, 18 bit  Login, message end, logout     Logout, FIN or RST
-   State      ms, 18 bit  Keepalive, TIME-WAIT,          Keepalive or close
-                          FIN-WAIT-2
+   State      ms, 18 bit  Keepalive, TIME-WAIT,          Keepalive, close or
+                          FIN-WAIT-2, reconnect wait     reconnect
    ========== =========== ============================== ========================
 
 The sweep reads the deadlines of one session per cycle, so each session is
@@ -912,10 +936,15 @@ set. A write to ``SHADOW_COMMIT`` sends the whole set in one pulse on
 shadow range until gy_session reports the commit done. The throttle takes N and
 W in the cycle of the pulse. gy_session applies the rest as a configuration
 event in its pipeline. Port and ISS change only in CLOSED, and a commit to a
-CLOSED session with a frame request still pending is retried. gy_tcprx takes
-the MSS and the receive window scale of a commit to a CLOSED session. The SYN
-options and the login user that go on the wire come from header template words
-8 to 10, and the login user of the shadow set is used by no unit. Template and
+CLOSED session with a frame request still pending is retried. The timer and
+reconnect registers travel beside the commit on ``csr_session_tmr`` to
+gy_session only. gy_csr keeps the last header template word 10 of every
+session in flops and sends its MSS and window scale with the commit, and
+gy_tcprx takes them from a commit to a CLOSED session. The SYN carries the
+same word, so the template is the only source of both. The login user comes
+from template words 8 and 9, and the shadow set holds no copy. The
+``login_user`` field of the commit record stays zero, because gy_tcprx and
+gy_txsched still name it. Template and
 CAM writes are forwarded as single pulses, and a header template write reaches
 the template RAMs of every port.
 
@@ -1008,7 +1037,8 @@ port means one per port.
    gy_frame   Field buffer       1R1W  192  64, 3 x RF 64x64      8, flops              port
    gy_frame   Application FIFO   1R1W  241  128, 4 x RF 128x64    128, 4 x RF 128x64    port
    gy_frame   Session FIFO       flops 49   8, flops              8, flops              port
-   gy_session Context            1R1W  474  64, 8 x RF 64x64      8, flops              1
+   gy_session Context            1R1W  512  64, 8 x RF 64x64      8, flops              1
+   gy_session Context extension  1R1W  61   64, 1 x RF 64x64      8, flops              1
    gy_session RTO deadlines      1R1W  32   64, flops             8, flops              1
    gy_session ms deadlines       1R1W  23   64, flops             8, flops              3
    gy_txsched Throttle ring      1R1W  48   1024, 8 x RF 128x64   128, 1 x RF 128x64    1
@@ -1025,10 +1055,11 @@ port means one per port.
    gy_rxcam   CAM entries        flops 98   64, flops             8, flops              1
    ========== ================== ===== ==== ===================== ===================== ======
 
-The large build uses 266 fakeregfile tiles and 32 fakeram macros, 192 of the
-tiles in the order table. The small build uses 40 fakeregfile tiles and 4
-fakeram macros. RCV.NXT, the throttle state, the reservations and the small
-queues are flops.
+The large build uses 267 fakeregfile tiles and 32 fakeram macros, 192 of the
+tiles in the order table. The context word of 573 bits is split at bit 512,
+so that the small build keeps it in flops. The small build uses 40 fakeregfile tiles and 4
+fakeram macros. RCV.NXT, the throttle state, the reservations, the template
+word 10 copies in gy_csr and the small queues are flops.
 
 10 Protocol models
 ==================

@@ -39,11 +39,13 @@ module gy_csr
 
     // ---- Session configuration and status -----------------------------------
     output gy_sess_cfg_wr_t                csr_session_cfg,
+    output gy_sess_tmr_t                   csr_session_tmr,
     output gy_sess_cmd_t                   csr_session_cmd,
     input  logic                           session_csr_cfg_done,
     input  logic                           session_csr_event_valid,
     input  gy_sess_t                       session_csr_event_session,
     input  gy_sess_hot_t    [SESSIONS-1:0] session_hot,
+    input  logic            [SESSIONS-1:0] session_csr_wait,
 
     // ---- Templates, CAM and time offsets ------------------------------------
     output gy_tpl_wr_t                            csr_tpl_wr,
@@ -188,11 +190,13 @@ module gy_csr
       .regs_axil_irq_status     (irq_status),
       .regs_axil_irq_enable     (irq_enable),
       .csr_session_cfg          (csr_session_cfg),
+      .csr_session_tmr          (csr_session_tmr),
       .csr_session_cmd          (csr_session_cmd),
       .session_csr_cfg_done     (session_csr_cfg_done),
       .session_csr_event_valid  (session_csr_event_valid),
       .session_csr_event_session(session_csr_event_session),
       .session_hot              (session_hot),
+      .session_csr_wait         (session_csr_wait),
       .csr_tpl_wr               (csr_tpl_wr),
       .csr_mtpl_wr              (csr_mtpl_wr),
       .csr_rxparse_cam_wr       (csr_rxparse_cam_wr),

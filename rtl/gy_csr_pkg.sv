@@ -24,9 +24,9 @@ package gy_csr_pkg;
   localparam logic [15:0] GY_CSR_TIME_BASE = 16'h0020;
   localparam logic [15:0] GY_CSR_SHADOW_PORT_ADDR = 16'h0040;
   localparam logic [15:0] GY_CSR_SHADOW_ISS_ADDR = 16'h0044;
-  localparam logic [15:0] GY_CSR_SHADOW_MSS_ADDR = 16'h0048;
-  localparam logic [15:0] GY_CSR_SHADOW_USER_HI_ADDR = 16'h004C;
-  localparam logic [15:0] GY_CSR_SHADOW_USER_LO_ADDR = 16'h0050;
+  localparam logic [15:0] GY_CSR_RESERVED_0_ADDR = 16'h0048;
+  localparam logic [15:0] GY_CSR_RESERVED_1_ADDR = 16'h004C;
+  localparam logic [15:0] GY_CSR_RESERVED_2_ADDR = 16'h0050;
   localparam logic [15:0] GY_CSR_SHADOW_TIMERS_ADDR = 16'h0054;
   localparam logic [15:0] GY_CSR_SHADOW_THR_N_ADDR = 16'h0058;
   localparam logic [15:0] GY_CSR_SHADOW_THR_W_ADDR = 16'h005C;
@@ -57,6 +57,25 @@ package gy_csr_pkg;
   // Shadow set and SHADOW_COMMIT, held off while a commit is pending
   localparam logic [15:0] GY_CSR_SHADOW_FIRST = GY_CSR_SHADOW_PORT_ADDR;
   localparam logic [15:0] GY_CSR_SHADOW_LAST = GY_CSR_SHADOW_COMMIT_ADDR;
+  localparam logic [15:0] GY_CSR_SHADOW_TMR_FIRST = GY_CSR_SHADOW_KEEPALIVE_ADDR;
+  localparam logic [15:0] GY_CSR_SHADOW_TMR_LAST = GY_CSR_SHADOW_RECONNECT_ADDR;
+
+  localparam logic [15:0] GY_CSR_MSS_DEFAULT = 16'd536;
+  localparam logic [15:0] GY_CSR_CLOSE_DEFAULT_MS = 16'd1_000;
+  localparam logic [3:0] GY_CSR_TPL_WORD_MSS = 4'd10;
+
+  // ---- Shadow set -----------------------------------------------------------
+
+  typedef struct packed {
+    gy_port_t    port;
+    gy_seq_t     iss;
+    logic [15:0] hb_interval_ms;
+    logic [15:0] silence_ms;
+    logic [4:0]  throttle_n;
+    logic [31:0] throttle_w;
+    logic [15:0] rto_min_ms;
+    logic [3:0]  retry_limit;
+  } gy_csr_shadow_t;
 
   // ---- Register decode ------------------------------------------------------
 
@@ -76,9 +95,7 @@ package gy_csr_pkg;
     GY_CSR_REG_TIME_TX_FRAC,
     GY_CSR_REG_SHADOW_PORT,
     GY_CSR_REG_SHADOW_ISS,
-    GY_CSR_REG_SHADOW_MSS,
-    GY_CSR_REG_SHADOW_USER_HI,
-    GY_CSR_REG_SHADOW_USER_LO,
+    GY_CSR_REG_RESERVED,
     GY_CSR_REG_SHADOW_TIMERS,
     GY_CSR_REG_SHADOW_THR_N,
     GY_CSR_REG_SHADOW_THR_W,
@@ -100,7 +117,10 @@ package gy_csr_pkg;
     GY_CSR_REG_SESS_OUT_VSEQ,
     GY_CSR_REG_SESS_IN_VSEQ,
     GY_CSR_REG_SESS_CNT,
-    GY_CSR_REG_PORT_CNT
+    GY_CSR_REG_PORT_CNT,
+    GY_CSR_REG_SHADOW_KEEPALIVE,
+    GY_CSR_REG_SHADOW_CLOSE,
+    GY_CSR_REG_SHADOW_RECONNECT
   } gy_csr_reg_e;
 
   // Register, the port of a per-port register and the counter index
@@ -146,40 +166,42 @@ package gy_csr_pkg;
     port_base   = addr - GY_CSR_PORT_CNT_BASE;
     port_offset = port_base & (GY_CSR_PORT_CNT_STRIDE - 16'd1);
     unique case (addr)
-      GY_CSR_ID_ADDR:             result.reg_id = GY_CSR_REG_ID;
-      GY_CSR_VERSION_ADDR:        result.reg_id = GY_CSR_REG_VERSION;
-      GY_CSR_BUILD_ADDR:          result.reg_id = GY_CSR_REG_BUILD;
-      GY_CSR_STATUS_ADDR:         result.reg_id = GY_CSR_REG_STATUS;
-      GY_CSR_IRQ_STATUS_ADDR:     result.reg_id = GY_CSR_REG_IRQ_STATUS;
-      GY_CSR_IRQ_ENABLE_ADDR:     result.reg_id = GY_CSR_REG_IRQ_ENABLE;
-      GY_CSR_EVENT_LO_ADDR:       result.reg_id = GY_CSR_REG_EVENT_LO;
-      GY_CSR_EVENT_HI_ADDR:       result.reg_id = GY_CSR_REG_EVENT_HI;
-      GY_CSR_SHADOW_PORT_ADDR:    result.reg_id = GY_CSR_REG_SHADOW_PORT;
-      GY_CSR_SHADOW_ISS_ADDR:     result.reg_id = GY_CSR_REG_SHADOW_ISS;
-      GY_CSR_SHADOW_MSS_ADDR:     result.reg_id = GY_CSR_REG_SHADOW_MSS;
-      GY_CSR_SHADOW_USER_HI_ADDR: result.reg_id = GY_CSR_REG_SHADOW_USER_HI;
-      GY_CSR_SHADOW_USER_LO_ADDR: result.reg_id = GY_CSR_REG_SHADOW_USER_LO;
-      GY_CSR_SHADOW_TIMERS_ADDR:  result.reg_id = GY_CSR_REG_SHADOW_TIMERS;
-      GY_CSR_SHADOW_THR_N_ADDR:   result.reg_id = GY_CSR_REG_SHADOW_THR_N;
-      GY_CSR_SHADOW_THR_W_ADDR:   result.reg_id = GY_CSR_REG_SHADOW_THR_W;
-      GY_CSR_SHADOW_RTO_ADDR:     result.reg_id = GY_CSR_REG_SHADOW_RTO;
-      GY_CSR_SHADOW_COMMIT_ADDR:  result.reg_id = GY_CSR_REG_SHADOW_COMMIT;
-      GY_CSR_SESSION_CMD_ADDR:    result.reg_id = GY_CSR_REG_SESSION_CMD;
-      GY_CSR_TPL_ADDR_ADDR:       result.reg_id = GY_CSR_REG_TPL_ADDR;
-      GY_CSR_TPL_DATA_ADDR:       result.reg_id = GY_CSR_REG_TPL_DATA;
-      GY_CSR_MTPL_ADDR_ADDR:      result.reg_id = GY_CSR_REG_MTPL_ADDR;
-      GY_CSR_MTPL_DATA_ADDR:      result.reg_id = GY_CSR_REG_MTPL_DATA;
-      GY_CSR_CAM_REMOTE_IP_ADDR:  result.reg_id = GY_CSR_REG_CAM_REMOTE_IP;
-      GY_CSR_CAM_LOCAL_IP_ADDR:   result.reg_id = GY_CSR_REG_CAM_LOCAL_IP;
-      GY_CSR_CAM_PORTS_ADDR:      result.reg_id = GY_CSR_REG_CAM_PORTS;
-      GY_CSR_CAM_CTRL_ADDR:       result.reg_id = GY_CSR_REG_CAM_CTRL;
-      GY_CSR_SELECT_ADDR:         result.reg_id = GY_CSR_REG_SELECT;
-      GY_CSR_SESS_STATE_ADDR:     result.reg_id = GY_CSR_REG_SESS_STATE;
-      GY_CSR_SESS_SND_UNA_ADDR:   result.reg_id = GY_CSR_REG_SESS_SND_UNA;
-      GY_CSR_SESS_SND_NXT_ADDR:   result.reg_id = GY_CSR_REG_SESS_SND_NXT;
-      GY_CSR_SESS_OUT_VSEQ_ADDR:  result.reg_id = GY_CSR_REG_SESS_OUT_VSEQ;
-      GY_CSR_SESS_IN_VSEQ_ADDR:   result.reg_id = GY_CSR_REG_SESS_IN_VSEQ;
-      default:                    result.reg_id = GY_CSR_REG_NONE;
+      GY_CSR_ID_ADDR: result.reg_id = GY_CSR_REG_ID;
+      GY_CSR_VERSION_ADDR: result.reg_id = GY_CSR_REG_VERSION;
+      GY_CSR_BUILD_ADDR: result.reg_id = GY_CSR_REG_BUILD;
+      GY_CSR_STATUS_ADDR: result.reg_id = GY_CSR_REG_STATUS;
+      GY_CSR_IRQ_STATUS_ADDR: result.reg_id = GY_CSR_REG_IRQ_STATUS;
+      GY_CSR_IRQ_ENABLE_ADDR: result.reg_id = GY_CSR_REG_IRQ_ENABLE;
+      GY_CSR_EVENT_LO_ADDR: result.reg_id = GY_CSR_REG_EVENT_LO;
+      GY_CSR_EVENT_HI_ADDR: result.reg_id = GY_CSR_REG_EVENT_HI;
+      GY_CSR_SHADOW_PORT_ADDR: result.reg_id = GY_CSR_REG_SHADOW_PORT;
+      GY_CSR_SHADOW_ISS_ADDR: result.reg_id = GY_CSR_REG_SHADOW_ISS;
+      GY_CSR_RESERVED_0_ADDR, GY_CSR_RESERVED_1_ADDR, GY_CSR_RESERVED_2_ADDR:
+      result.reg_id = GY_CSR_REG_RESERVED;
+      GY_CSR_SHADOW_KEEPALIVE_ADDR: result.reg_id = GY_CSR_REG_SHADOW_KEEPALIVE;
+      GY_CSR_SHADOW_CLOSE_ADDR: result.reg_id = GY_CSR_REG_SHADOW_CLOSE;
+      GY_CSR_SHADOW_RECONNECT_ADDR: result.reg_id = GY_CSR_REG_SHADOW_RECONNECT;
+      GY_CSR_SHADOW_TIMERS_ADDR: result.reg_id = GY_CSR_REG_SHADOW_TIMERS;
+      GY_CSR_SHADOW_THR_N_ADDR: result.reg_id = GY_CSR_REG_SHADOW_THR_N;
+      GY_CSR_SHADOW_THR_W_ADDR: result.reg_id = GY_CSR_REG_SHADOW_THR_W;
+      GY_CSR_SHADOW_RTO_ADDR: result.reg_id = GY_CSR_REG_SHADOW_RTO;
+      GY_CSR_SHADOW_COMMIT_ADDR: result.reg_id = GY_CSR_REG_SHADOW_COMMIT;
+      GY_CSR_SESSION_CMD_ADDR: result.reg_id = GY_CSR_REG_SESSION_CMD;
+      GY_CSR_TPL_ADDR_ADDR: result.reg_id = GY_CSR_REG_TPL_ADDR;
+      GY_CSR_TPL_DATA_ADDR: result.reg_id = GY_CSR_REG_TPL_DATA;
+      GY_CSR_MTPL_ADDR_ADDR: result.reg_id = GY_CSR_REG_MTPL_ADDR;
+      GY_CSR_MTPL_DATA_ADDR: result.reg_id = GY_CSR_REG_MTPL_DATA;
+      GY_CSR_CAM_REMOTE_IP_ADDR: result.reg_id = GY_CSR_REG_CAM_REMOTE_IP;
+      GY_CSR_CAM_LOCAL_IP_ADDR: result.reg_id = GY_CSR_REG_CAM_LOCAL_IP;
+      GY_CSR_CAM_PORTS_ADDR: result.reg_id = GY_CSR_REG_CAM_PORTS;
+      GY_CSR_CAM_CTRL_ADDR: result.reg_id = GY_CSR_REG_CAM_CTRL;
+      GY_CSR_SELECT_ADDR: result.reg_id = GY_CSR_REG_SELECT;
+      GY_CSR_SESS_STATE_ADDR: result.reg_id = GY_CSR_REG_SESS_STATE;
+      GY_CSR_SESS_SND_UNA_ADDR: result.reg_id = GY_CSR_REG_SESS_SND_UNA;
+      GY_CSR_SESS_SND_NXT_ADDR: result.reg_id = GY_CSR_REG_SESS_SND_NXT;
+      GY_CSR_SESS_OUT_VSEQ_ADDR: result.reg_id = GY_CSR_REG_SESS_OUT_VSEQ;
+      GY_CSR_SESS_IN_VSEQ_ADDR: result.reg_id = GY_CSR_REG_SESS_IN_VSEQ;
+      default: result.reg_id = GY_CSR_REG_NONE;
     endcase
 
     // Time offsets, four registers per port
@@ -212,7 +234,8 @@ package gy_csr_pkg;
   endfunction
 
   function automatic logic gy_csr_is_shadow(input logic [15:0] addr);
-    return (addr >= GY_CSR_SHADOW_FIRST) && (addr <= GY_CSR_SHADOW_LAST + 16'd3);
+    return ((addr >= GY_CSR_SHADOW_FIRST) && (addr <= GY_CSR_SHADOW_LAST + 16'd3))
+        || ((addr >= GY_CSR_SHADOW_TMR_FIRST) && (addr <= GY_CSR_SHADOW_TMR_LAST + 16'd3));
   endfunction
 
   // ---- Host receive queue ---------------------------------------------------

@@ -31,11 +31,13 @@ module gy_csr_regs
 
     // ---- Session configuration and status -----------------------------------
     output gy_sess_cfg_wr_t                csr_session_cfg,
+    output gy_sess_tmr_t                   csr_session_tmr,
     output gy_sess_cmd_t                   csr_session_cmd,
     input  logic                           session_csr_cfg_done,
     input  logic                           session_csr_event_valid,
     input  gy_sess_t                       session_csr_event_session,
     input  gy_sess_hot_t    [SESSIONS-1:0] session_hot,
+    input  logic            [SESSIONS-1:0] session_csr_wait,
 
     // ---- Templates, CAM, time offsets and interrupt -------------------------
     output gy_tpl_wr_t                            csr_tpl_wr,
@@ -124,13 +126,13 @@ module gy_csr_regs
         wr_time = 1'b1;
         GY_CSR_REG_SHADOW_PORT,
         GY_CSR_REG_SHADOW_ISS,
-        GY_CSR_REG_SHADOW_MSS,
-        GY_CSR_REG_SHADOW_USER_HI,
-        GY_CSR_REG_SHADOW_USER_LO,
         GY_CSR_REG_SHADOW_TIMERS,
         GY_CSR_REG_SHADOW_THR_N,
         GY_CSR_REG_SHADOW_THR_W,
-        GY_CSR_REG_SHADOW_RTO:
+        GY_CSR_REG_SHADOW_RTO,
+        GY_CSR_REG_SHADOW_KEEPALIVE,
+        GY_CSR_REG_SHADOW_CLOSE,
+        GY_CSR_REG_SHADOW_RECONNECT:
         wr_shadow = 1'b1;
         GY_CSR_REG_SHADOW_COMMIT: wr_commit = 1'b1;
         GY_CSR_REG_SESSION_CMD: wr_command = 1'b1;
@@ -221,10 +223,11 @@ module gy_csr_regs
 
   // ---- Shadow set and commit ------------------------------------------------
 
-  gy_sess_cfg_t shadow_q;
-  gy_sess_t     commit_session_q;
-  logic         cfg_pending_q;
-  logic         commit_start;
+  gy_csr_shadow_t shadow_q;
+  gy_sess_tmr_t   shadow_tmr_q;
+  gy_sess_t       commit_session_q;
+  logic           cfg_pending_q;
+  logic           commit_start;
 
   assign commit_start = wr_commit && wr_merged[31] && in_range(wr_merged[GY_SESS_W-1:0]);
 
@@ -233,25 +236,65 @@ module gy_csr_regs
       shadow_q <= '0;
     end else if (wr_shadow) begin
       unique case (axil_regs_wr_decode.reg_id)
-        GY_CSR_REG_SHADOW_PORT:    shadow_q.port <= (PORTS > 1) ? gy_port_t'(wr_merged[0]) : '0;
-        GY_CSR_REG_SHADOW_ISS:     shadow_q.iss <= wr_merged;
-        GY_CSR_REG_SHADOW_MSS: begin
-          shadow_q.mss        <= wr_merged[15:0];
-          shadow_q.rcv_wscale <= wr_merged[19:16];
-        end
-        GY_CSR_REG_SHADOW_USER_HI: shadow_q.login_user[63:32] <= wr_merged;
-        GY_CSR_REG_SHADOW_USER_LO: shadow_q.login_user[31:0] <= wr_merged;
+        GY_CSR_REG_SHADOW_PORT:  shadow_q.port <= (PORTS > 1) ? gy_port_t'(wr_merged[0]) : '0;
+        GY_CSR_REG_SHADOW_ISS:   shadow_q.iss <= wr_merged;
         GY_CSR_REG_SHADOW_TIMERS: begin
           shadow_q.hb_interval_ms <= wr_merged[15:0];
           shadow_q.silence_ms     <= wr_merged[31:16];
         end
-        GY_CSR_REG_SHADOW_THR_N:   shadow_q.throttle_n <= wr_merged[4:0];
-        GY_CSR_REG_SHADOW_THR_W:   shadow_q.throttle_w <= wr_merged;
-        default: begin
+        GY_CSR_REG_SHADOW_THR_N: shadow_q.throttle_n <= wr_merged[4:0];
+        GY_CSR_REG_SHADOW_THR_W: shadow_q.throttle_w <= wr_merged;
+        GY_CSR_REG_SHADOW_RTO: begin
           shadow_q.rto_min_ms  <= wr_merged[15:0];
           shadow_q.retry_limit <= wr_merged[19:16];
         end
+        default: begin
+        end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_tmr_q               <= '0;
+      shadow_tmr_q.fin_wait_2_ms <= GY_CSR_CLOSE_DEFAULT_MS;
+      shadow_tmr_q.time_wait_ms  <= GY_CSR_CLOSE_DEFAULT_MS;
+    end else if (wr_shadow) begin
+      unique case (axil_regs_wr_decode.reg_id)
+        GY_CSR_REG_SHADOW_KEEPALIVE: shadow_tmr_q.keepalive_ms <= wr_merged[15:0];
+        GY_CSR_REG_SHADOW_CLOSE: begin
+          shadow_tmr_q.fin_wait_2_ms <= wr_merged[15:0];
+          shadow_tmr_q.time_wait_ms  <= wr_merged[31:16];
+        end
+        GY_CSR_REG_SHADOW_RECONNECT: begin
+          shadow_tmr_q.reconnect_first_ms <= wr_merged[15:0];
+          shadow_tmr_q.reconnect_max_ms   <= wr_merged[31:16];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ---- MSS and window scale from header template word 10 ---------------------
+
+  gy_sess_t                                 tpl_session_q;
+  logic     [         3:0]                  tpl_word_q;
+  logic     [SESSIONS-1:0][           15:0] mss_q;
+  logic     [SESSIONS-1:0][GY_WSCALE_W-1:0] wscale_q;
+  logic                                     wr_mss_word;
+
+  assign wr_mss_word = wr_tpl_data && (tpl_word_q == GY_CSR_TPL_WORD_MSS) && in_range(
+      tpl_session_q
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mss_q    <= '{default: GY_CSR_MSS_DEFAULT};
+      wscale_q <= '0;
+    end else if (wr_mss_word) begin
+      mss_q[tpl_session_q[SESS_IDX_W-1:0]]    <= wr_value[15:0];
+      wscale_q[tpl_session_q[SESS_IDX_W-1:0]] <= wr_value[16+:GY_WSCALE_W];
     end
   end
 
@@ -262,15 +305,27 @@ module gy_csr_regs
       cfg_pending_q    <= 1'b0;
       commit_session_q <= '0;
       csr_session_cfg  <= '0;
+      csr_session_tmr  <= '0;
     end else begin
       csr_session_cfg.valid <= commit_start;
       if (wr_commit) begin
         commit_session_q <= wr_merged[GY_SESS_W-1:0];
       end
       if (commit_start) begin
-        cfg_pending_q           <= 1'b1;
-        csr_session_cfg.session <= wr_merged[GY_SESS_W-1:0];
-        csr_session_cfg.cfg     <= shadow_q;
+        cfg_pending_q                      <= 1'b1;
+        csr_session_cfg.session            <= wr_merged[GY_SESS_W-1:0];
+        csr_session_cfg.cfg.port           <= shadow_q.port;
+        csr_session_cfg.cfg.iss            <= shadow_q.iss;
+        csr_session_cfg.cfg.mss            <= mss_q[wr_merged[SESS_IDX_W-1:0]];
+        csr_session_cfg.cfg.rcv_wscale     <= wscale_q[wr_merged[SESS_IDX_W-1:0]];
+        csr_session_cfg.cfg.login_user     <= '0;
+        csr_session_cfg.cfg.hb_interval_ms <= shadow_q.hb_interval_ms;
+        csr_session_cfg.cfg.silence_ms     <= shadow_q.silence_ms;
+        csr_session_cfg.cfg.throttle_n     <= shadow_q.throttle_n;
+        csr_session_cfg.cfg.throttle_w     <= shadow_q.throttle_w;
+        csr_session_cfg.cfg.rto_min_ms     <= shadow_q.rto_min_ms;
+        csr_session_cfg.cfg.retry_limit    <= shadow_q.retry_limit;
+        csr_session_tmr                    <= shadow_tmr_q;
       end else if (session_csr_cfg_done) begin
         cfg_pending_q <= 1'b0;
       end
@@ -279,8 +334,6 @@ module gy_csr_regs
 
   // ---- Commands, templates and CAM ------------------------------------------
 
-  gy_sess_t                tpl_session_q;
-  logic     [         3:0] tpl_word_q;
   logic     [GY_TPL_W-1:0] mtpl_tpl_q;
   logic     [         5:0] mtpl_word_q;
   logic     [        31:0] cam_remote_ip_q;
@@ -365,28 +418,29 @@ module gy_csr_regs
   // Current value of the register being written
   always_comb begin
     unique case (axil_regs_wr_decode.reg_id)
-      GY_CSR_REG_IRQ_ENABLE:     wr_view = 32'(irq_enable_q);
-      GY_CSR_REG_TIME_RX_NS:     wr_view = 32'(rx_ns_q[axil_regs_wr_decode.port]);
-      GY_CSR_REG_TIME_RX_FRAC:   wr_view = 32'(rx_frac_q[axil_regs_wr_decode.port]);
-      GY_CSR_REG_TIME_TX_NS:     wr_view = 32'(tx_ns_q[axil_regs_wr_decode.port]);
-      GY_CSR_REG_TIME_TX_FRAC:   wr_view = 32'(tx_frac_q[axil_regs_wr_decode.port]);
-      GY_CSR_REG_SHADOW_PORT:    wr_view = 32'(shadow_q.port);
-      GY_CSR_REG_SHADOW_ISS:     wr_view = shadow_q.iss;
-      GY_CSR_REG_SHADOW_MSS:     wr_view = {12'h0, shadow_q.rcv_wscale, shadow_q.mss};
-      GY_CSR_REG_SHADOW_USER_HI: wr_view = shadow_q.login_user[63:32];
-      GY_CSR_REG_SHADOW_USER_LO: wr_view = shadow_q.login_user[31:0];
-      GY_CSR_REG_SHADOW_TIMERS:  wr_view = {shadow_q.silence_ms, shadow_q.hb_interval_ms};
-      GY_CSR_REG_SHADOW_THR_N:   wr_view = 32'(shadow_q.throttle_n);
-      GY_CSR_REG_SHADOW_THR_W:   wr_view = shadow_q.throttle_w;
-      GY_CSR_REG_SHADOW_RTO:     wr_view = {12'h0, shadow_q.retry_limit, shadow_q.rto_min_ms};
-      GY_CSR_REG_SHADOW_COMMIT:  wr_view = {cfg_pending_q, 25'h0, commit_session_q};
-      GY_CSR_REG_TPL_ADDR:       wr_view = {20'h0, tpl_word_q, 2'b0, tpl_session_q};
-      GY_CSR_REG_MTPL_ADDR:      wr_view = {18'h0, mtpl_word_q, 4'h0, mtpl_tpl_q};
-      GY_CSR_REG_CAM_REMOTE_IP:  wr_view = cam_remote_ip_q;
-      GY_CSR_REG_CAM_LOCAL_IP:   wr_view = cam_local_ip_q;
-      GY_CSR_REG_CAM_PORTS:      wr_view = cam_ports_q;
-      GY_CSR_REG_SELECT:         wr_view = 32'(select_q);
-      default:                   wr_view = '0;
+      GY_CSR_REG_IRQ_ENABLE: wr_view = 32'(irq_enable_q);
+      GY_CSR_REG_TIME_RX_NS: wr_view = 32'(rx_ns_q[axil_regs_wr_decode.port]);
+      GY_CSR_REG_TIME_RX_FRAC: wr_view = 32'(rx_frac_q[axil_regs_wr_decode.port]);
+      GY_CSR_REG_TIME_TX_NS: wr_view = 32'(tx_ns_q[axil_regs_wr_decode.port]);
+      GY_CSR_REG_TIME_TX_FRAC: wr_view = 32'(tx_frac_q[axil_regs_wr_decode.port]);
+      GY_CSR_REG_SHADOW_PORT: wr_view = 32'(shadow_q.port);
+      GY_CSR_REG_SHADOW_ISS: wr_view = shadow_q.iss;
+      GY_CSR_REG_SHADOW_KEEPALIVE: wr_view = 32'(shadow_tmr_q.keepalive_ms);
+      GY_CSR_REG_SHADOW_CLOSE: wr_view = {shadow_tmr_q.time_wait_ms, shadow_tmr_q.fin_wait_2_ms};
+      GY_CSR_REG_SHADOW_RECONNECT:
+      wr_view = {shadow_tmr_q.reconnect_max_ms, shadow_tmr_q.reconnect_first_ms};
+      GY_CSR_REG_SHADOW_TIMERS: wr_view = {shadow_q.silence_ms, shadow_q.hb_interval_ms};
+      GY_CSR_REG_SHADOW_THR_N: wr_view = 32'(shadow_q.throttle_n);
+      GY_CSR_REG_SHADOW_THR_W: wr_view = shadow_q.throttle_w;
+      GY_CSR_REG_SHADOW_RTO: wr_view = {12'h0, shadow_q.retry_limit, shadow_q.rto_min_ms};
+      GY_CSR_REG_SHADOW_COMMIT: wr_view = {cfg_pending_q, 25'h0, commit_session_q};
+      GY_CSR_REG_TPL_ADDR: wr_view = {20'h0, tpl_word_q, 2'b0, tpl_session_q};
+      GY_CSR_REG_MTPL_ADDR: wr_view = {18'h0, mtpl_word_q, 4'h0, mtpl_tpl_q};
+      GY_CSR_REG_CAM_REMOTE_IP: wr_view = cam_remote_ip_q;
+      GY_CSR_REG_CAM_LOCAL_IP: wr_view = cam_local_ip_q;
+      GY_CSR_REG_CAM_PORTS: wr_view = cam_ports_q;
+      GY_CSR_REG_SELECT: wr_view = 32'(select_q);
+      default: wr_view = '0;
     endcase
   end
 
@@ -394,6 +448,7 @@ module gy_csr_regs
   // Session fields are taken from a registered copy of the selected session
 
   gy_sess_hot_t        hot_q;
+  logic                wait_q;
   logic                select_ok;
   logic         [31:0] rd_view;
 
@@ -401,9 +456,11 @@ module gy_csr_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hot_q <= '0;
+      hot_q  <= '0;
+      wait_q <= 1'b0;
     end else begin
-      hot_q <= select_ok ? session_hot[select_q[SESS_IDX_W-1:0]] : '0;
+      hot_q  <= select_ok ? session_hot[select_q[SESS_IDX_W-1:0]] : '0;
+      wait_q <= select_ok && session_csr_wait[select_q[SESS_IDX_W-1:0]];
     end
   end
 
@@ -435,9 +492,10 @@ module gy_csr_regs
       rd_view = time_view[axil_regs_rd_decode.port];
       GY_CSR_REG_SHADOW_PORT: rd_view = 32'(shadow_q.port);
       GY_CSR_REG_SHADOW_ISS: rd_view = shadow_q.iss;
-      GY_CSR_REG_SHADOW_MSS: rd_view = {12'h0, shadow_q.rcv_wscale, shadow_q.mss};
-      GY_CSR_REG_SHADOW_USER_HI: rd_view = shadow_q.login_user[63:32];
-      GY_CSR_REG_SHADOW_USER_LO: rd_view = shadow_q.login_user[31:0];
+      GY_CSR_REG_SHADOW_KEEPALIVE: rd_view = 32'(shadow_tmr_q.keepalive_ms);
+      GY_CSR_REG_SHADOW_CLOSE: rd_view = {shadow_tmr_q.time_wait_ms, shadow_tmr_q.fin_wait_2_ms};
+      GY_CSR_REG_SHADOW_RECONNECT:
+      rd_view = {shadow_tmr_q.reconnect_max_ms, shadow_tmr_q.reconnect_first_ms};
       GY_CSR_REG_SHADOW_TIMERS: rd_view = {shadow_q.silence_ms, shadow_q.hb_interval_ms};
       GY_CSR_REG_SHADOW_THR_N: rd_view = 32'(shadow_q.throttle_n);
       GY_CSR_REG_SHADOW_THR_W: rd_view = shadow_q.throttle_w;
@@ -450,7 +508,7 @@ module gy_csr_regs
       GY_CSR_REG_CAM_PORTS: rd_view = cam_ports_q;
       GY_CSR_REG_SELECT: rd_view = 32'(select_q);
       GY_CSR_REG_SESS_STATE:
-      rd_view = {23'h0, hot_q.arm_ok, 1'b0, hot_q.ven_state, hot_q.tcp_state};
+      rd_view = {22'h0, wait_q, hot_q.arm_ok, 1'b0, hot_q.ven_state, hot_q.tcp_state};
       GY_CSR_REG_SESS_SND_UNA: rd_view = hot_q.snd_una;
       GY_CSR_REG_SESS_SND_NXT: rd_view = hot_q.snd_nxt;
       GY_CSR_REG_SESS_OUT_VSEQ: rd_view = hot_q.out_vseq;

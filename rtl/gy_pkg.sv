@@ -580,6 +580,15 @@ package gy_pkg;
     gy_sess_cfg_t cfg;
   } gy_sess_cfg_wr_t;
 
+  // Session timers and reconnect waits, sent with every configuration commit
+  typedef struct packed {
+    logic [15:0] keepalive_ms;
+    logic [15:0] fin_wait_2_ms;
+    logic [15:0] time_wait_ms;
+    logic [15:0] reconnect_first_ms;
+    logic [15:0] reconnect_max_ms;
+  } gy_sess_tmr_t;
+
   // Header template word write, copied into every port's template RAM
   typedef struct packed {
     logic        valid;

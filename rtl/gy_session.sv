@@ -15,6 +15,7 @@ module gy_session
 
     // ---- Configuration -----------------------------------------------------------
     input  gy_sess_cfg_wr_t csr_session_cfg,
+    input  gy_sess_tmr_t    csr_session_tmr,
     input  gy_sess_cmd_t    csr_session_cmd,
     output logic            session_csr_cfg_done,
     output logic            session_csr_event_valid,
@@ -22,6 +23,7 @@ module gy_session
 
     // ---- Hot fields ----------------------------------------------------------------
     output gy_sess_hot_t [SESSIONS-1:0] session_hot,
+    output logic         [SESSIONS-1:0] session_csr_wait,
 
     // ---- Receive side --------------------------------------------------------------
     input  gy_rx_seg_t       [PORTS-1:0] tcprx_session_seg,
@@ -104,6 +106,8 @@ module gy_session
     ram_default.cold.rto_min_us  = GY_SS_RTO_FLOOR_US;
     ram_default.cold.retry_limit = GY_SS_RETRY_DEFAULT;
     ram_default.cold.smss        = GY_SS_SMSS_MAX;
+    ram_default.cold.fw2_ms      = GY_SS_FIN_WAIT_2_MS;
+    ram_default.cold.tw_ms       = GY_SS_TIME_WAIT_MS;
     ram_default.cong.ssthresh    = GY_SS_SSTHRESH_MAX;
     ram_default.rto.rto_us       = GY_SS_RTO_FLOOR_US;
   end
@@ -219,19 +223,37 @@ module gy_session
   gy_ss_ram_t               ram_rdata;
 
   // Reads of a word written in the same cycle return the old word. The s7
-  // and s8 forwards replace it.
+  // and s8 forwards replace it. The word is split in two arrays so that the
+  // small build keeps both in flops.
+  localparam int unsigned CtxW = $bits(gy_ss_ram_t);
+  localparam int unsigned CtxLowW = 512;
+
   gy_ram_1r1w #(
-      .WIDTH          ($bits(gy_ss_ram_t)),
+      .WIDTH          (CtxLowW),
       .DEPTH          (SESSIONS),
       .ALLOW_COLLISION(1'b1)
   ) u_ctx_ram (
       .clk  (clk),
       .re   (in_pipe_valid),
       .raddr(index_of(in_pipe_ev.session)),
-      .rdata(ram_rdata),
+      .rdata(ram_rdata[CtxLowW-1:0]),
       .we   (ram_we),
       .waddr(ram_waddr),
-      .wdata(ram_wdata)
+      .wdata(ram_wdata[CtxLowW-1:0])
+  );
+
+  gy_ram_1r1w #(
+      .WIDTH          (CtxW - CtxLowW),
+      .DEPTH          (SESSIONS),
+      .ALLOW_COLLISION(1'b1)
+  ) u_ctx_ext_ram (
+      .clk  (clk),
+      .re   (in_pipe_valid),
+      .raddr(index_of(in_pipe_ev.session)),
+      .rdata(ram_rdata[CtxW-1:CtxLowW]),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata[CtxW-1:CtxLowW])
   );
 
   // ---- Hot flops -----------------------------------------------------------------
@@ -453,6 +475,7 @@ module gy_session
         session_hot[s].tcp_state     <= GY_TCP_CLOSED;
         session_hot[s].ven_state     <= GY_VEN_IDLE;
         req_q[s]                     <= '0;
+        session_csr_wait[s]          <= 1'b0;
         session_txsched_req_valid[s] <= 1'b0;
         session_txsched_req_kind[s]  <= GY_TXK_KEEPALIVE;
       end
@@ -467,6 +490,7 @@ module gy_session
       session_hot[index_s7].out_vseq      <= pipe_s7.ctl.hot.out_vseq;
       session_hot[index_s7].in_vseq       <= pipe_s7.ctl.hot.in_vseq;
       req_q[index_s7]                     <= pipe_s7.ctl.hot.req;
+      session_csr_wait[index_s7]          <= pipe_s7.ctl.cold.rc_wait;
       session_txsched_req_valid[index_s7] <= (pipe_s7.ctl.hot.req != '0);
       session_txsched_req_kind[index_s7]  <= gy_ss_req_pick(pipe_s7.ctl.hot.req);
     end
@@ -541,6 +565,7 @@ module gy_session
       .rst_n                            (rst_n),
       .csr_session_cmd                  (csr_session_cmd),
       .csr_session_cfg                  (csr_session_cfg),
+      .csr_session_tmr                  (csr_session_tmr),
       .ordtab_session_sweep_done_valid  (ordtab_session_sweep_done_valid),
       .ordtab_session_sweep_done_session(ordtab_session_sweep_done_session),
       .timer_flag_post_valid            (timer_flag_post_valid),

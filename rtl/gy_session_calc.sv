@@ -72,9 +72,14 @@ module gy_session_calc
 
   always_comb begin
     unique case (dec_s3.st_mode)
-      GY_SS_ST_TIME_WAIT:  st_interval_s3 = GY_SS_TIME_WAIT_MS;
-      GY_SS_ST_FIN_WAIT_2: st_interval_s3 = GY_SS_FIN_WAIT_2_MS;
-      default:             st_interval_s3 = GY_SS_MS_W'(ctl_s3.cold.hb_ms) << 1;
+      GY_SS_ST_TIME_WAIT:  st_interval_s3 = GY_SS_MS_W'(ctl_s3.cold.tw_ms);
+      GY_SS_ST_FIN_WAIT_2: st_interval_s3 = GY_SS_MS_W'(ctl_s3.cold.fw2_ms);
+      GY_SS_ST_RECONNECT:  st_interval_s3 = GY_SS_MS_W'(ctl_s3.cold.rc_wait_ms);
+      GY_SS_ST_EXTEND:     st_interval_s3 = GY_SS_MS_W'(1);
+      default: begin
+        st_interval_s3 = (ctl_s3.cold.ka_ms != '0) ? GY_SS_MS_W'(ctl_s3.cold.ka_ms)
+                       : GY_SS_MS_W'(ctl_s3.cold.hb_ms) << 1;
+      end
     endcase
   end
 

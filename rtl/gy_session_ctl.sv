@@ -42,7 +42,8 @@ module gy_session_ctl
                            seg.ack_num[GY_SEQ_W-1:16], txc, frc, hot.port, hot.una, hot.in_vseq,
                            hot.out_vseq, cold.hb_ms, cold.sil_ms, cold.rto_min_us, cold.smss,
                            cold.wl1, cold.wl2, cold.recover, cold.rtt_seq, cold.rtt_start,
-                           cmp_s2.ack_una_diff[GY_SEQ_W-1:16]};
+                           cmp_s2.ack_una_diff[GY_SEQ_W-1:16], cold.fw2_ms, cold.tw_ms, cold.ka_ms,
+                           cold.rc_first_ms, cold.rc_max_ms, cold.rc_armed};
 
   // ---- Sequence compares -----------------------------------------------------
 
@@ -122,21 +123,28 @@ module gy_session_ctl
 
   // ---- Transition ------------------------------------------------------------
 
-  gy_ss_ctl_t    next;
-  gy_ss_dec_t    dec;
-  gy_tcp_state_e state_step;
-  logic          go_close;
-  logic          send_rst;
-  logic          do_logout;
-  gy_ss_after_e  logout_after;
-  logic          rto_restart;
-  logic          rto_explicit;
-  logic          st_rearm;
-  logic          busy_next;
-  logic          wnd_zero_next;
-  logic          fin_acked;
-  rto_mode_e     mode_old;
-  rto_mode_e     mode_new;
+  gy_ss_ctl_t           next;
+  gy_ss_dec_t           dec;
+  gy_tcp_state_e        state_step;
+  logic                 go_close;
+  logic                 send_rst;
+  logic                 do_logout;
+  gy_ss_after_e         logout_after;
+  logic                 rto_restart;
+  logic                 rto_explicit;
+  logic                 st_rearm;
+  logic                 busy_next;
+  logic                 wnd_zero_next;
+  logic                 fin_acked;
+  rto_mode_e            mode_old;
+  rto_mode_e            mode_new;
+  logic                 do_open;
+  logic                 lost;
+  logic                 rc_disarm;
+  logic                 rc_start;
+  logic                 rc_extend;
+  logic                 rc_cancel;
+  logic          [16:0] rc_double;
 
   always_comb begin
     next          = ctl_s2;
@@ -154,6 +162,13 @@ module gy_session_ctl
     fin_acked     = 1'b0;
     mode_old      = rto_mode(hot.tcp_state, outstanding, cold.wnd == '0);
     mode_new      = ModeOff;
+    do_open       = 1'b0;
+    lost          = 1'b0;
+    rc_disarm     = 1'b0;
+    rc_start      = 1'b0;
+    rc_extend     = 1'b0;
+    rc_cancel     = 1'b0;
+    rc_double     = {cold.rc_wait_ms, 1'b0};
     dec.fin_out   = is_fin_sent(hot.tcp_state);
 
     unique case (ev_s2.kind)
@@ -164,6 +179,7 @@ module gy_session_ctl
           if (seg.rst) begin
             if (seg.ack && ack_eq_nxt && outstanding) begin
               go_close = 1'b1;
+              lost     = 1'b1;
             end
           end else if (seg.syn && seg.ack && ack_eq_nxt && outstanding) begin
             state_step                    = GY_TCP_ESTABLISHED;
@@ -193,6 +209,7 @@ module gy_session_ctl
           if (seg.rst) begin
             if (seg.in_window) begin
               go_close = 1'b1;
+              lost     = 1'b1;
             end
           end else begin
             if (seg.ack && seg.in_window && (hot.tcp_state != GY_TCP_TIME_WAIT)) begin
@@ -281,6 +298,7 @@ module gy_session_ctl
                 GY_TCP_ESTABLISHED: begin
                   state_step                        = GY_TCP_CLOSE_WAIT;
                   next.hot.ven_state                = GY_VEN_IDLE;
+                  next.cold.rc_lost                 = cold.rc_lost || is_logged(hot.ven_state);
                   next.hot.req[GY_SS_REQ_LOGIN]     = 1'b0;
                   next.hot.req[GY_SS_REQ_HEARTBEAT] = 1'b0;
                   next.hot.req[GY_SS_REQ_LOGOUT]    = 1'b0;
@@ -368,6 +386,7 @@ module gy_session_ctl
           dec.tmr_op[GY_SS_TMR_SIL] = GY_SS_TOP_ARM;
         end
         if (frc.frame_err && (hot.tcp_state != GY_TCP_CLOSED)) begin
+          rc_disarm = 1'b1;
           if ((hot.tcp_state == GY_TCP_ESTABLISHED) && is_logged(hot.ven_state)) begin
             do_logout    = 1'b1;
             logout_after = GY_SS_AFTER_RST;
@@ -393,12 +412,14 @@ module gy_session_ctl
           end
           GY_VREC_LOGIN_REJECT: begin
             if ((hot.tcp_state != GY_TCP_CLOSED) && (hot.ven_state == GY_VEN_LOGIN_SENT)) begin
-              go_close = 1'b1;
-              send_rst = 1'b1;
+              go_close  = 1'b1;
+              send_rst  = 1'b1;
+              rc_disarm = 1'b1;
             end
           end
           GY_VREC_LOGOUT: begin
             if ((hot.tcp_state == GY_TCP_ESTABLISHED) && is_logged(hot.ven_state)) begin
+              rc_disarm                         = 1'b1;
               next.hot.ven_state                = GY_VEN_IDLE;
               next.hot.req[GY_SS_REQ_LOGIN]     = 1'b0;
               next.hot.req[GY_SS_REQ_HEARTBEAT] = 1'b0;
@@ -422,35 +443,15 @@ module gy_session_ctl
                 dec.cmd_retry = 1'b1;
                 dec.cmd       = GY_SCMD_OPEN;
               end else begin
-                state_step                  = GY_TCP_SYN_SENT;
-                next.hot.ven_state          = GY_VEN_IDLE;
-                next.hot.una                = cold.iss;
-                next.hot.nxt                = cold.iss;
-                next.hot.req                = '0;
-                next.hot.req[GY_SS_REQ_SYN] = 1'b1;
-                next.cold.wnd               = '0;
-                next.cold.wl1               = cold.iss;
-                next.cold.wl2               = cold.iss;
-                next.cold.peer_wscale       = '0;
-                next.cold.smss              = GY_SS_SMSS_MAX;
-                next.cold.dupacks           = '0;
-                next.cold.fast_rec          = 1'b0;
-                next.cold.rto_rec           = 1'b0;
-                next.cold.recover           = cold.iss;
-                next.cold.rtt_active        = 1'b0;
-                next.cold.have_sample       = 1'b0;
-                next.cold.retries           = '0;
-                next.cold.ka_count          = '0;
-                next.cold.after             = GY_SS_AFTER_NONE;
-                busy_next                   = 1'b0;
-                wnd_zero_next               = 1'b1;
-                dec.cc_reset                = 1'b1;
-                dec.rto_init                = 1'b1;
-                dec.free                    = 1'b1;
+                do_open              = 1'b1;
+                next.cold.rc_armed   = 1'b1;
+                next.cold.rc_wait_ms = '0;
               end
             end
           end
           GY_SCMD_CLOSE: begin
+            rc_disarm = 1'b1;
+            rc_cancel = cold.rc_wait;
             unique case (hot.tcp_state)
               GY_TCP_SYN_SENT: go_close = 1'b1;
               GY_TCP_ESTABLISHED: begin
@@ -467,6 +468,8 @@ module gy_session_ctl
             endcase
           end
           GY_SCMD_RESET: begin
+            rc_disarm = 1'b1;
+            rc_cancel = cold.rc_wait;
             if (hot.tcp_state != GY_TCP_CLOSED) begin
               go_close = 1'b1;
               send_rst = 1'b1;
@@ -486,18 +489,26 @@ module gy_session_ctl
             next.hot.port = ev_s2.cfg.port;
             next.cold.iss = ev_s2.cfg.iss;
           end
-          next.cold.hb_ms       = ev_s2.cfg.hb_ms;
-          next.cold.sil_ms      = ev_s2.cfg.sil_ms;
-          next.cold.rto_min_us  = rto_min_us;
+          next.cold.hb_ms = ev_s2.cfg.hb_ms;
+          next.cold.sil_ms = ev_s2.cfg.sil_ms;
+          next.cold.rto_min_us = rto_min_us;
           next.cold.retry_limit = ev_s2.cfg.retry_limit;
-          dec.cfg_done          = 1'b1;
+          next.cold.ka_ms = ev_s2.cfg.tmr.keepalive_ms;
+          next.cold.fw2_ms = ev_s2.cfg.tmr.fin_wait_2_ms;
+          next.cold.tw_ms = ev_s2.cfg.tmr.time_wait_ms;
+          next.cold.rc_first_ms = ev_s2.cfg.tmr.reconnect_first_ms;
+          next.cold.rc_max_ms   = (ev_s2.cfg.tmr.reconnect_max_ms > ev_s2.cfg.tmr.reconnect_first_ms)
+                                ? ev_s2.cfg.tmr.reconnect_max_ms : ev_s2.cfg.tmr.reconnect_first_ms;
+          rc_cancel = cold.rc_wait && (ev_s2.cfg.tmr.reconnect_first_ms == '0);
+          dec.cfg_done = 1'b1;
         end
       end
 
       // Lost-order sweep finished
       GY_SS_EV_SWD: begin
         if ((hot.tcp_state == GY_TCP_ESTABLISHED) && (hot.ven_state == GY_VEN_SWEEP)) begin
-          next.hot.ven_state = GY_VEN_LIVE;
+          next.hot.ven_state   = GY_VEN_LIVE;
+          next.cold.rc_wait_ms = '0;
         end
       end
 
@@ -510,6 +521,7 @@ module gy_session_ctl
               if (mode_old == ModeRto) begin
                 if (cold.retries == cold.retry_limit) begin
                   go_close = 1'b1;
+                  lost     = 1'b1;
                   send_rst = (hot.tcp_state != GY_TCP_SYN_SENT);
                 end else begin
                   next.cold.retries         = cold.retries + 1'b1;
@@ -555,8 +567,9 @@ module gy_session_ctl
 
             GY_SS_TMR_SIL: begin
               if ((hot.tcp_state == GY_TCP_ESTABLISHED) && is_logged(hot.ven_state)) begin
-                do_logout    = 1'b1;
-                logout_after = GY_SS_AFTER_FIN;
+                do_logout         = 1'b1;
+                logout_after      = GY_SS_AFTER_FIN;
+                next.cold.rc_lost = 1'b1;
               end else begin
                 dec.tmr_op[GY_SS_TMR_SIL] = GY_SS_TOP_DISARM;
                 if ((hot.ven_state == GY_VEN_LOGOUT_SENT) && hot.req[GY_SS_REQ_LOGOUT]) begin
@@ -576,9 +589,21 @@ module gy_session_ctl
             GY_SS_TMR_ST: begin
               unique case (hot.tcp_state)
                 GY_TCP_TIME_WAIT, GY_TCP_FIN_WAIT_2: go_close = 1'b1;
+                // A reconnect wait waits longer while the RST of the old
+                // connection has not left
+                GY_TCP_CLOSED: begin
+                  if (!cold.rc_wait) begin
+                    dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_DISARM;
+                  end else if (hot.req != '0) begin
+                    rc_extend = 1'b1;
+                  end else begin
+                    do_open = 1'b1;
+                  end
+                end
                 GY_TCP_ESTABLISHED: begin
                   if (cold.ka_count == cold.retry_limit) begin
                     go_close = 1'b1;
+                    lost     = 1'b1;
                     send_rst = 1'b1;
                   end else begin
                     st_rearm = 1'b1;
@@ -610,6 +635,41 @@ module gy_session_ctl
       default: begin
       end
     endcase
+
+    // ---- Open ------------------------------------------------------------------
+    if (do_open) begin
+      state_step                  = GY_TCP_SYN_SENT;
+      next.hot.ven_state          = GY_VEN_IDLE;
+      next.hot.una                = cold.iss;
+      next.hot.nxt                = cold.iss;
+      next.hot.req                = '0;
+      next.hot.req[GY_SS_REQ_SYN] = 1'b1;
+      next.cold.wnd               = '0;
+      next.cold.wl1               = cold.iss;
+      next.cold.wl2               = cold.iss;
+      next.cold.peer_wscale       = '0;
+      next.cold.smss              = GY_SS_SMSS_MAX;
+      next.cold.dupacks           = '0;
+      next.cold.fast_rec          = 1'b0;
+      next.cold.rto_rec           = 1'b0;
+      next.cold.recover           = cold.iss;
+      next.cold.rtt_active        = 1'b0;
+      next.cold.have_sample       = 1'b0;
+      next.cold.retries           = '0;
+      next.cold.ka_count          = '0;
+      next.cold.after             = GY_SS_AFTER_NONE;
+      busy_next                   = 1'b0;
+      wnd_zero_next               = 1'b1;
+      dec.cc_reset                = 1'b1;
+      dec.rto_init                = 1'b1;
+      dec.free                    = 1'b1;
+      next.cold.rc_wait           = 1'b0;
+      next.cold.rc_lost           = 1'b0;
+    end
+
+    if (rc_disarm) begin
+      next.cold.rc_armed = 1'b0;
+    end
 
     next.hot.tcp_state = state_step;
 
@@ -649,6 +709,19 @@ module gy_session_ctl
       for (int t = 0; t < GY_SS_TIMERS; t++) begin
         dec.tmr_op[t] = GY_SS_TOP_DISARM;
       end
+
+      // Reconnect wait
+      rc_start = next.cold.rc_armed && (next.cold.rc_lost || lost) && (next.cold.rc_first_ms != '0);
+      next.cold.rc_lost = 1'b0;
+      if (rc_start) begin
+        next.cold.rc_wait = 1'b1;
+        next.cold.iss = cold.iss + GY_SS_ISS_STEP;
+        next.cold.rc_wait_ms     = (cold.rc_wait_ms == '0) ? next.cold.rc_first_ms
+                                 : (rc_double > 17'(next.cold.rc_max_ms)) ? next.cold.rc_max_ms
+                                 : rc_double[15:0];
+        dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_ARM;
+        dec.st_mode = GY_SS_ST_RECONNECT;
+      end
     end else begin
       // Retransmission or persist timer follows what is outstanding
       mode_new = rto_mode(next.hot.tcp_state, busy_next, wnd_zero_next);
@@ -674,11 +747,22 @@ module gy_session_ctl
             dec.st_mode              = GY_SS_ST_FIN_WAIT_2;
           end
           GY_TCP_ESTABLISHED: begin
-            dec.tmr_op[GY_SS_TMR_ST] = (next.cold.hb_ms != '0) ? GY_SS_TOP_ARM : GY_SS_TOP_DISARM;
-            dec.st_mode              = GY_SS_ST_KEEPALIVE;
+            dec.tmr_op[GY_SS_TMR_ST] = ((next.cold.hb_ms != '0) || (next.cold.ka_ms != '0))
+                                     ? GY_SS_TOP_ARM : GY_SS_TOP_DISARM;
+            dec.st_mode = GY_SS_ST_KEEPALIVE;
           end
           default: dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_DISARM;
         endcase
+      end
+
+      // Reconnect wait extended or ended
+      if (rc_extend) begin
+        dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_ARM;
+        dec.st_mode              = GY_SS_ST_EXTEND;
+      end
+      if (rc_cancel) begin
+        next.cold.rc_wait        = 1'b0;
+        dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_DISARM;
       end
 
       // A zero interval disables the venue timers
@@ -699,7 +783,8 @@ module gy_session_ctl
 
     dec.rtt = cmp_s2.rtt_value;
     dec.csr_event = (next.hot.tcp_state != hot.tcp_state) || (next.hot.ven_state != hot.ven_state)
-                 || (gy_ss_arm_ok(next) != gy_ss_arm_ok(ctl_s2));
+                 || (gy_ss_arm_ok(next) != gy_ss_arm_ok(ctl_s2)) ||
+        (next.cold.rc_wait != cold.rc_wait);
   end
 
   assign ctl_next_s2 = next;

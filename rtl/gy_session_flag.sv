@@ -15,6 +15,7 @@ module gy_session_flag
     // ---- Sources -----------------------------------------------------------------
     input gy_sess_cmd_t                       csr_session_cmd,
     input gy_sess_cfg_wr_t                    csr_session_cfg,
+    input gy_sess_tmr_t                       csr_session_tmr,
     input logic                               ordtab_session_sweep_done_valid,
     input gy_sess_t                           ordtab_session_sweep_done_session,
     input logic                               timer_flag_post_valid,
@@ -337,6 +338,7 @@ module gy_session_flag
       cfg_q.sil_ms      <= csr_session_cfg.cfg.silence_ms;
       cfg_q.rto_min_ms  <= csr_session_cfg.cfg.rto_min_ms;
       cfg_q.retry_limit <= csr_session_cfg.cfg.retry_limit;
+      cfg_q.tmr         <= csr_session_tmr;
     end else if (fb_cfg_done_s7) begin
       cfg_valid_q <= 1'b0;
       cfg_busy_q  <= 1'b0;

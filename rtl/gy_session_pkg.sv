@@ -30,9 +30,12 @@ package gy_session_pkg;
   localparam logic [15:0] GY_SS_MSS_DEFAULT = 16'd536;
   localparam logic [GY_SS_SMSS_W-1:0] GY_SS_SMSS_MAX = GY_SS_SMSS_W'(GY_ORDER_MSG_MAX);
 
-  // Proposed for gy_pkg: TIME-WAIT and FIN-WAIT-2 hold times
-  localparam logic [GY_SS_MS_W-1:0] GY_SS_TIME_WAIT_MS = 18'd1_000;
-  localparam logic [GY_SS_MS_W-1:0] GY_SS_FIN_WAIT_2_MS = 18'd1_000;
+  // TIME-WAIT and FIN-WAIT-2 hold times until the first configuration commit
+  localparam logic [15:0] GY_SS_TIME_WAIT_MS = 16'd1_000;
+  localparam logic [15:0] GY_SS_FIN_WAIT_2_MS = 16'd1_000;
+
+  // Every reconnect wait moves the ISS on by this step
+  localparam logic [31:0] GY_SS_ISS_STEP = 32'h0100_0000;
 
   localparam logic [3:0] GY_SS_WSCALE_MAX = 4'd14;
   localparam logic [3:0] GY_SS_RETRY_DEFAULT = 4'd15;
@@ -74,10 +77,12 @@ package gy_session_pkg;
   } gy_ss_top_e;
 
   // State timer use by TCP state
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     GY_SS_ST_KEEPALIVE,
     GY_SS_ST_TIME_WAIT,
-    GY_SS_ST_FIN_WAIT_2
+    GY_SS_ST_FIN_WAIT_2,
+    GY_SS_ST_RECONNECT,
+    GY_SS_ST_EXTEND
   } gy_ss_st_e;
 
   // What follows a committed logout
@@ -102,12 +107,13 @@ package gy_session_pkg;
   // ---- Events ----------------------------------------------------------------
 
   typedef struct packed {
-    gy_port_t    port;
-    gy_seq_t     iss;
-    logic [15:0] hb_ms;
-    logic [15:0] sil_ms;
-    logic [15:0] rto_min_ms;
-    logic [3:0]  retry_limit;
+    gy_port_t     port;
+    gy_seq_t      iss;
+    logic [15:0]  hb_ms;
+    logic [15:0]  sil_ms;
+    logic [15:0]  rto_min_ms;
+    logic [3:0]   retry_limit;
+    gy_sess_tmr_t tmr;
   } gy_ss_cfg_t;
 
   typedef struct packed {
@@ -177,6 +183,15 @@ package gy_session_pkg;
     logic [3:0]                      ka_count;
     gy_ss_after_e                    after;
     gy_ss_epoch_t [GY_SS_TIMERS-1:0] epoch;
+    logic [15:0]                     ka_ms;
+    logic [15:0]                     fw2_ms;
+    logic [15:0]                     tw_ms;
+    logic [15:0]                     rc_first_ms;
+    logic [15:0]                     rc_max_ms;
+    logic [15:0]                     rc_wait_ms;
+    logic                            rc_armed;
+    logic                            rc_lost;
+    logic                            rc_wait;
   } gy_ss_cold_t;
 
   // Control group, read and written in stage 2

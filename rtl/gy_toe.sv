@@ -155,6 +155,7 @@ module gy_toe
 
   // session
   gy_sess_hot_t [SESSIONS-1:0]             session_hot;
+  logic         [SESSIONS-1:0]             session_csr_wait;
   logic [SESSIONS-1:0]                     session_txsched_req_valid;
   gy_txk_e [SESSIONS-1:0]                  session_txsched_req_kind;
   logic                                    session_tcprx_reset_valid;
@@ -199,6 +200,7 @@ module gy_toe
   gy_tx_beat_t [PORTS-1:0]                 csr_txspec_host_beat;
   logic [PORTS-1:0]                        txspec_csr_host_pop;
   gy_sess_cfg_wr_t                         csr_session_cfg;
+  gy_sess_tmr_t                            csr_session_tmr;
   gy_sess_cmd_t                            csr_session_cmd;
   gy_tpl_wr_t                              csr_tpl_wr;
   gy_mtpl_wr_t                             csr_mtpl_wr;
@@ -371,11 +373,13 @@ module gy_toe
     .clk                               (clk),
     .rst_n                             (rst_sync_n),
     .csr_session_cfg                   (csr_session_cfg),
+    .csr_session_tmr                   (csr_session_tmr),
     .csr_session_cmd                   (csr_session_cmd),
     .session_csr_cfg_done              (session_csr_cfg_done),
     .session_csr_event_valid           (session_csr_event_valid),
     .session_csr_event_session         (session_csr_event_session),
     .session_hot                       (session_hot),
+    .session_csr_wait                  (session_csr_wait),
     .tcprx_session_seg                 (tcprx_session_seg),
     .frame_session_commit              (frame_session_commit),
     .frame_session_rec_valid           (frame_session_rec_valid),
@@ -520,11 +524,13 @@ module gy_toe
     .s_axil_rresp              (s_axil_rresp),
     .irq                       (irq),
     .csr_session_cfg           (csr_session_cfg),
+    .csr_session_tmr           (csr_session_tmr),
     .csr_session_cmd           (csr_session_cmd),
     .session_csr_cfg_done      (session_csr_cfg_done),
     .session_csr_event_valid   (session_csr_event_valid),
     .session_csr_event_session (session_csr_event_session),
     .session_hot               (session_hot),
+    .session_csr_wait          (session_csr_wait),
     .csr_tpl_wr                (csr_tpl_wr),
     .csr_mtpl_wr               (csr_mtpl_wr),
     .csr_rxparse_cam_wr        (csr_rxparse_cam_wr),

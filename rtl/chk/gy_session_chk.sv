@@ -4,6 +4,7 @@
 
 module gy_session_chk
   import gy_pkg::*;
+  import gy_session_pkg::*;
 #(
     parameter  int unsigned PORTS    = GY_LARGE_PORTS,
     parameter  int unsigned SESSIONS = GY_LARGE_SESSIONS,
@@ -17,6 +18,9 @@ module gy_session_chk
     input logic                            session_csr_event_valid,
     input gy_sess_t                        session_csr_event_session,
     input gy_sess_hot_t     [SESSIONS-1:0] session_hot,
+    input logic             [SESSIONS-1:0] session_csr_wait,
+    input logic                            write_s7,
+    input gy_ss_stage_t                    pipe_s7,
     input gy_rx_seg_t       [   PORTS-1:0] tcprx_session_seg,
     input gy_frame_commit_t [   PORTS-1:0] frame_session_commit,
     input logic             [   PORTS-1:0] frame_session_rec_valid,
@@ -166,6 +170,24 @@ module gy_session_chk
       session_csr_event_session
   ));
 
+  // ---- Reconnect wait in the context write ----------------------------------------
+  // Only the reconnect fields of the cold group are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  gy_ss_cold_t cold_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cold_s7 = pipe_s7.ctl.cold;
+
+  a_wait_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_s7 && cold_s7.rc_wait) |->
+      (cold_s7.rc_armed && (cold_s7.rc_first_ms != '0) && (cold_s7.rc_wait_ms != '0)
+       && !cold_s7.rc_lost && (pipe_s7.ctl.hot.tcp_state == GY_TCP_CLOSED)));
+
+  a_lost_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_s7 && cold_s7.rc_lost) |-> (pipe_s7.ctl.hot.tcp_state != GY_TCP_CLOSED));
+
   // ---- Per-session invariants --------------------------------------------------
   for (genvar s = 0; s < SESSIONS; s++) begin : g_session
     gy_sess_hot_t hot;
@@ -244,10 +266,40 @@ module gy_session_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       session_txsched_req_valid[s] |->
         !(session_txsched_req_kind[s] inside {GY_TXK_ORDER, GY_TXK_RTX, GY_TXK_ACK, GY_TXK_HOST}));
+
+    // Reconnect wait: entered only by a close, left by an open or a cancel,
+    // and no SYN is requested while it runs
+    logic wait_q;
+
+    always_ff @(posedge clk) begin
+      wait_q <= session_csr_wait[s];
+    end
+
+    a_wait_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      session_csr_wait[s] |-> (hot.tcp_state == GY_TCP_CLOSED));
+
+    a_wait_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (session_csr_wait[s] && !wait_q) |-> (state_q != GY_TCP_CLOSED));
+
+    a_wait_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!session_csr_wait[s] && wait_q) |->
+        ((hot.tcp_state == GY_TCP_CLOSED) || (hot.tcp_state == GY_TCP_SYN_SENT)));
+
+    a_wait_no_syn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      session_csr_wait[s] |->
+        !(session_txsched_req_valid[s] && (session_txsched_req_kind[s] == GY_TXK_SYN)));
   end : g_session
 
   logic unused_chk;
-  assign unused_chk = ^{frame_session_commit, txspec_commit, csr_session_cmd.cmd, csr_session_cfg,
+  assign unused_chk = ^{pipe_s7.session, pipe_s7.adj, pipe_s7.ev, pipe_s7.srtt8, pipe_s7.cong,
+                        pipe_s7.rto, pipe_s7.dec, pipe_s7.calc, pipe_s7.ctl.hot.una,
+                        pipe_s7.ctl.hot.nxt, pipe_s7.ctl.hot.port, pipe_s7.ctl.hot.ven_state,
+                        pipe_s7.ctl.hot.out_vseq, pipe_s7.ctl.hot.in_vseq, pipe_s7.ctl.hot.req,
+                        frame_session_commit, txspec_commit, csr_session_cmd.cmd, csr_session_cfg,
                         session_tcprx_reset_session, session_hot};
 
 endmodule

@@ -24,14 +24,17 @@ module tb_gy_csr;
   localparam logic [15:0] TIME_RX_NS_0 = 16'h0020;
   localparam logic [15:0] SHADOW_PORT = 16'h0040;
   localparam logic [15:0] SHADOW_ISS = 16'h0044;
-  localparam logic [15:0] SHADOW_MSS = 16'h0048;
-  localparam logic [15:0] SHADOW_USER_HI = 16'h004C;
-  localparam logic [15:0] SHADOW_USER_LO = 16'h0050;
+  localparam logic [15:0] RESERVED_0 = 16'h0048;
+  localparam logic [15:0] RESERVED_1 = 16'h004C;
+  localparam logic [15:0] RESERVED_2 = 16'h0050;
   localparam logic [15:0] SHADOW_TIMERS = 16'h0054;
   localparam logic [15:0] SHADOW_THR_N = 16'h0058;
   localparam logic [15:0] SHADOW_THR_W = 16'h005C;
   localparam logic [15:0] SHADOW_RTO = 16'h0060;
   localparam logic [15:0] SHADOW_COMMIT = 16'h0064;
+  localparam logic [15:0] SHADOW_KEEPALIVE = 16'h0090;
+  localparam logic [15:0] SHADOW_CLOSE = 16'h0094;
+  localparam logic [15:0] SHADOW_RECONNECT = 16'h0098;
   localparam logic [15:0] SESSION_CMD = 16'h0068;
   localparam logic [15:0] TPL_ADDR = 16'h0070;
   localparam logic [15:0] TPL_DATA = 16'h0074;
@@ -90,6 +93,8 @@ module tb_gy_csr;
   logic             [         1:0]               s_axil_rresp;
   logic                                          irq;
   gy_sess_cfg_wr_t                               csr_session_cfg;
+  gy_sess_tmr_t                                  csr_session_tmr;
+  logic             [SESSIONS-1:0]               session_csr_wait = '0;
   gy_sess_cmd_t                                  csr_session_cmd;
   logic                                          session_csr_cfg_done = 1'b0;
   logic                                          session_csr_event_valid = 1'b0;
@@ -154,11 +159,13 @@ module tb_gy_csr;
       .s_axil_rresp             (s_axil_rresp),
       .irq                      (irq),
       .csr_session_cfg          (csr_session_cfg),
+      .csr_session_tmr          (csr_session_tmr),
       .csr_session_cmd          (csr_session_cmd),
       .session_csr_cfg_done     (session_csr_cfg_done),
       .session_csr_event_valid  (session_csr_event_valid),
       .session_csr_event_session(session_csr_event_session),
       .session_hot              (session_hot),
+      .session_csr_wait         (session_csr_wait),
       .csr_tpl_wr               (csr_tpl_wr),
       .csr_mtpl_wr              (csr_mtpl_wr),
       .csr_rxparse_cam_wr       (csr_rxparse_cam_wr),
@@ -322,6 +329,7 @@ module tb_gy_csr;
   // ---- Write pulse monitor --------------------------------------------------
 
   gy_sess_cfg_wr_t cfg_seen [$];
+  gy_sess_tmr_t    tmr_seen [$];
   gy_sess_cmd_t    cmd_seen [$];
   gy_tpl_wr_t      tpl_seen [$];
   gy_mtpl_wr_t     mtpl_seen[$];
@@ -330,6 +338,7 @@ module tb_gy_csr;
   always @(posedge clk) begin
     if (rst_n) begin
       if (csr_session_cfg.valid) cfg_seen.push_back(csr_session_cfg);
+      if (csr_session_cfg.valid) tmr_seen.push_back(csr_session_tmr);
       if (csr_session_cmd.valid) cmd_seen.push_back(csr_session_cmd);
       if (csr_tpl_wr.valid) tpl_seen.push_back(csr_tpl_wr);
       if (csr_mtpl_wr.valid) mtpl_seen.push_back(csr_mtpl_wr);
@@ -358,6 +367,18 @@ module tb_gy_csr;
     rd_check(ID, 32'h4759_544F);
     wr(SESSION_STATE, 32'hFFFF_FFFF);
 
+    // Reset values of the timer registers
+    rd_check(SHADOW_KEEPALIVE, 32'h0);
+    rd_check(SHADOW_CLOSE, 32'h03E8_03E8);
+    rd_check(SHADOW_RECONNECT, 32'h0);
+
+    // Reserved addresses read zero, ignore writes and answer OKAY
+    wr(RESERVED_0, 32'hFFFF_FFFF);
+    wr(RESERVED_1, 32'hFFFF_FFFF);
+    wr(RESERVED_2, 32'hFFFF_FFFF);
+    rd_check(RESERVED_0, 32'h0);
+    rd_check(RESERVED_1, 32'h0);
+    rd_check(RESERVED_2, 32'h0);
     // RW registers, read back through their field masks, in all channel orders
     for (int i = 0; i < 3; i++) begin
       value = $urandom();
@@ -370,14 +391,14 @@ module tb_gy_csr;
       wr(SHADOW_ISS, value, i);
       rd_check(SHADOW_ISS, value);
       value = $urandom();
-      wr(SHADOW_MSS, value, i);
-      rd_check(SHADOW_MSS, value & 32'h000F_FFFF);
+      wr(SHADOW_KEEPALIVE, value, i);
+      rd_check(SHADOW_KEEPALIVE, value & 32'h0000_FFFF);
       value = $urandom();
-      wr(SHADOW_USER_HI, value, i);
-      rd_check(SHADOW_USER_HI, value);
+      wr(SHADOW_CLOSE, value, i);
+      rd_check(SHADOW_CLOSE, value);
       value = $urandom();
-      wr(SHADOW_USER_LO, value, i);
-      rd_check(SHADOW_USER_LO, value);
+      wr(SHADOW_RECONNECT, value, i);
+      rd_check(SHADOW_RECONNECT, value);
       value = $urandom();
       wr(SHADOW_TIMERS, value, i);
       rd_check(SHADOW_TIMERS, value);
@@ -446,7 +467,7 @@ module tb_gy_csr;
 
     // Unmapped addresses answer SLVERR and have no effect
     bad_addr = '{
-        16'h0090,
+        16'h009C,
         16'h00FC,
         16'h006C,
         16'h0128,
@@ -554,9 +575,10 @@ module tb_gy_csr;
       hot.out_vseq   = $urandom();
       hot.in_vseq    = $urandom();
       session_hot[s] <= hot;
+      session_csr_wait[s] <= 1'(i);
       wr(SESSION_SELECT, 32'(s));
-      rd_check(SESSION_STATE,
-               (32'(hot.arm_ok) << 8) | (32'(hot.ven_state) << 4) | 32'(hot.tcp_state));
+      rd_check(SESSION_STATE, (32'(i % 2) << 9) | (32'(hot.arm_ok) << 8) | (32'(hot.ven_state) << 4)
+               | 32'(hot.tcp_state));
       rd_check(SESSION_SND_UNA, hot.snd_una);
       rd_check(SESSION_SND_NXT, hot.snd_nxt);
       rd_check(SESSION_OUT_VSEQ, hot.out_vseq);
@@ -571,51 +593,61 @@ module tb_gy_csr;
   typedef struct {
     logic [31:0] port;
     logic [31:0] iss;
-    logic [31:0] mss;
-    logic [31:0] user_hi;
-    logic [31:0] user_lo;
     logic [31:0] timers;
     logic [31:0] thr_n;
     logic [31:0] thr_w;
     logic [31:0] rto;
+    logic [31:0] keepalive;
+    logic [31:0] close;
+    logic [31:0] reconnect;
   } shadow_t;
 
   function automatic shadow_t random_shadow();
     shadow_t value;
     value.port    = $urandom();
     value.iss     = $urandom();
-    value.mss     = $urandom();
-    value.user_hi = $urandom();
-    value.user_lo = $urandom();
     value.timers  = $urandom();
     value.thr_n   = $urandom();
     value.thr_w   = $urandom();
-    value.rto     = $urandom();
+    value.rto       = $urandom();
+    value.keepalive = $urandom();
+    value.close     = $urandom();
+    value.reconnect = $urandom();
     return value;
   endfunction
 
   task automatic write_shadow(input shadow_t value);
     wr(SHADOW_PORT, value.port);
     wr(SHADOW_ISS, value.iss);
-    wr(SHADOW_MSS, value.mss);
-    wr(SHADOW_USER_HI, value.user_hi);
-    wr(SHADOW_USER_LO, value.user_lo);
     wr(SHADOW_TIMERS, value.timers);
     wr(SHADOW_THR_N, value.thr_n);
     wr(SHADOW_THR_W, value.thr_w);
     wr(SHADOW_RTO, value.rto);
+    wr(SHADOW_KEEPALIVE, value.keepalive);
+    wr(SHADOW_CLOSE, value.close);
+    wr(SHADOW_RECONNECT, value.reconnect);
   endtask
 
-  task automatic check_cfg(input gy_sess_cfg_wr_t got, input int session, input shadow_t value);
+  // Header template word 10 of a session, the only source of MSS and scale
+  task automatic write_mss_word(input int session, input logic [31:0] word);
+    wr(TPL_ADDR, 32'(session) | (32'd10 << 8));
+    wr(TPL_DATA, word);
+  endtask
+
+  task automatic check_cfg(input gy_sess_cfg_wr_t got, input gy_sess_tmr_t got_tmr, input int session,
+                           input shadow_t value, input logic [31:0] mss_word);
     if (!got.valid) fail("commit pulse without valid");
     if (got.session !== gy_sess_t'(session))
       fail($sformatf("commit session %0d, expected %0d", got.session, session));
     if (got.cfg.port !== ((PORTS > 1) ? gy_port_t'(value.port[0]) : '0)) fail("commit port");
     check32("commit iss", got.cfg.iss, value.iss);
-    check32("commit mss", 32'(got.cfg.mss), value.mss & 32'hFFFF);
-    check32("commit wscale", 32'(got.cfg.rcv_wscale), (value.mss >> 16) & 32'hF);
-    check32("commit user hi", got.cfg.login_user[63:32], value.user_hi);
-    check32("commit user lo", got.cfg.login_user[31:0], value.user_lo);
+    check32("commit mss", 32'(got.cfg.mss), mss_word & 32'hFFFF);
+    check32("commit wscale", 32'(got.cfg.rcv_wscale), (mss_word >> 16) & 32'hF);
+    check32("commit keepalive", 32'(got_tmr.keepalive_ms), value.keepalive & 32'hFFFF);
+    check32("commit fin-wait-2", 32'(got_tmr.fin_wait_2_ms), value.close & 32'hFFFF);
+    check32("commit time-wait", 32'(got_tmr.time_wait_ms), value.close >> 16);
+    check32("commit first wait", 32'(got_tmr.reconnect_first_ms), value.reconnect & 32'hFFFF);
+    check32("commit max wait", 32'(got_tmr.reconnect_max_ms), value.reconnect >> 16);
     check32("commit heartbeat", 32'(got.cfg.hb_interval_ms), value.timers & 32'hFFFF);
     check32("commit silence", 32'(got.cfg.silence_ms), value.timers >> 16);
     check32("commit throttle n", 32'(got.cfg.throttle_n), value.thr_n & 32'h1F);
@@ -629,14 +661,22 @@ module tb_gy_csr;
     shadow_t second;
     int      s_a;
     int      s_b;
-    bit      held_done;
-    bit      commit_done;
-    int      held_cycles;
+    bit          held_done;
+    bit          commit_done;
+    bit          timer_done;
+    int          held_cycles;
+    logic [31:0] mss_a;
+    logic [31:0] mss_a_next;
 
     s_a = 5;
     s_b = SESSIONS - 2;
     first = random_shadow();
     second = random_shadow();
+
+    // Word 10 of session A, while session B keeps 536 and scale 0
+    mss_a      = $urandom();
+    mss_a_next = $urandom();
+    write_mss_word(s_a, mss_a);
 
     // A write with bit 31 clear commits nothing
     write_shadow(first);
@@ -648,7 +688,7 @@ module tb_gy_csr;
     wr(SHADOW_COMMIT, 32'h8000_0000 | 32'(s_a));
     repeat (2) @(posedge clk);
     if (cfg_seen.size() != 1) fail($sformatf("%0d commit pulses", cfg_seen.size()));
-    else check_cfg(cfg_seen.pop_front(), s_a, first);
+    else check_cfg(cfg_seen.pop_front(), tmr_seen.pop_front(), s_a, first, mss_a);
     rd_check(SHADOW_COMMIT, 32'h8000_0000 | 32'(s_a));
 
     // While pending, a shadow write for another session and a commit are held
@@ -683,20 +723,25 @@ module tb_gy_csr;
     wr(SHADOW_COMMIT, 32'h8000_0000 | 32'(s_b));
     repeat (2) @(posedge clk);
     if (cfg_seen.size() != 1) fail("second commit pulse missing");
-    else check_cfg(cfg_seen.pop_front(), s_b, second);
+    else check_cfg(cfg_seen.pop_front(), tmr_seen.pop_front(), s_b, second, 32'd536);
     wr(SESSION_SELECT, 32'h3);
     rd_check(SESSION_SELECT, 32'h3);
     wr(TPL_ADDR, 32'h0000_0201);
     rd_check(TPL_ADDR, 32'h0000_0201);
+    write_mss_word(s_a, mss_a_next);
 
-    // A commit for the next session waits for done too
+    // A timer register write and a commit for the next session wait for done
+    timer_done = 0;
     fork
       begin
+        wr(SHADOW_RECONNECT, second.reconnect);
+        timer_done = 1;
         wr(SHADOW_COMMIT, 32'h8000_0000 | 32'(s_a));
         commit_done = 1;
       end
       begin
         repeat (12) @(posedge clk);
+        if (timer_done) fail("timer register write accepted while pending");
         if (commit_done || (cfg_seen.size() != 0)) fail("commit accepted while pending");
         session_csr_cfg_done <= 1'b1;
         @(posedge clk);
@@ -705,7 +750,7 @@ module tb_gy_csr;
     join
     repeat (2) @(posedge clk);
     if (cfg_seen.size() != 1) fail("third commit pulse missing");
-    else check_cfg(cfg_seen.pop_front(), s_a, second);
+    else check_cfg(cfg_seen.pop_front(), tmr_seen.pop_front(), s_a, second, mss_a_next);
     rd_check(SHADOW_COMMIT, 32'h8000_0000 | 32'(s_a));
     session_csr_cfg_done <= 1'b1;
     @(posedge clk);

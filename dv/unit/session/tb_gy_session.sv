@@ -19,6 +19,7 @@ module tb_gy_session;
   localparam int RingLimit = 4064;
   localparam int RtoFloorUs = 1000;
   localparam int TimeWaitMs = 1000;
+  localparam int unsigned IssStep = 32'h0100_0000;
   // An expiry is seen within one sweep of the deadline plus the pipeline
   localparam int TimerSlack = SESSIONS + 40;
 
@@ -44,6 +45,8 @@ module tb_gy_session;
   // ---- Unit under test -------------------------------------------------------
 
   gy_sess_cfg_wr_t                 csr_session_cfg;
+  gy_sess_tmr_t                    csr_session_tmr;
+  logic             [SESSIONS-1:0] session_csr_wait;
   gy_sess_cmd_t                    csr_session_cmd;
   logic                            session_csr_cfg_done;
   logic                            session_csr_event_valid;
@@ -76,11 +79,13 @@ module tb_gy_session;
       .clk                              (clk),
       .rst_n                            (rst_n),
       .csr_session_cfg                  (csr_session_cfg),
+      .csr_session_tmr                  (csr_session_tmr),
       .csr_session_cmd                  (csr_session_cmd),
       .session_csr_cfg_done             (session_csr_cfg_done),
       .session_csr_event_valid          (session_csr_event_valid),
       .session_csr_event_session        (session_csr_event_session),
       .session_hot                      (session_hot),
+      .session_csr_wait                 (session_csr_wait),
       .tcprx_session_seg                (tcprx_session_seg),
       .frame_session_commit             (frame_session_commit),
       .frame_session_rec_valid          (frame_session_rec_valid),
@@ -351,6 +356,7 @@ module tb_gy_session;
 
   task automatic clear_inputs();
     csr_session_cfg                   = '0;
+    csr_session_tmr                   = '0;
     csr_session_cmd                   = '0;
     tcprx_session_seg                 = '0;
     frame_session_commit              = '0;
@@ -378,7 +384,9 @@ module tb_gy_session;
   endtask
 
   task automatic configure(input int s, input int port, input int unsigned iss, input int hb_ms,
-                           input int sil_ms, input int rto_min_ms, input int retry);
+                           input int sil_ms, input int rto_min_ms, input int retry,
+                           input int rc_first = 0, input int rc_max = 0, input int ka_ms = 0,
+                           input int fw2_ms = 1000, input int tw_ms = 1000);
     int done_before;
     done_before = cfg_done_count;
     @(negedge clk);
@@ -391,6 +399,11 @@ module tb_gy_session;
     csr_session_cfg.cfg.silence_ms     = 16'(sil_ms);
     csr_session_cfg.cfg.rto_min_ms     = 16'(rto_min_ms);
     csr_session_cfg.cfg.retry_limit    = 4'(retry);
+    csr_session_tmr.keepalive_ms       = 16'(ka_ms);
+    csr_session_tmr.fin_wait_2_ms      = 16'(fw2_ms);
+    csr_session_tmr.time_wait_ms       = 16'(tw_ms);
+    csr_session_tmr.reconnect_first_ms = 16'(rc_first);
+    csr_session_tmr.reconnect_max_ms   = 16'(rc_max);
     end_pulse();
     for (int i = 0; (i < 200) && (cfg_done_count == done_before); i++) tick();
     check(cfg_done_count == done_before + 1, $sformatf("configuration of session %0d done", s));
@@ -562,9 +575,11 @@ module tb_gy_session;
 
   task automatic bring_up(input int s, input int port, input int unsigned iss, RefSession r,
                           input int hb_ms = 0, input int sil_ms = 0, input int retry = 3,
-                          input int window = 1000, input int unsigned login_vseq = 1);
+                          input int window = 1000, input int unsigned login_vseq = 1,
+                          input int rc_first = 0, input int rc_max = 0, input int ka_ms = 0,
+                          input int fw2_ms = 1000, input int tw_ms = 1000);
     int waited;
-    configure(s, port, iss, hb_ms, sil_ms, 1, retry);
+    configure(s, port, iss, hb_ms, sil_ms, 1, retry, rc_first, rc_max, ka_ms, fw2_ms, tw_ms);
     command(s, GY_SCMD_OPEN);
     r.open(iss);
     wait_req(s, GY_TXK_SYN, 40, waited);
@@ -1524,6 +1539,258 @@ module tb_gy_session;
     check_hot(t, GY_TCP_CLOSED, GY_VEN_IDLE, 1'b0, "after the logout of a framing error");
   endtask
 
+  // ---- Reconnect -----------------------------------------------------------------------
+
+  // The next connection's SYN is requested W ms after the loss, from the
+  // expected ISS, and the wait bit is set until then
+  task automatic expect_reconnect(input int s, input int wait_ms, input int unsigned iss,
+                                  input string where);
+    int start;
+    int gap;
+    int waited;
+    start = cycle;
+    tick(16);
+    check(session_hot[s].tcp_state == GY_TCP_CLOSED, {where, ": CLOSED after the loss"});
+    check(session_csr_wait[s], {where, ": reconnect wait bit set"});
+    wait_req(s, GY_TXK_SYN, (wait_ms + 2) * MsCycles + 2 * TimerSlack, waited);
+    gap = cycle - start;
+    check((gap >= (wait_ms - 1) * MsCycles) && (gap <= wait_ms * MsCycles + TimerSlack + 16),
+          $sformatf("%s: SYN %0d cycles after the loss, expected %0d", where, gap,
+                    wait_ms * MsCycles));
+    check(!session_csr_wait[s], {where, ": wait bit clear after the open"});
+    check_hot(s, GY_TCP_SYN_SENT, GY_VEN_IDLE, 1'b0, where);
+    check_eq(session_hot[s].snd_nxt, iss, {where, ": ISS of the new connection"});
+  endtask
+
+  // SYN sent and never answered, so the retry limit ends the attempt
+  task automatic syn_unanswered(input int s);
+    int start;
+    start = cycle;
+    while ((session_hot[s].tcp_state != GY_TCP_CLOSED) && (cycle - start < 40000)) begin
+      if (req_is(s, GY_TXK_SYN)) commit(0, s, GY_TXK_SYN, session_hot[s].snd_una, 0);
+      else tick();
+    end
+    check(session_hot[s].tcp_state == GY_TCP_CLOSED, "SYN retry limit closes the attempt");
+    check(!req_is(s, GY_TXK_RST), "no RST after an unanswered SYN");
+  endtask
+
+  task automatic peer_rst(input int s, input int unsigned ack_num);
+    @(negedge clk);
+    set_seg(0, s, 1'b0, 1'b1, 1'b0, 1'b1, peer_seq[s], ack_num, 1000);
+    end_pulse();
+  endtask
+
+  // Open from SYN to LIVE on a session that has its SYN request
+  task automatic connect(input int s, input int unsigned iss, input int unsigned login_vseq);
+    int waited;
+    commit(0, s, GY_TXK_SYN, iss, 0);
+    settle();
+    peer_seq[s] = 32'h6000_0000 + 32'(cycle);
+    @(negedge clk);
+    set_seg(0, s, 1'b1, 1'b1, 1'b0, 1'b0, peer_seq[s], iss + 1, 1000, 0, 1460, 0);
+    end_pulse();
+    peer_seq[s] += 1;
+    wait_req(s, GY_TXK_LOGIN, 40, waited);
+    commit(0, s, GY_TXK_LOGIN, iss + 1, GY_VLEN_LOGIN);
+    settle();
+    check_hot(s, GY_TCP_ESTABLISHED, GY_VEN_LOGIN_SENT, 1'b0, "login sent");
+    sweep_log.delete();
+    record(0, s, GY_VREC_LOGIN_ACCEPT, login_vseq);
+    settle();
+    check(sweep_log.size() == 1, "login accept starts the lost-order sweep");
+    if (sweep_log.size() == 1) check_eq(sweep_log[0].value, login_vseq, "sweep vseq");
+    sweep_done(s);
+    settle();
+    check_hot(s, GY_TCP_ESTABLISHED, GY_VEN_LIVE, 1'b1, "LIVE after the sweep");
+  endtask
+
+  // Losses by RST, by SYN retry limit and by a venue FIN, with the wait
+  // doubling to its maximum and returning to the first value at LIVE
+  task automatic test_reconnect();
+    RefSession   r = new();
+    int          s = 2 % SESSIONS;
+    int          waited;
+    int unsigned iss = 32'hFF80_0000;
+    bring_up(s, 0, iss, r, 0, 0, 1, 1000, 3, 10, 25);
+    frame(0, s, 5);
+    settle();
+    check_eq(session_hot[s].in_vseq, 5, "inbound count before the loss");
+
+    // RST from the venue
+    tcprx_reset_log.delete();
+    free_log.delete();
+    peer_rst(s, r.nxt);
+    expect_reconnect(s, 10, iss + IssStep, "first wait");
+    check(tcprx_reset_log.size() == 1, "gy_tcprx reset at the loss");
+    check(freed_to(s, r.nxt), "ring freed at the loss");
+    check_eq(session_hot[s].in_vseq, 5, "inbound count kept");
+    check_eq(session_hot[s].out_vseq, 3, "outbound sequence kept until the login accept");
+
+    // Two unanswered attempts: 20 ms, then the 25 ms maximum
+    commit(0, s, GY_TXK_SYN, iss + IssStep, 0);
+    syn_unanswered(s);
+    expect_reconnect(s, 20, iss + 2 * IssStep, "second wait");
+    commit(0, s, GY_TXK_SYN, iss + 2 * IssStep, 0);
+    syn_unanswered(s);
+    expect_reconnect(s, 25, iss + 3 * IssStep, "third wait at the maximum");
+    commit(0, s, GY_TXK_SYN, iss + 3 * IssStep, 0);
+    syn_unanswered(s);
+    expect_reconnect(s, 25, iss + 4 * IssStep, "fourth wait at the maximum");
+
+    // The new connection logs in with the kept inbound count
+    connect(s, iss + 4 * IssStep, 9);
+    check_eq(session_hot[s].in_vseq, 5, "inbound count in the login");
+    check_eq(session_hot[s].out_vseq, 9, "outbound sequence from the login accept");
+
+    // A venue FIN while LIVE, closed by our FIN, waits the first value again
+    @(negedge clk);
+    set_seg(0, s, 1'b0, 1'b1, 1'b1, 1'b0, peer_seq[s], session_hot[s].snd_nxt, 1000);
+    end_pulse();
+    wait_req(s, GY_TXK_FIN, 40, waited);
+    check(!session_csr_wait[s], "no wait before CLOSED");
+    commit(0, s, GY_TXK_FIN, session_hot[s].snd_nxt, 0);
+    settle();
+    check_hot(s, GY_TCP_LAST_ACK, GY_VEN_IDLE, 1'b0, "LAST-ACK after the venue FIN");
+    ack_seg(0, s, peer_seq[s] + 1, session_hot[s].snd_nxt, 1000);
+    expect_reconnect(s, 10, iss + 5 * IssStep, "wait after a venue FIN");
+  endtask
+
+  // Commands and configuration during a wait, and the events that disarm
+  task automatic test_reconnect_cmds();
+    RefSession   r = new();
+    int          s = 3 % SESSIONS;
+    int          waited;
+    int unsigned iss = 32'h0030_0000;
+    bring_up(s, 0, iss, r, 0, 0, 1, 1000, 3, 50, 100);
+
+    // CLOSE ends the wait and disarms
+    peer_rst(s, r.nxt);
+    tick(20);
+    check(session_csr_wait[s], "waiting after the RST");
+    command(s, GY_SCMD_CLOSE);
+    settle();
+    check(!session_csr_wait[s], "CLOSE ends the wait");
+    tick(60 * MsCycles + TimerSlack);
+    check(!session_txsched_req_valid[s], "no SYN after CLOSE");
+
+    // OPEN uses the ISS moved on by the wait that was ended
+    command(s, GY_SCMD_OPEN);
+    wait_req(s, GY_TXK_SYN, 40, waited);
+    check_eq(session_hot[s].snd_nxt, iss + IssStep, "ISS after an ended wait");
+    connect(s, iss + IssStep, 4);
+
+    // OPEN during a wait opens at once
+    peer_rst(s, session_hot[s].snd_nxt);
+    tick(20);
+    check(session_csr_wait[s], "waiting after the second RST");
+    command(s, GY_SCMD_OPEN);
+    wait_req(s, GY_TXK_SYN, 40, waited);
+    check(!session_csr_wait[s], "OPEN ends the wait");
+    check_eq(session_hot[s].snd_nxt, iss + 2 * IssStep, "ISS of an OPEN during the wait");
+
+    // An RST that acknowledges the SYN is a loss, and RESET ends the wait
+    commit(0, s, GY_TXK_SYN, iss + 2 * IssStep, 0);
+    settle();
+    peer_rst(s, iss + 2 * IssStep + 1);
+    tick(20);
+    check(session_csr_wait[s], "waiting after an RST in SYN-SENT");
+    command(s, GY_SCMD_RESET);
+    settle();
+    check(!session_csr_wait[s], "RESET ends the wait");
+    check(!session_txsched_req_valid[s], "RESET in a wait sends no RST");
+
+    // A commit with F = 0 ends the wait and leaves the session CLOSED
+    command(s, GY_SCMD_OPEN);
+    wait_req(s, GY_TXK_SYN, 40, waited);
+    connect(s, iss + 3 * IssStep, 4);
+    peer_rst(s, session_hot[s].snd_nxt);
+    tick(20);
+    check(session_csr_wait[s], "waiting before the commit");
+    configure(s, 0, iss, 0, 0, 1, 1, 0, 0);
+    settle();
+    check(!session_csr_wait[s], "F = 0 ends the wait");
+    tick(60 * MsCycles + TimerSlack);
+    check(!session_txsched_req_valid[s], "no SYN after F = 0");
+
+    // LOGIN_REJECT disarms
+    configure(s, 0, iss, 0, 0, 1, 1, 5, 5);
+    command(s, GY_SCMD_OPEN);
+    wait_req(s, GY_TXK_SYN, 40, waited);
+    commit(0, s, GY_TXK_SYN, iss, 0);
+    @(negedge clk);
+    set_seg(0, s, 1'b1, 1'b1, 1'b0, 1'b0, 32'h100, iss + 1, 1000, 0, 1460, 0);
+    end_pulse();
+    wait_req(s, GY_TXK_LOGIN, 40, waited);
+    commit(0, s, GY_TXK_LOGIN, iss + 1, GY_VLEN_LOGIN);
+    settle();
+    record(0, s, GY_VREC_LOGIN_REJECT, 0);
+    wait_req(s, GY_TXK_RST, 40, waited);
+    commit(0, s, GY_TXK_RST, session_hot[s].snd_nxt, 0);
+    settle();
+    check(!session_csr_wait[s], "no wait after LOGIN_REJECT");
+    tick(10 * MsCycles + TimerSlack);
+    check(!session_txsched_req_valid[s], "no SYN after LOGIN_REJECT");
+  endtask
+
+  // Keepalive, FIN-WAIT-2 and TIME-WAIT from the configuration
+  task automatic test_timers();
+    RefSession   r = new();
+    int          s = 4 % SESSIONS;
+    int          start;
+    int          gap;
+    int          waited;
+    int unsigned fin_seq;
+
+    // Keepalive of 12 ms with the heartbeat off
+    bring_up(s, 0, 32'h0040_0000, r, 0, 0, 3, 1000, 1, 0, 0, 12, 30, 15);
+    ack_seg(0, s, peer_seq[s], r.nxt, 1000);
+    start = cycle;
+    wait_req(s, GY_TXK_KEEPALIVE, 20 * MsCycles + 2 * TimerSlack, waited);
+    gap = cycle - start;
+    check((gap >= 11 * MsCycles) && (gap <= 12 * MsCycles + TimerSlack), $sformatf(
+          "keepalive %0d cycles after the last segment, expected %0d", gap, 12 * MsCycles));
+    commit(0, s, GY_TXK_KEEPALIVE, r.nxt - 1, 0);
+
+    // FIN-WAIT-2 of 30 ms
+    command(s, GY_SCMD_CLOSE);
+    wait_req(s, GY_TXK_LOGOUT, 40, waited);
+    commit(0, s, GY_TXK_LOGOUT, r.nxt, GY_VLEN_LOGOUT);
+    r.commit(r.nxt, GY_VLEN_LOGOUT, 1'b0, 1'b0);
+    wait_req(s, GY_TXK_FIN, 40, waited);
+    fin_seq = r.nxt;
+    commit(0, s, GY_TXK_FIN, fin_seq, 0);
+    ack_seg(0, s, peer_seq[s], fin_seq + 1, 1000);
+    start = cycle;
+    while ((session_hot[s].tcp_state != GY_TCP_CLOSED) && (cycle - start < 100 * MsCycles)) tick();
+    gap = cycle - start;
+    check(session_hot[s].tcp_state == GY_TCP_CLOSED, "FIN-WAIT-2 times out");
+    check((gap >= 29 * MsCycles) && (gap <= 30 * MsCycles + TimerSlack), $sformatf(
+          "FIN-WAIT-2 held %0d cycles, expected %0d", gap, 30 * MsCycles));
+    check(!session_csr_wait[s], "a closed session is not reopened");
+
+    // TIME-WAIT of 15 ms
+    configure(s, 0, 32'h0041_0000, 0, 0, 1, 3, 0, 0, 0, 30, 15);
+    command(s, GY_SCMD_OPEN);
+    wait_req(s, GY_TXK_SYN, 40, waited);
+    connect(s, 32'h0041_0000, 2);
+    command(s, GY_SCMD_CLOSE);
+    wait_req(s, GY_TXK_LOGOUT, 40, waited);
+    commit(0, s, GY_TXK_LOGOUT, session_hot[s].snd_nxt, GY_VLEN_LOGOUT);
+    wait_req(s, GY_TXK_FIN, 40, waited);
+    fin_seq = session_hot[s].snd_nxt;
+    commit(0, s, GY_TXK_FIN, fin_seq, 0);
+    @(negedge clk);
+    set_seg(0, s, 1'b0, 1'b1, 1'b1, 1'b0, peer_seq[s], fin_seq + 1, 1000);
+    end_pulse();
+    start = cycle;
+    settle();
+    check(session_hot[s].tcp_state == GY_TCP_TIME_WAIT, "TIME-WAIT after FIN and ACK");
+    while ((session_hot[s].tcp_state != GY_TCP_CLOSED) && (cycle - start < 100 * MsCycles)) tick();
+    gap = cycle - start;
+    check((gap >= 14 * MsCycles) && (gap <= 15 * MsCycles + TimerSlack), $sformatf(
+          "TIME-WAIT held %0d cycles, expected %0d", gap, 15 * MsCycles));
+  endtask
+
   // ---- Run ----------------------------------------------------------------------------
 
   initial begin
@@ -1562,6 +1829,9 @@ module tb_gy_session;
       "session_silence":       test_silence();
       "session_reset_traffic": test_reset_traffic();
       "session_venue_errors":  test_venue_errors();
+      "session_reconnect":     test_reconnect();
+      "session_reconnect_cmds": test_reconnect_cmds();
+      "session_timers":        test_timers();
       default: begin
         errors++;
         $display("ERROR: unknown test %s", case_name);

@@ -7,7 +7,8 @@ SESSION_CASES   := session_open session_ack_window session_dupack session_rto \
                    session_heartbeat session_close session_passive_close session_reset \
                    session_b2b session_wrap session_venue_errors \
                    session_aba session_zwp session_keepalive session_rtx_busy \
-                   session_silence session_reset_traffic
+                   session_silence session_reset_traffic \
+                   session_reconnect session_reconnect_cmds session_timers
 SESSION_DIR     := $(BUILD_DIR)/dv_session
 SESSION_SOURCES := rtl/gy_pkg.sv rtl/gy_session_pkg.sv rtl/gy_ram_1r1w.sv \
                    rtl/gy_ram_1r1w_chk.sv rtl/gy_fifo.sv rtl/gy_fifo_chk.sv \

@@ -69,6 +69,11 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
 - Venue session layer: login with the next expected inbound sequence, login
   accept with the venue's expected sequence and the lost-order sweep,
   heartbeats, silence timeout and logout.
+- Automatic reconnect after an RST, a retry or keepalive limit, a silence
+  timeout or a venue FIN, with a configured first wait doubling to a
+  maximum, a new ISS and replay from the next expected inbound sequence.
+- Keepalive, FIN-WAIT-2, TIME-WAIT and reconnect waits set per session by
+  register. MSS and window scale come from header template word 10 alone.
 - Order-request port with arm checks in fixed cycles, late fields, go and
   abort, a per-session throttle of exactly N messages in any W cycles, and
   an own-order table with events for acks, fills, rejects, cancels,
@@ -115,11 +120,12 @@ kept in the suite or a weakness found by reasoning.
 | `top_large_rx_line_rate` fails | Both ports ran at the 5-byte minimum gap with every byte delivered once in 5 cycles, but the venue peer skips frame lengths when it trims segments to the receive window, so the test's every-length check fails. The test is listed in `dv/known_issues.txt`. |
 | Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
 | Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
-| MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
+| Commit record keeps `login_user` | SHADOW_USER_HI and SHADOW_USER_LO are removed and their addresses are reserved, but the field stays in `gy_sess_cfg_t`, always zero, because gy_tcprx and gy_txsched name it in their unused-signal lists. |
 | Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
-| Reconnect | No automatic reconnect with backoff. A new connection is opened by SESSION_CMD. SESSION_IN_VSEQ and SESSION_OUT_VSEQ are cleared only by reset. |
-| Fixed timers | Keepalive runs at twice the heartbeat interval, and TIME-WAIT and FIN-WAIT-2 last 1 s. No register sets them. |
-| Session event queues | Their depth rests on the event-rate bound of 0.61 events per cycle. An overflow is caught only by the bound checker. |
+| Reconnect at the top level | Automatic reconnect is covered by the unit tests `session_reconnect` and `session_reconnect_cmds` only. No top-level test runs it against the venue peer yet. |
+| Replay duplicates | Venue messages are numbered implicitly, so gy_frame cannot tell a replayed message below the requested sequence from a new one. A venue that replays from below the requested number delivers those messages twice. |
+| Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. No top-level test drives the stated worst case yet, and an overflow is caught only by the bound checker. |
+| Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide, because the reconnect decisions share the close and open logic of the TCP state machine. |
 | Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
 | Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
