@@ -301,11 +301,10 @@ otherwise. A segment is in the window when 0 <= SEG.SEQ - RCV.NXT <
 0xFFFF << S. An ACK is sent at once for a SYN-ACK in SYN-SENT, for any
 unacceptable or duplicate segment, for data or a FIN above RCV.NXT, for an
 accepted FIN and for every second segment of at least the MSS. Other data
-is acknowledged by a delayed ACK 20 to 40 us later. The MSS and scale have
-one source, header template word 10 (section 6.3), which the SYN carries.
-The receive side takes the value last written to word 10 with each
-configuration commit to a CLOSED session, so word 10 must be written before
-that commit (536 and 0 apply until the first such commit).
+is acknowledged by a delayed ACK 20 to 40 us later. The MSS and scale are
+taken from a configuration commit to a CLOSED session (536 and 0 after
+reset), and the host must write the same values to template word 10, which
+the SYN carries.
 
 4.7 Decoded-message TUSER
 -------------------------
@@ -714,10 +713,12 @@ writes the CAM entry of the session named in it from CAM_REMOTE_IP,
 CAM_LOCAL_IP and CAM_PORTS. The word layout of header templates is given in
 the architecture document, section "Configuration writes".
 Word 10 holds the MSS in [15:0] and the receive window scale in [19:16],
-and words 8 and 9 hold the login user, bits [63:32] and [31:0]. gy_csr
-keeps the last word 10 written for each session and passes it to the
-receive side with every configuration commit to the session while it is
-CLOSED (section 4.6). The MSS and scale read 536 and 0 after reset.
+and words 8 and 9 hold the login user, bits [63:32] and [31:0]. Word 10 is
+the only source of the MSS and scale. The engine keeps the last word 10
+written for each session, the SYN carries it, and every configuration
+commit to the session while it is CLOSED hands it to the receive side
+(section 4.6), so word 10 must be written before that commit. The receive
+side uses 536 and 0 until the first such commit.
 
 ======= ==================== ==== =============================================
 Offset  Name                 Type Fields
@@ -830,7 +831,7 @@ Small    132                     Order-table sweep of 128 sets
 
 A session reset through SESSION_CMD ends that session alone. It sends an
 RST, clears the session's receive and deframer state, frees its retransmit
-ring, keeps its order-table entries and disarms automatic reconnect. A reset during a received frame of
+ring and keeps its order-table entries. A reset during a received frame of
 the session follows section 4.5.
 
 8 Requests that meet
