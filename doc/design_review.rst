@@ -110,9 +110,7 @@ The findings of the first review are listed in the following table.
      - Entries keep their outbound sequence. Login accept carries the
        venue's expected number, entries at or above it are reported lost
        and numbering resumes from it.
-     - ``ordtab_sweep_large``, ``session_open``, ``session_reconnect`` (login
-       after an automatic reconnect keeps the inbound count, and its accept
-       starts the sweep)
+     - ``ordtab_sweep_large``, ``session_open``
    * - DR-13
      - minor
      - The SYN-ACK does not match RCV.NXT in SYN-SENT and is dropped.
@@ -173,8 +171,7 @@ cases below. Each was checked against the design as built.
        a set not yet swept and is reported lost and freed while live.
      - Arms for the session are refused from login accept until the sweep
        has visited every set.
-     - ``ordtab_sweep_large``, ``ordtab_sweep_small``, ``session_open``,
-       ``session_reconnect``
+     - ``ordtab_sweep_large``, ``ordtab_sweep_small``, ``session_open``
    * - DR-20
      - serious
      - A staged retransmission that an ACK covers before its grant fails the

@@ -63,17 +63,17 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
   the fly, and a 4-tuple CAM that resolves the session one cycle after the
   key. ARP, ICMP, fragments, IP options, non-TCP and unmatched frames go to
   the host receive queue.
+- Automatic reconnect after an RST, a retry or keepalive limit, a silence
+  timeout or a venue FIN, with a configured first wait doubling to a
+  maximum, a new ISS and replay from the next expected inbound sequence.
+- Keepalive, FIN-WAIT-2, TIME-WAIT and reconnect waits set per session by
+  register. MSS and window scale come from header template word 10 alone.
 - TCP active open with MSS and window scale, cumulative ACK, Reno with fast
   retransmit and recovery, RTO with SRTT, RTTVAR, Karn's rule and backoff,
   FIN and RST close, keepalive and zero-window probe.
 - Venue session layer: login with the next expected inbound sequence, login
   accept with the venue's expected sequence and the lost-order sweep,
   heartbeats, silence timeout and logout.
-- Automatic reconnect after an RST, a retry or keepalive limit, a silence
-  timeout or a venue FIN, with a configured first wait doubling to a
-  maximum, a new ISS and replay from the next expected inbound sequence.
-- Keepalive, FIN-WAIT-2, TIME-WAIT and reconnect waits set per session by
-  register. MSS and window scale come from header template word 10 alone.
 - Order-request port with arm checks in fixed cycles, late fields, go and
   abort, a per-session throttle of exactly N messages in any W cycles, and
   an own-order table with events for acks, fills, rejects, cancels,
