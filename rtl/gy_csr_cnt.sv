@@ -92,8 +92,11 @@ module gy_csr_cnt
     assign src_evt[3*p+1].index = tcprx_csr_cnt[p].session[SESS_IDX_W-1:0];
     assign src_evt[3*p+1].counter = tcprx_csr_cnt[p].counter;
 
+    // A frame the MAC drops counts only in the port counters
     assign src_push[3*p+2]        = rxparse_verdict[p].valid && rxparse_verdict[p].hit
-                                    && rxparse_verdict[p].tcp_csum_bad
+                                    && (rxparse_verdict[p].drop == GY_RXDROP_NONE)
+                                    && (rxparse_verdict[p].tcp_csum_bad
+                                        || rxparse_verdict[p].ip_csum_bad)
                                     && session_in_range(
         rxparse_verdict[p].session
     );

@@ -916,9 +916,13 @@ module tb_gy_csr;
           verdict.valid = 1'b1;
           verdict.hit = 1'($urandom());
           verdict.tcp_csum_bad = 1'($urandom());
+          verdict.ip_csum_bad = ($urandom_range(3) == 0);
+          verdict.drop = ($urandom_range(3) == 0) ? GY_RXDROP_ERROR : GY_RXDROP_NONE;
           verdict.session =
               gy_sess_t'(($urandom_range(1) == 0) ? hot_session : $urandom_range(SESSIONS - 1));
-          if (verdict.hit && verdict.tcp_csum_bad) sess_count[int'(verdict.session)][3]++;
+          if (verdict.hit && (verdict.drop == GY_RXDROP_NONE)
+              && (verdict.tcp_csum_bad || verdict.ip_csum_bad))
+            sess_count[int'(verdict.session)][3]++;
         end
         txspec_commit[p] <= commit;
         tcprx_csr_cnt[p] <= drop;
