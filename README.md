@@ -125,6 +125,7 @@ kept in the suite or a weakness found by reasoning.
 | Reconnect at the top level | Automatic reconnect is covered by the unit tests `session_reconnect` and `session_reconnect_cmds` only. No top-level test runs it against the venue peer yet. |
 | Replay duplicates | Venue messages are numbered implicitly, so gy_frame cannot tell a replayed message below the requested sequence from a new one. A venue that replays from below the requested number delivers those messages twice. |
 | Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. No top-level test drives the stated worst case yet, and an overflow is caught only by the bound checker. |
+| FIN received again in TIME-WAIT | The TIME-WAIT timer is not restarted by a retransmitted venue FIN, because gy_tcprx passes the FIN flag only for a FIN taken in order. `top_small_timer_regs` (written on the verification branch) fails on this check. The SHADOW_CLOSE value itself is applied. |
 | Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide, because the reconnect decisions share the close and open logic of the TCP state machine. |
 | Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
 | Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
