@@ -601,6 +601,230 @@ sequence number the venue expects from the engine. Every order-table entry
 whose outbound sequence is at or above that number is reported lost and
 freed, and outbound numbering resumes from it.
 
+5.1 Session timers
+------------------
+
+The session timers count the millisecond time base, which ticks once every
+390,625 cycles of ``clk`` on average. A timer of T ms started in cycle c
+expires between T - 1 and T ms after c, and its expiry is acted on within
+2 x SESSIONS + 32 cycles. The intervals come from the session's last
+configuration commit, and a commit does not move a deadline that is already
+running. The timers of a session and the registers that set them are listed
+below.
+
+.. table:: Session timers
+
+   ============== ================================ ================================= ==================================
+   Timer          Interval                         Started by                        Expiry
+   ============== ================================ ================================= ==================================
+   Heartbeat      SHADOW_TIMERS[15:0]              Every new-data commit in SWEEP    HEARTBEAT sent
+                                                   or LIVE, LOGIN_ACCEPT
+   Silence        SHADOW_TIMERS[31:16]             LOGIN commit, every committed     LOGOUT, then FIN
+                                                   segment with a message end,
+                                                   LOGOUT commit
+   Keepalive      SHADOW_KEEPALIVE[15:0], or twice Entry to ESTABLISHED, every       Keepalive sent when nothing is
+                  SHADOW_TIMERS[15:0] when zero    received segment in ESTABLISHED   outstanding, RST at the retry limit
+   FIN-WAIT-2     SHADOW_CLOSE[15:0]               Entry to FIN-WAIT-2               CLOSED
+   TIME-WAIT      SHADOW_CLOSE[31:16]              Entry to TIME-WAIT, a FIN         CLOSED
+                                                   received in TIME-WAIT
+   Reconnect wait SHADOW_RECONNECT (section 5.2)   A lost connection reaching CLOSED SYN of a new connection
+   ============== ================================ ================================= ==================================
+
+A heartbeat or silence interval of zero disables that timer. The keepalive
+timer is disabled when both SHADOW_KEEPALIVE[15:0] and the heartbeat
+interval are zero. Keepalives are counted from the last received segment,
+and an expiry that finds the count equal to the retry limit
+(SHADOW_RTO[19:16]) resets the connection with RST. A FIN-WAIT-2 or
+TIME-WAIT interval of zero closes the session at the first expiry check.
+Until its first configuration commit a session uses the reset values of
+SHADOW_KEEPALIVE, SHADOW_CLOSE and SHADOW_RECONNECT (section 6.2), which
+give a keepalive at twice the heartbeat interval, 1,000 ms in FIN-WAIT-2
+and TIME-WAIT, and no automatic reconnect.
+
+5.2 Reconnect
+-------------
+
+A session opened by SESSION_CMD open is armed for automatic reconnect. When
+an armed session loses its connection and its first reconnect wait F
+(SHADOW_RECONNECT[15:0]) is not zero, the session waits in CLOSED and then
+opens a new connection by itself, logs in and asks the venue to replay what
+it missed. This repeats with a doubling wait until a connection reaches LIVE
+or software stops it.
+
+The events below are a lost connection.
+
+* The retransmission timer expires with the retry count at the retry limit,
+  in SYN-SENT (no RST is sent) or in a later state (RST sent).
+* The keepalive timer expires with the keepalive count at the retry limit.
+* An RST from the venue is accepted, that is an in-window RST, or in
+  SYN-SENT an RST that acknowledges the SYN.
+* The silence timer expires in ESTABLISHED with venue state LOGIN_SENT,
+  SWEEP or LIVE.
+* A FIN from the venue is taken in ESTABLISHED with venue state LOGIN_SENT,
+  SWEEP or LIVE.
+
+The first three events close the connection at once. After a silence
+timeout the session sends LOGOUT and FIN, and after a venue FIN it sends its
+own FIN, as without reconnect. The loss then takes effect when the session
+reaches CLOSED, by whichever route it gets there (final ACK, FIN-WAIT-2 or
+TIME-WAIT expiry, RST or retry limit).
+
+SESSION_CMD close, SESSION_CMD reset, a LOGIN_REJECT, a LOGOUT from the
+venue received in venue state LOGIN_SENT, SWEEP or LIVE, and a committed
+framing error disarm the session, and a connection that ends after any of
+them is not reopened. A venue LOGOUT received in LOGOUT_SENT, which answers
+the engine's own LOGOUT, or in any later state does not disarm. A session
+stays armed across its own reconnects.
+
+When an armed session with a lost connection enters CLOSED and F is not
+zero, the session does the following in the cycle it closes.
+
+1. Its ISS is increased by 0x0100_0000, modulo 2^32.
+2. A reconnect wait of W ms starts. The first wait after the session was
+   last opened by SESSION_CMD open, or last reached venue state LIVE, is F.
+   Every later wait is twice the one before, but at most the larger of F
+   and M, where M is SHADOW_RECONNECT[31:16].
+3. SESSION_STATE[9] reads as one until the wait ends.
+
+With F = 10 and M = 50 the waits are 10, 20, 40, 50, 50 ms and so on. F and
+M are those of the session's last commit when the wait starts. When the
+wait expires the session opens exactly as for
+SESSION_CMD open: it sends a SYN from its ISS with the MSS and window scale
+of header template word 10, on its configured port. If a frame request of
+the old connection (its RST) is still pending at expiry, the wait is
+extended by 1 ms. The ISS of an open is thus the ISS of the last
+configuration commit to the CLOSED session plus 0x0100_0000 for every wait
+started since that commit.
+
+The LOGIN of the new connection carries SESSION_IN_VSEQ + 1 as the next
+expected inbound sequence. SESSION_IN_VSEQ counts every sequenced venue
+message committed since reset, over all connections. The venue's first
+sequenced message on the new connection is that number, so each message
+reaches the decoded stream once. The LOGIN_ACCEPT loads the next outbound
+sequence and starts the lost-order sweep as for any login (section 5). The
+table below gives what a reconnect keeps and what it clears.
+
+.. table:: State across a reconnect
+
+   ====================================== =========================================
+   Kept                                   Cleared
+   ====================================== =========================================
+   SESSION_IN_VSEQ                        Retransmit ring, at the close (SND.UNA is
+                                          set to SND.NXT)
+   SESSION_OUT_VSEQ, until LOGIN_ACCEPT   RCV.NXT, ACK state and out-of-order
+   loads it                               blocks, at the close
+   Order-table entries, until the sweep   Deframer state, at the SYN-ACK
+   Configuration, templates, CAM entry    cwnd, ssthresh, SRTT, RTTVAR, RTO,
+                                          duplicate ACK and retry counts, at the
+                                          open
+   Throttle state and session counters    Pending frame requests other than the
+                                          RST, at the close
+   Arming and the length of the last wait
+   ====================================== =========================================
+
+Software stops automatic reconnect by committing F = 0, which also ends a
+wait in progress, or by SESSION_CMD close. The commands act as follows
+during a wait.
+
+.. table:: Commands during a reconnect wait
+
+   ====================== =========================================================
+   Request                Effect
+   ====================== =========================================================
+   SESSION_CMD open       Ends the wait and opens at once with the current ISS.
+                          The session stays armed, and its next wait is F
+   SESSION_CMD close      Ends the wait. The session stays CLOSED and is disarmed
+   SESSION_CMD reset      As close. No RST is sent
+   Configuration commit   Applies as to any CLOSED session (port, ISS, timers).
+                          F = 0 ends the wait and the session stays CLOSED.
+                          Otherwise the wait keeps its deadline, and new F and M
+                          apply from the next wait
+   ====================== =========================================================
+
+SESSION_CMD open of a session that is not CLOSED does nothing, and does not
+arm it.
+
+5.3 Session event rate
+-----------------------
+
+The session state machine retires one event per cycle. Three kinds of event
+arrive without backpressure, each at most once per frame of a port: a
+received segment of a session, the commit of a delivered segment, and the
+commit of a sent order or session message (pure ACKs and retransmissions
+make none). A received frame with its preamble and the shortest receive gap
+takes at least 77 bytes (64 + 8 + 5), a sent frame at least 81 bytes
+(64 + 8 + 9), and a start falls only in lane 0 or 4. Each kind therefore
+arrives at most once in any 10 cycles per port, and both ports together give
+at most 0.6 events per cycle. Each kind has its own queue per port, of 4
+entries (8 for delivered-segment commits), and the queues are served round
+robin in every cycle in which one of them holds an event, so no queue holds
+more than one entry under this bound. The bound assumes that a drain of the
+out-of-order store posts at most one delivered-segment commit in any 10
+cycles per port.
+
+Timer expiries, commands, configuration commits, sweep completions and
+venue session records are not counted in the bound. They wait as
+per-session flags or behind a ready handshake and take the cycles that the
+three kinds leave free, so none is lost. The worst case for verification is
+both ports receiving back-to-back 64-byte segments at the 5-byte gap, each
+carrying a complete venue message for a session, while both ports send
+minimum-size orders or heartbeats, with timers expiring on every session.
+
+5.4 Send side
+-------------
+
+The send side follows RFC 5681 and RFC 6298 with the integer rules below.
+Times are whole microseconds of the 1 MHz time base. SMSS is the peer's MSS
+option of the SYN-ACK (536 when absent), at most 230 bytes, and "flight" is
+SND.NXT - SND.UNA.
+
+.. table:: Send-side rules
+
+   ===================== ==========================================================
+   Item                  Rule
+   ===================== ==========================================================
+   Initial window        cwnd = 4 SMSS and ssthresh = 65,535 at the SYN-ACK
+   Slow start            While cwnd < ssthresh, every new ACK adds
+                         min(bytes acknowledged, SMSS) to cwnd
+   Congestion avoidance  A byte count adds the bytes acknowledged by every new ACK.
+                         When it reaches cwnd, cwnd grows by SMSS and the count
+                         drops by the old cwnd
+   Duplicate ACK         ACK = SND.UNA, no data, no SYN or FIN, unchanged window and
+                         data outstanding
+   Fast retransmit       The third duplicate ACK sets ssthresh = max(flight / 2,
+                         2 SMSS) and cwnd = ssthresh + 3 SMSS and resends one SMSS
+                         from SND.UNA. Each further duplicate adds SMSS to cwnd, and
+                         the next new ACK sets cwnd = ssthresh
+   Timed segment         The first commit that advances SND.NXT (SYN, FIN, order,
+                         login, logout or heartbeat) while no segment is timed.
+                         A timeout or a fast retransmit drops the timed segment,
+                         and a retransmission is never timed
+   RTT sample            From the commit of the timed segment to the new ACK that
+                         covers its end
+   Estimator             First sample R: SRTT8 = 8R and RTTVAR4 = 2R. Later
+                         samples: RTTVAR4 = RTTVAR4 - floor(RTTVAR4 / 4) +
+                         abs(R - floor(SRTT8 / 8)), then SRTT8 = SRTT8 + R -
+                         floor(SRTT8 / 8)
+   RTO                   floor(SRTT8 / 8) + RTTVAR4, clamped to [minimum, 60 s],
+                         where the minimum is SHADOW_RTO[15:0] ms (1 ms when zero).
+                         Before the first sample and after every open the RTO is
+                         the minimum
+   Timer start           When data or a SYN or FIN becomes outstanding, and again
+                         at every new ACK that leaves data outstanding
+   Timeout               The RTO doubles (at most 60 s) and is kept until the next
+                         sample. ssthresh = max(flight / 2, 2 SMSS), cwnd = SMSS,
+                         the recovery point is SND.NXT, and the session resends
+                         from SND.UNA. Arms are refused (SESSION) until SND.UNA
+                         passes the recovery point
+   Retry limit           A timeout that finds SHADOW_RTO[19:16] timeouts since the
+                         last new ACK, or since the last ACK that showed a zero
+                         window, closes the connection (section 5.2)
+   ===================== ==========================================================
+
+The timer expires between RTO - 1 us and RTO after its start, and the
+expiry is acted on within 2 x SESSIONS + 32 cycles. When the peer window opens from zero,
+the RTO is recomputed from SRTT8 and RTTVAR4 at once.
+
 6 Registers
 ===========
 
@@ -648,27 +872,41 @@ session by a write to SHADOW_COMMIT. The commit takes effect between the
 session's frames. While it is pending, SHADOW_COMMIT[31] reads as one and
 writes to the shadow set and to SHADOW_COMMIT are held off (AWREADY low)
 until it completes. A configuration commit to a session that is not CLOSED
-changes only its timers and throttle.
+changes only its timers, reconnect waits and throttle. The registers and
+their reset values are listed below.
 
-======= ==================== ==== =============================================
-Offset  Name                 Type Fields
-======= ==================== ==== =============================================
-0x0040  SHADOW_PORT          RW   [0] port of the session
-0x0044  SHADOW_ISS           RW   Initial send sequence number
-0x0048  SHADOW_MSS           RW   [15:0] MSS sent in the SYN, [19:16] receive
-                                  window scale
-0x004C  SHADOW_USER_HI       RW   Login user [63:32]
-0x0050  SHADOW_USER_LO       RW   Login user [31:0]
-0x0054  SHADOW_TIMERS        RW   [15:0] heartbeat interval in ms,
-                                  [31:16] venue silence timeout in ms
-0x0058  SHADOW_THROTTLE_N    RW   [4:0] N, 0 disables the throttle, at most 16
-0x005C  SHADOW_THROTTLE_W    RW   W in cycles of ``clk``
-0x0060  SHADOW_RTO           RW   [15:0] minimum RTO in ms, [19:16] retry limit
-0x0064  SHADOW_COMMIT        RW   Write [5:0] session with [31] set to commit.
-                                  Read [31] pending
-0x0068  SESSION_CMD          WO   [5:0] session, [9:8] command: 1 open,
-                                  2 close (logout then FIN), 3 reset (RST)
-======= ==================== ==== =============================================
+======= ==================== ==== =========== ====================================
+Offset  Name                 Type Reset       Fields
+======= ==================== ==== =========== ====================================
+0x0040  SHADOW_PORT          RW   0x0000_0000 [0] port of the session
+0x0044  SHADOW_ISS           RW   0x0000_0000 Initial send sequence number
+0x0048  Reserved             RO   0x0000_0000 Reads as zero
+0x004C  Reserved             RO   0x0000_0000 Reads as zero
+0x0050  Reserved             RO   0x0000_0000 Reads as zero
+0x0054  SHADOW_TIMERS        RW   0x0000_0000 [15:0] heartbeat interval in ms,
+                                              [31:16] venue silence timeout in ms
+0x0058  SHADOW_THROTTLE_N    RW   0x0000_0000 [4:0] N, 0 disables the throttle, at
+                                              most 16
+0x005C  SHADOW_THROTTLE_W    RW   0x0000_0000 W in cycles of ``clk``
+0x0060  SHADOW_RTO           RW   0x0000_0000 [15:0] minimum RTO in ms,
+                                              [19:16] retry limit
+0x0064  SHADOW_COMMIT        RW   0x0000_0000 Write [5:0] session with [31] set to
+                                              commit. Read [31] pending
+0x0068  SESSION_CMD          WO   0x0000_0000 [5:0] session, [9:8] command: 1 open,
+                                              2 close (logout then FIN),
+                                              3 reset (RST)
+0x0090  SHADOW_KEEPALIVE     RW   0x0000_0000 [15:0] keepalive interval in ms,
+                                              0 for twice the heartbeat interval
+0x0094  SHADOW_CLOSE         RW   0x03E8_03E8 [15:0] FIN-WAIT-2 time in ms,
+                                              [31:16] TIME-WAIT time in ms
+0x0098  SHADOW_RECONNECT     RW   0x0000_0000 [15:0] first reconnect wait F in ms,
+                                              0 disables automatic reconnect,
+                                              [31:16] maximum wait M in ms
+======= ==================== ==== =========== ====================================
+
+The MSS and receive window scale sent in the SYN and used by the receive
+side come from header template word 10, and the login user from words 8
+and 9 (section 6.3). No shadow register holds them.
 
 6.3 Templates and CAM
 ---------------------
@@ -679,6 +917,13 @@ MTPL_ADDR[13:8] of message template MTPL_ADDR[3:0]. A write to CAM_CTRL
 writes the CAM entry of the session named in it from CAM_REMOTE_IP,
 CAM_LOCAL_IP and CAM_PORTS. The word layout of header templates is given in
 the architecture document, section "Configuration writes".
+Word 10 holds the MSS in [15:0] and the receive window scale in [19:16],
+and words 8 and 9 hold the login user, bits [63:32] and [31:0]. Word 10 is
+the only source of the MSS and scale. The engine keeps the last word 10
+written for each session, the SYN carries it, and every configuration
+commit to the session while it is CLOSED hands it to the receive side
+(section 4.6), so word 10 must be written before that commit. The receive
+side uses 536 and 0 until the first such commit.
 
 ======= ==================== ==== =============================================
 Offset  Name                 Type Fields
@@ -705,7 +950,7 @@ Offset  Name                 Type Fields
 ======= ==================== ==== =============================================
 0x0100  SESSION_SELECT       RW   [5:0] session
 0x0104  SESSION_STATE        RO   [3:0] TCP state, [6:4] venue state,
-                                  [8] arms accepted
+                                  [8] arms accepted, [9] reconnect wait
 0x0108  SESSION_SND_UNA      RO   SND.UNA
 0x010C  SESSION_SND_NXT      RO   SND.NXT
 0x0110  SESSION_OUT_VSEQ     RO   Next outbound venue sequence
@@ -755,11 +1000,14 @@ counted in RX_HOST_DROP.
 RW registers take the strobed bytes of a write. W1C and write-only
 registers treat unstrobed bytes as zero, and write-only registers read as
 zero. While a shadow commit is pending, AWREADY is low for addresses 0x0040
-to 0x0067 and high for the others. In the small build, SHADOW_COMMIT and
+to 0x0067 and 0x0090 to 0x009B and high for the others. Reserved addresses
+answer OKAY, read as zero and ignore writes. In the small build, SHADOW_COMMIT and
 SESSION_CMD naming a session of 8 or above do nothing and answer OKAY, and
 status and counter reads of such a session return zero. SHADOW_COMMIT reads
-back the pending bit and the last session written. IRQ_STATUS[0] is set by
-any session event and stays set until cleared.
+back the pending bit and the last session written. A session event is a
+change of the session's TCP state, venue state, arms-accepted bit or
+reconnect-wait bit, and it sets the session's SESSION_EVENT bit.
+IRQ_STATUS[0] is set by any session event and stays set until cleared.
 
 7 Reset
 =======
@@ -838,3 +1086,7 @@ session, port, ring, table set or register.
      - Port 0 gets it, and the segment on port 1 is dropped
    * - Several session records in one segment
      - All are kept up to four. A fifth is a framing error (section 4.4)
+   * - SESSION_CMD or a configuration commit during a reconnect wait
+     - See section 5.2
+   * - A lost connection and SESSION_CMD close or reset in the same cycle range
+     - Events of a session take effect in arrival order. A close or reset taken before the session reaches CLOSED disarms it, so no wait starts. One taken after the wait started ends the wait

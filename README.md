@@ -79,6 +79,11 @@ and `make pnr` call the OpenROAD flow and are not run in CI.
   the fly, and a 4-tuple CAM that resolves the session one cycle after the
   key. ARP, ICMP, fragments, IP options, non-TCP and unmatched frames go to
   the host receive queue.
+- Automatic reconnect after an RST, a retry or keepalive limit, a silence
+  timeout or a venue FIN, with a configured first wait doubling to a
+  maximum, a new ISS and replay from the next expected inbound sequence.
+- Keepalive, FIN-WAIT-2, TIME-WAIT and reconnect waits set per session by
+  register. MSS and window scale come from header template word 10 alone.
 - TCP active open with MSS and window scale, cumulative ACK, Reno with fast
   retransmit and recovery, RTO with SRTT, RTTVAR, Karn's rule and backoff,
   FIN and RST close, keepalive and zero-window probe.
@@ -194,6 +199,17 @@ kept in the suite or a weakness found by reasoning.
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. Every arm with a usable template looks up the table in its cycle 1, refused or not, so replace arms presented every cycle keep records out of the table altogether. |
 | Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before session_hot shows an earlier commit of the same session replaces that commit's end with a lower one, and the next new-data frame of the session can then reuse sequence space. Found by reasoning, no test yet. |
 | Order-table timing | Synthesis before placement at the slow corner shows the record set address into the key RAM read addresses at -2.9 ns (fanout of 64 or more per net) and the write address into the forwarding compare at -0.6 ns. A register stage ahead of the key read is needed and not built. |
+| Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
+| Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
+| Commit record keeps `login_user` | SHADOW_USER_HI and SHADOW_USER_LO are removed and their addresses are reserved, but the field stays in `gy_sess_cfg_t`, always zero, because gy_tcprx and gy_txsched name it in their unused-signal lists. |
+| Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
+| Reconnect at the top level | Automatic reconnect is covered by the unit tests `session_reconnect` and `session_reconnect_cmds` only. No top-level test runs it against the venue peer yet. |
+| Replay duplicates | Venue messages are numbered implicitly, so gy_frame cannot tell a replayed message below the requested sequence from a new one. A venue that replays from below the requested number delivers those messages twice. |
+| Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. No top-level test drives the stated worst case yet, and an overflow is caught only by the bound checker. |
+| FIN received again in TIME-WAIT | The TIME-WAIT timer is not restarted by a retransmitted venue FIN, because gy_tcprx passes the FIN flag only for a FIN taken in order. `top_small_timer_regs` (written on the verification branch) fails on this check. The SHADOW_CLOSE value itself is applied. |
+| Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide, because the reconnect decisions share the close and open logic of the TCP state machine. |
+| Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
+| Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` on the large build fails setup before placement in gy_ordtab (-2,875 ps to the key RAM address and -597 ps in the pipeline, mostly two unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path now selects between two precomputed late-field sums and has not been timed again. The small build was not synthesized and `make pnr` has not been run. |
