@@ -565,12 +565,12 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
 // ---- Transmit scheduling -----------------------------------------------------------
 
 static int next_size(gyp_sess_t *s) {
-  if (s->seg_script_len) {
-    int n = s->seg_script[s->seg_script_pos];
-    s->seg_script_pos = (s->seg_script_pos + 1) % s->seg_script_len;
-    return n;
-  }
+  if (s->seg_script_len) return s->seg_script[s->seg_script_pos];
   return (int)gy_rng_range(&p.rng, (uint32_t)s->seg_min, (uint32_t)s->seg_max);
+}
+
+static void size_used(gyp_sess_t *s) {
+  if (s->seg_script_len) s->seg_script_pos = (s->seg_script_pos + 1) % s->seg_script_len;
 }
 
 static int window_room(gyp_sess_t *s, uint32_t seq) {
@@ -582,8 +582,10 @@ static int clip(gyp_sess_t *s, uint32_t seq, int n, uint32_t limit) {
   int room = window_room(s, seq);
   uint32_t avail = limit - seq;
   if ((uint32_t)n > avail) n = (int)avail;
-  if (n > room) n = room;
   if (n > s->cfg.mss) n = s->cfg.mss;
+  // A scripted length waits for window room rather than being cut, so a
+  // length sweep sends every length it names.
+  if (n > room) n = s->seg_script_len ? 0 : room;
   return n;
 }
 
@@ -607,6 +609,7 @@ void gyp_tick(uint64_t cycle) {
     while (gy_seq_lt(s->snd_nxt, s->snd_max)) {
       n = clip(s, s->snd_nxt, next_size(s), s->snd_max);
       if (n <= 0) break;
+      size_used(s);
       emit_data(s, s->snd_nxt, n, 0, 0, 0);
       s->snd_nxt += n;
     }
@@ -614,6 +617,7 @@ void gyp_tick(uint64_t cycle) {
     while (gy_seq_lt(s->snd_max, stream_end) && s->snd_nxt == s->snd_max) {
       n = clip(s, s->snd_max, next_size(s), stream_end);
       if (n <= 0) break;
+      size_used(s);
       emit_data(s, s->snd_max, n, 0, 0, 0);
       s->snd_max += n;
       s->snd_nxt = s->snd_max;

@@ -93,7 +93,7 @@ one is named.
 | Arm to wire, busy port | at most 40 cycles | 32 cycles at most | `top_small_busy_port` |
 | Arm to wire, waiting order behind a 292-byte order | at most 40 cycles | 40 cycles | `tx_order_busy` |
 | Receive latency, last byte to record | exactly 5 cycles | 5 cycles on every byte | every `top_*_rx_*` test |
-| Receive at the minimum gap on both ports | line rate | 1,280,000 bytes per port in 203,152 cycles, 5-byte gaps, 5-cycle latency | `top_large_rx_line_rate` (fails its frame-length check, see known issues) |
+| Receive at the minimum gap on both ports | line rate | 1,280,000 bytes per port in 187,502 cycles, 5-byte gaps, every frame length from 64 to 1,518 bytes on both ports, 5-cycle latency | `top_large_rx_line_rate` |
 | Stream commit or kill mark after the terminate on `xgmii_rx` | at most 8 cycles (3 after the terminate beat reaches the stream) | 4 to 5 cycles | every `top_*` test with receive traffic |
 | Late fields accepted | at least arm + 7 | start + 3, which is arm + 7 on an idle port, every tag and lane | `tx_late_deadline` |
 | Go or abort accepted | at least 2 cycles before the FCS beat | F - 2 | `tx_go_deadline_lane0`, `tx_go_deadline_lane4` |
@@ -112,7 +112,6 @@ kept in the suite or a weakness found by reasoning.
 
 | Item | Reason |
 |---|---|
-| `top_large_rx_line_rate` fails | Both ports ran at the 5-byte minimum gap with every byte delivered once in 5 cycles, but the venue peer skips frame lengths when it trims segments to the receive window, so the test's every-length check fails. The test is listed in `dv/known_issues.txt`. |
 | Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
 | Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
 | MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
