@@ -515,6 +515,11 @@ The TCP state codes are CLOSED 0, SYN_SENT 1, ESTABLISHED 2, FIN_WAIT_1 3,
 FIN_WAIT_2 4, CLOSING 5, TIME_WAIT 6, CLOSE_WAIT 7 and LAST_ACK 8. The venue
 state codes are IDLE 0, LOGIN_SENT 1, SWEEP 2, LIVE 3 and LOGOUT_SENT 4.
 
+CNT_CSUM_ERR counts a frame of the session that ends with a good FCS and no
+error character and fails its IP header or TCP checksum. A frame that the
+MAC drops for an error character, a bad FCS or its length counts only in the
+port counters of section 6.5, whatever its checksums.
+
 6.5 Port counters and host queues
 ---------------------------------
 

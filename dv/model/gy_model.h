@@ -177,4 +177,30 @@ int  gym_tcp_engine_seg(int s, uint32_t seq, uint32_t len, int syn, int fin, int
                         char *err);
 void gym_tcp_state(int s, uint32_t *una, uint32_t *nxt, uint32_t *limit);
 
+// ---- Receive acceptance and out-of-order store ---------------------------------------
+
+// Outcome of a venue segment at its verdict
+enum {
+  GYM_RX_NONE = 0,
+  GYM_RX_KILLED,
+  GYM_RX_DELIVERED,
+  GYM_RX_STORED,
+  GYM_RX_DROP_DUPLICATE,
+  GYM_RX_DROP_WINDOW,
+  GYM_RX_DROP_NO_BLOCK,
+  GYM_RX_DROP_HELD,
+  GYM_RX_DROP_RUNS
+};
+
+void     gym_rx_open(int s, uint32_t base, int wscale);
+int      gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_bad);
+uint32_t gym_rx_csum_errors(int s);
+uint32_t gym_rx_drops(int s);
+uint32_t gym_rx_stored(int s);
+uint32_t gym_rx_drain_due(int s);
+uint32_t gym_rx_held(int s);
+int      gym_rx_runs(int s);
+uint32_t gym_rx_window(int s);
+int      gym_rx_blocks_used(void);
+
 #endif

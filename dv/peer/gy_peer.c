@@ -9,14 +9,16 @@
 #include <stdlib.h>
 #include <string.h>
 
+#define HELD_MAX 8
+
 typedef struct {
   gyp_frame_t *f;
   int          head;
   int          tail;
   int          cap;
-  gyp_frame_t  held;
+  gyp_frame_t  held[HELD_MAX];
+  uint64_t     held_cycle[HELD_MAX];
   int          has_held;
-  uint64_t     held_cycle;
 } queue_t;
 
 static struct {
@@ -31,6 +33,7 @@ static struct {
   uint64_t    delay;
   uint64_t    now;
   uint64_t    next_id;
+  int         reorder_depth;
 } p;
 
 static void peer_error(gyp_sess_t *s, const char *fmt, ...) {
@@ -71,10 +74,10 @@ static void q_push(int port, gyp_frame_t *f, int impair) {
   f->port = port;
   if (f->ready < p.now + p.delay) f->ready = p.now + p.delay;
   if (impair && p.loss_pm && gy_rng_chance(&p.rng, p.loss_pm)) return;
-  if (impair && p.reorder_pm && !q->has_held && gy_rng_chance(&p.rng, p.reorder_pm)) {
-    q->held = *f;
-    q->has_held = 1;
-    q->held_cycle = p.now;
+  if (impair && p.reorder_pm && q->has_held < p.reorder_depth &&
+      gy_rng_chance(&p.rng, p.reorder_pm)) {
+    q->held[q->has_held] = *f;
+    q->held_cycle[q->has_held++] = p.now;
     return;
   }
   q_put(port, f);
@@ -82,10 +85,16 @@ static void q_push(int port, gyp_frame_t *f, int impair) {
     f->id = ++p.next_id;
     q_put(port, f);
   }
-  if (q->has_held) {
-    q->has_held = 0;
-    q->held.id = ++p.next_id;
-    q_put(port, &q->held);
+  // One held frame goes out behind each frame sent. With a deeper hold it
+  // goes out half the time and is chosen at random.
+  if (q->has_held && (p.reorder_depth == 1 || gy_rng_chance(&p.rng, 500))) {
+    int k = q->has_held > 1 ? (int)gy_rng_range(&p.rng, 0, (uint32_t)q->has_held - 1) : 0;
+    gyp_frame_t h = q->held[k];
+    q->held[k] = q->held[q->has_held - 1];
+    q->held_cycle[k] = q->held_cycle[q->has_held - 1];
+    q->has_held--;
+    h.id = ++p.next_id;
+    q_put(port, &h);
   }
 }
 
@@ -161,6 +170,13 @@ static void send_tcp(gyp_sess_t *s, uint32_t seq, uint8_t flags, uint32_t off, i
   f.bad_fcs = bad_fcs;
   f.bad_tcp_csum = bad_tcp;
   f.err_char = err_char;
+  // wrong payload under the original checksum, so the frame fails it
+  if (s->corrupt_next && len > 0) {
+    int i;
+    for (i = 0; i < len; i++) f.data[f.pay_off + i] ^= 0x5A;
+    f.bad_tcp_csum = 1;
+    s->corrupt_next = 0;
+  }
   f.has_ack = (flags & GY_TCP_ACK) != 0;
   f.ack = s->rcv_nxt;
   f.right = s->rcv_nxt + ((uint32_t)b.window << (syn ? 0 : (s->cfg.wscale > 0 ? s->cfg.wscale : 0)));
@@ -493,6 +509,12 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
   if (s->deaf && (f.pay_len > 0 || fin)) return;
   if (f.mss >= 0 || f.wscale >= 0) peer_error(s, "peer %d: option on a non-SYN segment", si);
 
+  s->eng_wnd_raw = f.window;
+  if (ack && f.pay_len == 0 && !fin) {
+    s->eng_acks_rx++;
+    if (f.ack == s->snd_una && s->snd_una != s->snd_max) s->dup_acks_rx++;
+  }
+
   // ACK processing
   if (ack) {
     if (s->state == GYP_SYN_RCVD && f.ack == s->cfg.iss + 1) {
@@ -510,7 +532,7 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
       s->last_progress = cycle;
     } else if (f.ack == s->snd_una && f.pay_len == 0 && !fin && s->snd_una != s->snd_max &&
                (uint32_t)f.window << s->eng_ws == s->last_wnd) {
-      if (++s->dupacks == 3) {
+      if (++s->dupacks == 3 && !s->no_fast_rtx) {
         uint32_t n = s->snd_max - s->snd_una;
         if (n > s->cfg.mss) n = s->cfg.mss;
         emit_data(s, s->snd_una, (int)n, 0, 0, 0);
@@ -626,11 +648,20 @@ void gyp_tick(uint64_t cycle) {
   }
   for (port = 0; port < GYP_PORTS; port++) {
     queue_t *q = &p.q[port];
-    if (q->has_held && cycle - q->held_cycle > 200) {
-      q->has_held = 0;
-      q->held.id = ++p.next_id;
-      q->held.ready = cycle;
-      q_put(port, &q->held);
+    int k = 0;
+    while (k < q->has_held) {
+      gyp_frame_t h;
+      if (cycle - q->held_cycle[k] <= 200) {
+        k++;
+        continue;
+      }
+      h = q->held[k];
+      q->held[k] = q->held[q->has_held - 1];
+      q->held_cycle[k] = q->held_cycle[q->has_held - 1];
+      q->has_held--;
+      h.id = ++p.next_id;
+      h.ready = cycle;
+      q_put(port, &h);
     }
   }
 }
@@ -694,6 +725,7 @@ void gyp_init(uint64_t seed, const gyp_hooks_t *hooks) {
   memset(&p, 0, sizeof(p));
   gy_rng_seed(&p.rng, seed);
   if (hooks) p.hooks = *hooks;
+  p.reorder_depth = 1;
   // The venue's timeout stays well above the engine's delayed ACK, which the
   // specification leaves open, so that only lost segments are retransmitted.
   p.rto = 50000;
@@ -765,3 +797,9 @@ void gyp_set_accept_figure(int si, int64_t figure) { p.s[si].accept_override = f
 void gyp_set_auto_reply(int si, int on) { p.s[si].auto_reply = on; }
 void gyp_set_window(int si, uint32_t bytes) { p.s[si].cfg.rcv_wnd = bytes; }
 void gyp_set_deaf(int si, int on) { p.s[si].deaf = on; }
+void gyp_set_fast_rtx(int si, int on) { p.s[si].no_fast_rtx = !on; }
+void gyp_corrupt_next(int si) { p.s[si].corrupt_next = 1; }
+
+void gyp_set_reorder_depth(int depth) {
+  p.reorder_depth = depth < 1 ? 1 : depth > HELD_MAX ? HELD_MAX : depth;
+}

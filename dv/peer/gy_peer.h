@@ -141,6 +141,11 @@ typedef struct {
   int      data_rx_segs;
   int      retransmits;
   int      errors;
+  uint32_t eng_wnd_raw;   // window field of the engine's last non-SYN segment
+  int      eng_acks_rx;   // engine segments without payload, SYN or FIN
+  int      dup_acks_rx;   // of those, ACKs that did not move SND.UNA with data outstanding
+  int      no_fast_rtx;
+  int      corrupt_next;
 } gyp_sess_t;
 
 typedef struct {
@@ -166,6 +171,9 @@ void gyp_set_accept_figure(int s, int64_t figure);
 void gyp_set_auto_reply(int s, int on);
 void gyp_set_window(int s, uint32_t bytes);
 void gyp_set_deaf(int s, int on);
+void gyp_set_fast_rtx(int s, int on);
+void gyp_set_reorder_depth(int depth);
+void gyp_corrupt_next(int s);
 
 // ---- Traffic --------------------------------------------------------------------
 

@@ -53,6 +53,8 @@ typedef struct {
   int      pay_off;
   int      pay_len;
   int      corrupt;
+  int      mac_fault;
+  int      csum_bad;
   int      discard;
   int      conn;
   uint64_t start_cycle;
@@ -165,6 +167,7 @@ static struct {
   int          rx_fcs_sent[GYPCS_PORTS];
   int          rx_err_sent[GYPCS_PORTS];
   int          drained_bytes;
+  int          drained_runs;
   int          no_drain;
   int          dec_segments;
 } env;
@@ -236,7 +239,11 @@ static int session_of(int port, const gy_parsed_t *p, int from_engine) {
 
 // ---- Hooks from the peer ----------------------------------------------------------
 
-static void hook_conn_open(int s) { gym_conn_open(s); }
+static void hook_conn_open(int s) {
+  gyp_sess_t *p = gyp_sess(s);
+  gym_conn_open(s);
+  gym_rx_open(s, p->cfg.iss + 1, p->cfg.eng_wscale);
+}
 
 static void hook_venue_append(int s, const uint8_t *b, int n) { gym_venue_append(s, b, n); }
 
@@ -389,6 +396,8 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     fm->pay_off = f->pay_off;
     fm->pay_len = f->pay_len;
     fm->corrupt = f->bad_fcs || f->bad_tcp_csum || f->err_char || f->bad_ip_csum;
+    fm->mac_fault = f->bad_fcs || f->err_char;
+    fm->csum_bad = f->bad_tcp_csum || f->bad_ip_csum;
     fm->has_ack = f->has_ack;
     fm->ack = f->ack;
     fm->right = f->right;
@@ -417,6 +426,10 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     // the engine, not when the peer builds it
     if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
       gym_tcp_peer_ack(fm->session, fm->ack, fm->right);
+    if (fm->valid && fm->session >= 0 && !fm->discard &&
+        fm->conn == gyp_sess(fm->session)->conns)
+      gym_rx_segment(fm->session, fm->stream_off, (uint32_t)fm->pay_len, fm->mac_fault,
+                     fm->csum_bad);
   }
   *data = b->data;
   *ctrl = b->ctrl;
@@ -453,6 +466,53 @@ static int find_rx(int port, uint64_t cycle, int lane, int session, uint32_t off
     return k;
   }
   return -1;
+}
+
+// A drained run starts only with the port quiet: no verdict in the 6 cycles
+// before its start cycle, which is 5 cycles before its first transfer, and
+// no frame of a session open across the start.
+static void drain_start_check(int port, uint64_t cycle, int session) {
+  int k;
+  for (k = 8; k < HIST && (uint64_t)k <= cycle; k++) {
+    hist_t *h = &env.hist[port][(cycle - k) % HIST];
+    frame_meta_t *fm;
+    if (h->cycle != cycle - k) break;
+    if (h->beat.term_lane >= 0 && k < 14) {
+      fm = meta(h->beat.term_id);
+      if (fm->valid && fm->session >= 0 && !fm->discard)
+        env_errf("port %d session %d: drained run starts %d cycles after the terminate of a "
+                 "frame of session %d", port, session, k, fm->session);
+    }
+    if (h->beat.start_lane >= 0 && k >= 13) {
+      fm = meta(h->beat.start_id);
+      if (fm->valid && fm->session >= 0 && !fm->discard &&
+          (!fm->terminated || fm->term_cycle > cycle - 8))
+        env_errf("port %d session %d: drained run starts while a frame of session %d is open",
+                 port, session, fm->session);
+    }
+  }
+}
+
+// Drained transfers hold one 8-byte group of sequence space, each byte in
+// lane SEQ mod 8, and close on a data transfer.
+static void drained_transfer_check(int port, int session, int first, int last, int keep,
+                                   sv_long ts_sec, int ts_ns, int ts_frac) {
+  int lo, hi;
+  if (ts_sec || ts_ns || ts_frac)
+    env_errf("port %d session %d: drained transfer with a timestamp", port, session);
+  if (!keep) {
+    env_errf("port %d session %d: drained transfer with no byte%s", port, session,
+             last ? " closes the run" : "");
+    return;
+  }
+  for (lo = 0; !((keep >> lo) & 1); lo++) {
+  }
+  for (hi = 7; !((keep >> hi) & 1); hi--) {
+  }
+  if (keep != (((1 << (hi + 1)) - 1) & ~((1 << lo) - 1)))
+    env_errf("port %d session %d: drained TKEEP %02x not one run of lanes", port, session, keep);
+  if ((!first && lo != 0) || (!last && hi != 7))
+    env_errf("port %d session %d: drained TKEEP %02x inside a run", port, session, keep);
 }
 
 void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int last,
@@ -492,7 +552,15 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     g->frame_id = 0;
     g->bytes = 0;
     env.dec_segments++;
+    if (drained) {
+      env.drained_runs++;
+      drain_start_check(port, (uint64_t)cycle, session);
+    }
   }
+  if (g->open && drained != g->drained)
+    env_errf("port %d session %d: drained flag %d inside a segment that began with %d", port,
+             session, drained, g->drained);
+  if (drained) drained_transfer_check(port, session, seg_first, last, keep, ts_sec, ts_ns, ts_frac);
 
   // live bytes: lane and latency against the receive history
   off = gym_committed(session);
@@ -505,9 +573,13 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
       int lat;
       if (!((keep >> lane) & 1)) continue;
       if (drained) {
+        uint32_t seq = gyp_sess(session)->cfg.iss + 1 + off;
         if (env.no_drain && env.drained_bytes == 0)
           env_errf("port %d session %d: bytes drained from the out-of-order store in a test "
                    "that sends every segment in order", port, session);
+        if ((int)(seq & 7) != lane)
+          env_errf("port %d session %d: drained byte at stream offset %u (sequence %u) in lane "
+                   "%d", port, session, off, seq, lane);
         env.drained_bytes++;
         pending_seen[session]++;
         off++;
@@ -899,6 +971,9 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       break;
     }
     case PEER_SET_DEAF: gyp_set_deaf(s, (int)a); break;
+    case PEER_SET_FAST_RTX: gyp_set_fast_rtx(s, (int)a); break;
+    case PEER_SET_REORDER_DEPTH: gyp_set_reorder_depth((int)a); break;
+    case PEER_CORRUPT_NEXT: gyp_corrupt_next(s); break;
     case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
       uint8_t f[GY_FRAME_MAX];
@@ -948,6 +1023,9 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_OUT_LEN: return p->out_len;
     case PEER_HB_GAP_MIN: return (sv_long)p->hb_gap_min;
     case PEER_HB_GAP_MAX: return (sv_long)p->hb_gap_max;
+    case PEER_ENG_WINDOW: return p->eng_wnd_raw;
+    case PEER_ENG_ACKS: return p->eng_acks_rx;
+    case PEER_DUP_ACKS: return p->dup_acks_rx;
     default: return 0;
   }
 }
@@ -977,6 +1055,15 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_TX_KILLED_0: return env.tx_killed[0];
     case MODEL_TX_KILLED_1: return env.tx_killed[1];
     case MODEL_DRAINED_BYTES: return env.drained_bytes;
+    case MODEL_CSUM_ERR: return gym_rx_csum_errors(s);
+    case MODEL_RX_DROPS: return gym_rx_drops(s);
+    case MODEL_RX_HELD: return gym_rx_held(s);
+    case MODEL_RX_RUNS: return gym_rx_runs(s);
+    case MODEL_RX_WINDOW: return gym_rx_window(s);
+    case MODEL_RX_BLOCKS: return gym_rx_blocks_used();
+    case MODEL_RX_STORED: return gym_rx_stored(s);
+    case MODEL_DRAINED_RUNS: return env.drained_runs;
+    case MODEL_RX_DRAIN_DUE: return gym_rx_drain_due(s);
     default: return 0;
   }
 }

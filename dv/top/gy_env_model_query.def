@@ -25,3 +25,12 @@ MODEL_TX_GOOD_1         = 27,
 MODEL_TX_KILLED_0       = 28,
 MODEL_TX_KILLED_1       = 29,
 MODEL_DRAINED_BYTES     = 30,
+MODEL_CSUM_ERR          = 40,
+MODEL_RX_DROPS          = 41,
+MODEL_RX_HELD           = 42,
+MODEL_RX_RUNS           = 43,
+MODEL_RX_WINDOW         = 44,
+MODEL_RX_BLOCKS         = 45,
+MODEL_RX_STORED         = 46,
+MODEL_DRAINED_RUNS      = 47,
+MODEL_RX_DRAIN_DUE      = 48,

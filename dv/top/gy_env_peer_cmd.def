@@ -24,3 +24,6 @@ PEER_SET_RX_GAP         = 16,  // a least gap, b greatest gap, c lane-4 starts p
 PEER_SEND_FILL_LEAVES   = 17,  // a client order ID, b quantity, c leaves
 PEER_SEND_FOREIGN_FRAME = 18,  // a length of an ARP frame on port s
 PEER_SET_DEAF           = 19,  // a on, the peer ignores the engine's frames
+PEER_SET_FAST_RTX       = 40,  // a on, the venue's fast retransmit after three duplicate ACKs
+PEER_SET_REORDER_DEPTH  = 41,  // a frames the reorder impairment may hold at once
+PEER_CORRUPT_NEXT       = 42,  // the next data segment carries wrong payload under its old checksum

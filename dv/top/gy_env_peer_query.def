@@ -24,3 +24,6 @@ PEER_CONNECTIONS        = 16,
 PEER_OUT_LEN            = 17,
 PEER_HB_GAP_MIN         = 18,
 PEER_HB_GAP_MAX         = 19,
+PEER_ENG_WINDOW         = 40,
+PEER_ENG_ACKS           = 41,
+PEER_DUP_ACKS           = 42,

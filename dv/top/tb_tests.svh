@@ -289,13 +289,13 @@
     csr_expect(base + 16'h0C, 32'(gy_env_model_query(0, MODEL_RX_FCS_SENT_0)));
     csr_expect(base + 16'h10, 32'(gy_env_model_query(0, MODEL_RX_ERR_SENT_0)));
     csr_expect(base + 16'h00, 32'(gy_env_model_query(0, MODEL_RX_GOOD_SENT_0)));
-    // The frame with an error character also fails its TCP checksum. The
-    // specification does not say whether it counts, so one or two are taken.
+    // The frame with an error character also fails its TCP checksum, but the
+    // MAC drops it, so only the bad-checksum frame counts.
     csr_write(R_SESSION_SELECT, 32'd0);
     csr_read(R_CNT_CSUM_ERR, csum_errors);
-    if (csum_errors != 1 && csum_errors != 2)
-      fail($sformatf("CNT_CSUM_ERR %0d after one bad checksum and one error character",
-                     csum_errors));
+    if (csum_errors != 32'(gy_env_model_query(0, MODEL_CSUM_ERR)))
+      fail($sformatf("CNT_CSUM_ERR %0d after one bad checksum and one error character, model %0d",
+                     csum_errors, gy_env_model_query(0, MODEL_CSUM_ERR)));
     check_tcp_registers(0);
     finish_test("retransmission,not captured,out-of-order,duplicate ack");
   endtask
@@ -1226,6 +1226,15 @@
       "rx_reorder":    t_rx_reorder();
       "config_live":   t_config_live();
       "rx_line_rate":  t_rx_line_rate();
+      "rx_ooo_fifth":             t_rx_ooo_fifth();
+      "rx_ooo_overlap_held":      t_rx_ooo_overlap_held();
+      "rx_ooo_overlap_delivered": t_rx_ooo_overlap_delivered();
+      "rx_ooo_full":              t_rx_ooo_full();
+      "rx_ooo_wrap":              t_rx_ooo_wrap();
+      "rx_ooo_kill":              t_rx_ooo_kill();
+      "rx_ooo_reset_drain":       t_rx_ooo_reset_drain();
+      "rx_ooo_drain_kill":        t_rx_ooo_drain_kill();
+      "rx_ooo_random":            t_rx_ooo_random();
       default:         fail({"unknown test ", name});
     endcase
   endtask

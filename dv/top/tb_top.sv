@@ -844,6 +844,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_rx.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -887,7 +888,7 @@ module tb_top;
     // Only tests that lose, reorder or corrupt segments may drain the
     // out-of-order store.
     gy_env_no_drain(int'(!(test_name == "rx_kill" || test_name == "rx_impair" ||
-                           test_name == "rx_reorder" ||
+                           test_name == "rx_reorder" || test_name.substr(0, 5) == "rx_ooo" ||
                            test_name == "reset_traffic" || test_name == "session_cmds")));
     run_test(test_name);
     finish_test("");

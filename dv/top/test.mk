@@ -13,6 +13,7 @@ TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/g
                  $(wildcard dv/top/gy_env_*.def)
 TOP_ENV_C     := $(TOP_MODEL_C) $(TOP_PEER_C) dv/top/gy_env.c
 TOP_SV        := dv/top/tb_top.sv dv/top/tb_dpi.svh dv/top/tb_tests.svh $(wildcard dv/top/gy_env_*.def)
+TOP_SV        += dv/top/tb_tests_rx.svh
 TOP_RTL       := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/*.vlt)
 
 MODEL_TESTS   := model_timestamps model_deframer model_stream model_kill model_orders \
@@ -25,6 +26,10 @@ TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_po
                  config_live
 TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadlines \
                  reset_traffic seq_wrap rx_cases rx_reorder rx_line_rate
+MODEL_TESTS   += model_rx_store
+TOP_SMALL     += rx_ooo_random rx_ooo_full rx_ooo_fifth rx_ooo_overlap_delivered \
+                 rx_ooo_overlap_held rx_ooo_wrap rx_ooo_kill rx_ooo_reset_drain rx_ooo_drain_kill
+TOP_LARGE     += rx_ooo_random
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)

@@ -314,13 +314,56 @@ static void test_tcp(void) {
         "segment past the ring accepted");
 }
 
+// Store outcomes of the specification, worked by hand
+static void test_rx_store(void) {
+  int i;
+  gym_init(1);
+  gym_rx_open(0, 0x1000, 3);
+  CHECK(gym_rx_segment(0, 0, 100, 0, 0) == GYM_RX_DELIVERED, "in order");
+  CHECK(gym_rx_segment(0, 200, 100, 0, 0) == GYM_RX_STORED, "above RCV.NXT");
+  CHECK(gym_rx_segment(0, 250, 100, 0, 0) == GYM_RX_STORED, "overlap merges");
+  CHECK(gym_rx_segment(0, 210, 50, 0, 0) == GYM_RX_DROP_HELD, "inside one run");
+  CHECK(gym_rx_segment(0, 360, 10, 1, 0) == GYM_RX_KILLED, "bad FCS");
+  CHECK(gym_rx_segment(0, 360, 10, 0, 1) == GYM_RX_KILLED, "bad checksum");
+  CHECK(gym_rx_csum_errors(0) == 1, "checksum errors %u", gym_rx_csum_errors(0));
+  CHECK(gym_rx_held(0) == 150 && gym_rx_runs(0) == 1, "held %u runs %d", gym_rx_held(0),
+        gym_rx_runs(0));
+  CHECK(gym_rx_window(0) == 0xFFFF - 19, "window %u", gym_rx_window(0));
+  for (i = 0; i < 3; i++)
+    CHECK(gym_rx_segment(0, 400 + 100 * i, 50, 0, 0) == GYM_RX_STORED, "run %d", i + 2);
+  CHECK(gym_rx_segment(0, 800, 50, 0, 0) == GYM_RX_DROP_RUNS, "fifth run");
+  CHECK(gym_rx_segment(0, 350, 50, 0, 0) == GYM_RX_STORED, "touching runs merge");
+  CHECK(gym_rx_runs(0) == 3, "runs %d", gym_rx_runs(0));
+  CHECK(gym_rx_segment(0, 50, 160, 0, 0) == GYM_RX_DELIVERED, "overlap of delivered bytes");
+  CHECK(gym_rx_drain_due(0) == 240 && gym_rx_runs(0) == 2, "drained %u runs %d",
+        gym_rx_drain_due(0), gym_rx_runs(0));
+  CHECK(gym_rx_segment(0, 10, 20, 0, 0) == GYM_RX_DROP_DUPLICATE, "below RCV.NXT");
+  CHECK(gym_rx_segment(0, 450 + (0xFFFFu << 3), 10, 0, 0) == GYM_RX_DROP_WINDOW,
+        "beyond the window");
+  CHECK(gym_rx_drops(0) == 4, "drops %u", gym_rx_drops(0));
+
+  // sixteen blocks in the small build, shared by the sessions
+  gym_init(1);
+  gym_rx_open(0, 0xFFFFFF00u, 3);
+  gym_rx_open(1, 0x00000080u, 3);
+  CHECK(gym_rx_segment(1, 100, 1000, 0, 0) == GYM_RX_STORED, "session 1");
+  CHECK(gym_rx_blocks_used() == 5, "blocks %d", gym_rx_blocks_used());
+  CHECK(gym_rx_segment(0, 256, 1460, 0, 0) == GYM_RX_STORED, "across the wrap");
+  CHECK(gym_rx_segment(0, 1716, 1356, 0, 0) == GYM_RX_STORED, "second");
+  CHECK(gym_rx_blocks_used() == 16, "blocks %d", gym_rx_blocks_used());
+  CHECK(gym_rx_segment(0, 3072, 100, 0, 0) == GYM_RX_DROP_NO_BLOCK, "no block");
+  CHECK(gym_rx_segment(1, 0, 100, 0, 0) == GYM_RX_DELIVERED, "session 1 drains");
+  CHECK(gym_rx_segment(0, 3072, 100, 0, 0) == GYM_RX_STORED, "block freed");
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
     void (*fn)(void);
   } tests[] = {{"model_timestamps", test_timestamps}, {"model_deframer", test_deframer},
                {"model_stream", test_stream},         {"model_kill", test_kill},
-               {"model_orders", test_orders},         {"model_tcp", test_tcp}};
+               {"model_orders", test_orders},         {"model_tcp", test_tcp},
+               {"model_rx_store", test_rx_store}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
