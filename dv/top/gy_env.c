@@ -39,6 +39,7 @@ typedef enum {
 #define RX_LATENCY  5
 #define COMMIT_MAX  8
 #define MAX_ALLOWED 16
+#define DRAIN_RUN_MAX 1460
 
 typedef long long          sv_long;
 typedef unsigned long long sv_ulong;
@@ -560,7 +561,12 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
   if (g->open && drained != g->drained)
     env_errf("port %d session %d: drained flag %d inside a segment that began with %d", port,
              session, drained, g->drained);
-  if (drained) drained_transfer_check(port, session, seg_first, last, keep, ts_sec, ts_ns, ts_frac);
+  if (drained) {
+    drained_transfer_check(port, session, seg_first, last, keep, ts_sec, ts_ns, ts_frac);
+    for (lane = 0; lane < 8; lane++) g->bytes += (keep >> lane) & 1;
+    if (last && g->bytes > DRAIN_RUN_MAX)
+      env_errf("port %d session %d: drained run of %d bytes", port, session, g->bytes);
+  }
 
   // live bytes: lane and latency against the receive history
   off = gym_committed(session);
