@@ -1224,7 +1224,7 @@ static void run_tshark(const char *allow) {
     if (!msgs || pcap_bad(frame)) continue;
     for (m = strtok_r(msgs, ",", &save2); m; m = strtok_r(NULL, ",", &save2)) {
       if (strstr(m, "Connection establish") || strstr(m, "Connection finish") ||
-          strstr(m, "Connection reset") || strstr(m, "Window update") ||
+          strstr(m, "Connection reset") || strcasestr(m, "Window update") ||
           strstr(m, "SACK PERM") || strstr(m, "connection closing")) continue;
       if (allowed(m, allow)) continue;
       if (flagged++ < 10) env_errf("tshark frame %d: %s", frame, m);
