@@ -113,6 +113,7 @@ kept in the suite or a weakness found by reasoning.
 | Item | Reason |
 |---|---|
 | Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
+| Checksum counter and drained kill mark | CNT_CSUM_ERR also counts a frame with an error character, which the specification excludes (`top_small_rx_kill`, `top_small_rx_ooo_kill`). A session reset in mid-drain puts the drained run's kill mark on a null transfer (`top_small_rx_ooo_reset_drain`). The tests are listed in `dv/known_issues.txt`. |
 | Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
 | MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
 | Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
