@@ -31,7 +31,25 @@ static struct {
   uint64_t    delay;
   uint64_t    now;
   uint64_t    next_id;
+  uint32_t    tx_loss_pm;
+  uint32_t    tx_dup_pm;
+  uint32_t    tx_reorder_pm;
+  uint8_t     tx_held[GYP_PORTS][GY_FRAME_MAX];
+  int         tx_held_len[GYP_PORTS];
+  uint64_t    tx_held_cycle[GYP_PORTS];
 } p;
+
+// Engine data that arrives above RCV.NXT is kept, so that one lost segment
+// costs one retransmission
+#define OOO_SEGS  64
+#define OOO_BYTES 512
+
+typedef struct {
+  int      n;
+  uint32_t seq[OOO_SEGS];
+  int      len[OOO_SEGS];
+  uint8_t  data[OOO_SEGS][OOO_BYTES];
+} ooo_t;
 
 static void peer_error(gyp_sess_t *s, const char *fmt, ...) {
   char text[512];
@@ -432,6 +450,7 @@ static void new_connection(gyp_sess_t *s, const gy_parsed_t *f) {
   s->logged_in = 0;
   s->dupacks = 0;
   s->last_progress = p.now;
+  if (s->ooo) ((ooo_t *)s->ooo)->n = 0;
   s->conns++;
   if (p.hooks.conn_open) p.hooks.conn_open(si);
 }
@@ -452,11 +471,71 @@ static void check_headers(gyp_sess_t *s, const gy_parsed_t *f) {
   if (f->other_options) peer_error(s, "peer %d: engine frame with an unsupported option", si);
 }
 
+// ---- Engine data above RCV.NXT -------------------------------------------------------
+
+static void in_append(gyp_sess_t *s, const uint8_t *bytes, uint32_t n) {
+  if (s->in_len + n > s->in_cap) {
+    s->in_cap = (s->in_len + n) * 2 + 4096;
+    s->in = realloc(s->in, s->in_cap);
+  }
+  memcpy(s->in + s->in_len, bytes, n);
+  s->in_len += n;
+}
+
+static void ooo_store(gyp_sess_t *s, uint32_t seq, const uint8_t *bytes, int len) {
+  ooo_t *o;
+  if (!s->ooo) s->ooo = calloc(1, sizeof(ooo_t));
+  o = s->ooo;
+  if (len > OOO_BYTES || o->n == OOO_SEGS) return;
+  o->seq[o->n] = seq;
+  o->len[o->n] = len;
+  memcpy(o->data[o->n], bytes, len);
+  o->n++;
+}
+
+static void ooo_remove(ooo_t *o, int i) {
+  o->n--;
+  if (i == o->n) return;
+  o->seq[i] = o->seq[o->n];
+  o->len[i] = o->len[o->n];
+  memcpy(o->data[i], o->data[o->n], o->len[o->n]);
+}
+
+static void ooo_drain(gyp_sess_t *s) {
+  ooo_t *o = s->ooo;
+  int i, moved = 1;
+  if (!o) return;
+  while (moved) {
+    moved = 0;
+    for (i = 0; i < o->n; i++) {
+      uint32_t end = o->seq[i] + (uint32_t)o->len[i];
+      if (gy_seq_le(end, s->rcv_nxt)) {
+        ooo_remove(o, i);
+        moved = 1;
+        break;
+      }
+      if (gy_seq_le(o->seq[i], s->rcv_nxt)) {
+        uint32_t skip = s->rcv_nxt - o->seq[i];
+        in_append(s, o->data[i] + skip, end - s->rcv_nxt);
+        s->rcv_nxt = end;
+        ooo_remove(o, i);
+        moved = 1;
+        break;
+      }
+    }
+  }
+}
+
+static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *frame,
+                         uint64_t cycle);
+
+// Loss, duplication and reordering of the engine's frames apply to data
+// segments and pure ACKs. SYN, FIN and RST always arrive, so that every
+// test opens and closes its connections.
 void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
   gy_parsed_t f;
   gyp_sess_t *s;
-  int si, fin, syn, rst, ack;
-  uint32_t seg_end;
+  int si, fin, syn, rst, impairable;
 
   p.now = cycle;
   if (gy_parse(frame, len, &f) <= 0 || !f.is_tcp) return;
@@ -467,8 +546,64 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
   syn = (f.flags & GY_TCP_SYN) != 0;
   fin = (f.flags & GY_TCP_FIN) != 0;
   rst = (f.flags & GY_TCP_RST) != 0;
-  ack = (f.flags & GY_TCP_ACK) != 0;
   if (p.hooks.engine_seg) p.hooks.engine_seg(si, f.seq, (uint32_t)f.pay_len, syn, fin, rst);
+
+  impairable = !syn && !fin && !rst && s->state != GYP_CLOSED;
+  if (impairable && f.pay_len > 0 && s->tx_drop_count > 0) {
+    if (s->tx_drop_skip > 0) {
+      s->tx_drop_skip--;
+    } else {
+      s->tx_drop_count--;
+      s->tx_dropped++;
+      s->tx_impaired = 1;
+      return;
+    }
+  }
+  if (impairable && f.pay_len == 0 && s->tx_ack_drop_count > 0) {
+    s->tx_ack_drop_count--;
+    s->tx_dropped++;
+    return;
+  }
+  if (impairable && p.tx_loss_pm && gy_rng_chance(&p.rng, p.tx_loss_pm)) {
+    s->tx_dropped++;
+    s->tx_impaired = 1;
+    return;
+  }
+  if (impairable && p.tx_reorder_pm && !p.tx_held_len[port] &&
+      gy_rng_chance(&p.rng, p.tx_reorder_pm)) {
+    memcpy(p.tx_held[port], frame, len);
+    p.tx_held_len[port] = len;
+    p.tx_held_cycle[port] = cycle;
+    s->tx_reordered++;
+    s->tx_impaired = 1;
+    return;
+  }
+  engine_frame(s, &f, frame, cycle);
+  if (impairable && p.tx_dup_pm && gy_rng_chance(&p.rng, p.tx_dup_pm)) {
+    s->tx_duplicated++;
+    s->tx_impaired = 1;
+    if (s->state != GYP_CLOSED) engine_frame(s, &f, frame, cycle);
+  }
+  if (p.tx_held_len[port]) {
+    int held = p.tx_held_len[port];
+    p.tx_held_len[port] = 0;
+    if (gy_parse(p.tx_held[port], held, &f) > 0 && (s = match(port, &f)) != NULL &&
+        s->state != GYP_CLOSED)
+      engine_frame(s, &f, p.tx_held[port], cycle);
+  }
+}
+
+static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *frame,
+                         uint64_t cycle) {
+  gy_parsed_t f = *fp;
+  int si = sess_index(s);
+  int fin, syn, rst, ack;
+  uint32_t seg_end;
+
+  syn = (f.flags & GY_TCP_SYN) != 0;
+  fin = (f.flags & GY_TCP_FIN) != 0;
+  rst = (f.flags & GY_TCP_RST) != 0;
+  ack = (f.flags & GY_TCP_ACK) != 0;
 
   if (rst) {
     s->rst_rx++;
@@ -533,16 +668,13 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
     s->data_rx_segs++;
     if (gy_seq_gt(f.seq, s->rcv_nxt)) {
       s->ooo_rx++;
+      s->dupacks_sent++;
+      ooo_store(s, f.seq, frame + f.pay_off, f.pay_len);
     } else if (gy_seq_gt(seg_end, s->rcv_nxt)) {
       uint32_t skip = s->rcv_nxt - f.seq;
-      uint32_t n = seg_end - s->rcv_nxt;
-      if (s->in_len + n > s->in_cap) {
-        s->in_cap = (s->in_len + n) * 2 + 4096;
-        s->in = realloc(s->in, s->in_cap);
-      }
-      memcpy(s->in + s->in_len, frame + f.pay_off + skip, n);
-      s->in_len += n;
+      in_append(s, frame + f.pay_off + skip, seg_end - s->rcv_nxt);
       s->rcv_nxt = seg_end;
+      ooo_drain(s);
       venue_parse(s);
     }
   }
@@ -622,6 +754,15 @@ void gyp_tick(uint64_t cycle) {
   }
   for (port = 0; port < GYP_PORTS; port++) {
     queue_t *q = &p.q[port];
+    if (p.tx_held_len[port] && cycle - p.tx_held_cycle[port] > 200) {
+      gy_parsed_t f;
+      gyp_sess_t *s;
+      int held = p.tx_held_len[port];
+      p.tx_held_len[port] = 0;
+      if (gy_parse(p.tx_held[port], held, &f) > 0 && (s = match(port, &f)) != NULL &&
+          s->state != GYP_CLOSED)
+        engine_frame(s, &f, p.tx_held[port], cycle);
+    }
     if (q->has_held && cycle - q->held_cycle > 200) {
       q->has_held = 0;
       q->held.id = ++p.next_id;
@@ -685,6 +826,7 @@ void gyp_init(uint64_t seed, const gyp_hooks_t *hooks) {
     free(p.s[i].log);
     free(p.s[i].log_len);
     free(p.s[i].seg_script);
+    free(p.s[i].ooo);
   }
   for (i = 0; i < GYP_PORTS; i++) free(p.q[i].f);
   memset(&p, 0, sizeof(p));
@@ -707,6 +849,7 @@ void gyp_reset(void) {
   for (i = 0; i < GYP_PORTS; i++) {
     p.q[i].head = p.q[i].tail = 0;
     p.q[i].has_held = 0;
+    p.tx_held_len[i] = 0;
   }
 }
 
@@ -761,3 +904,16 @@ void gyp_set_accept_figure(int si, int64_t figure) { p.s[si].accept_override = f
 void gyp_set_auto_reply(int si, int on) { p.s[si].auto_reply = on; }
 void gyp_set_window(int si, uint32_t bytes) { p.s[si].cfg.rcv_wnd = bytes; }
 void gyp_set_deaf(int si, int on) { p.s[si].deaf = on; }
+
+void gyp_set_tx_impair(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm) {
+  p.tx_loss_pm = loss_pm;
+  p.tx_dup_pm = dup_pm;
+  p.tx_reorder_pm = reorder_pm;
+}
+
+void gyp_drop_tx(int si, int skip, int count) {
+  p.s[si].tx_drop_skip = skip;
+  p.s[si].tx_drop_count = count;
+}
+
+void gyp_drop_tx_acks(int si, int count) { p.s[si].tx_ack_drop_count = count; }

@@ -141,6 +141,17 @@ typedef struct {
   int      data_rx_segs;
   int      retransmits;
   int      errors;
+
+  // impairment of the engine's own segments
+  int      tx_drop_skip;
+  int      tx_drop_count;
+  int      tx_ack_drop_count;
+  int      tx_impaired;
+  int      tx_dropped;
+  int      tx_duplicated;
+  int      tx_reordered;
+  int      dupacks_sent;
+  void    *ooo;
 } gyp_sess_t;
 
 typedef struct {
@@ -166,6 +177,9 @@ void gyp_set_accept_figure(int s, int64_t figure);
 void gyp_set_auto_reply(int s, int on);
 void gyp_set_window(int s, uint32_t bytes);
 void gyp_set_deaf(int s, int on);
+void gyp_set_tx_impair(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm);
+void gyp_drop_tx(int s, int skip, int count);
+void gyp_drop_tx_acks(int s, int count);
 
 // ---- Traffic --------------------------------------------------------------------
 

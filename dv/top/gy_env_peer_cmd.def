@@ -24,3 +24,6 @@ PEER_SET_RX_GAP         = 16,  // a least gap, b greatest gap, c lane-4 starts p
 PEER_SEND_FILL_LEAVES   = 17,  // a client order ID, b quantity, c leaves
 PEER_SEND_FOREIGN_FRAME = 18,  // a length of an ARP frame on port s
 PEER_SET_DEAF           = 19,  // a on, the peer ignores the engine's frames
+PEER_SET_TX_IMPAIR      = 60,  // a loss, b duplicate, c reorder, per million, of the engine's data and pure ACKs
+PEER_DROP_TX_DATA       = 61,  // a data segments of session s lost after b passed
+PEER_DROP_TX_ACKS       = 62,  // a pure ACKs of session s lost

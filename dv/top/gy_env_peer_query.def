@@ -24,3 +24,7 @@ PEER_CONNECTIONS        = 16,
 PEER_OUT_LEN            = 17,
 PEER_HB_GAP_MIN         = 18,
 PEER_HB_GAP_MAX         = 19,
+PEER_TX_DROPPED         = 60,
+PEER_DUPACKS_SENT       = 61,
+PEER_TX_DUPLICATED      = 62,
+PEER_TX_REORDERED       = 63,
