@@ -12,6 +12,7 @@
 
 static int seq_lt(uint32_t a, uint32_t b) { return (int32_t)(a - b) < 0; }
 static int seq_gt(uint32_t a, uint32_t b) { return (int32_t)(a - b) > 0; }
+static int tx_arm_session(int si, uint64_t cycle, int *maybe);
 
 static uint32_t get32(const uint8_t *p) {
   return ((uint32_t)p[0] << 24) | ((uint32_t)p[1] << 16) | ((uint32_t)p[2] << 8) | p[3];
@@ -704,12 +705,15 @@ static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t
   uint32_t limit = wnd < GYM_RING_LIMIT ? wnd : GYM_RING_LIMIT;
   ot_entry_t *o;
 
+  int maybe_recovery = 0;
+
   pred->cause = GYM_REFUSE_NONE;
   pred->alt_cause = -1;
-  if (!s->live) {
+  if (!s->live || tx_arm_session(si, cycle, &maybe_recovery)) {
     pred->cause = GYM_REFUSE_SESSION;
     return;
   }
+  if (maybe_recovery) pred->alt_cause = GYM_REFUSE_SESSION;
   if (kind < 0) {
     pred->cause = GYM_REFUSE_TEMPLATE;
     return;
@@ -724,6 +728,7 @@ static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t
   }
   if (inflight + len > limit) {
     pred->cause = GYM_REFUSE_SEND_LIMIT;
+    if (gym_tx_recent_room(si, cycle, inflight + len)) pred->alt_cause = GYM_REFUSE_NONE;
     return;
   }
   // cwnd is not visible at the ports. It is taken to be at least one
@@ -881,4 +886,396 @@ void gym_tcp_state(int si, uint32_t *una, uint32_t *nxt, uint32_t *limit) {
   *una = s->snd_una;
   *nxt = s->snd_nxt_max;
   *limit = s->snd_una + (wnd < GYM_RING_LIMIT ? wnd : GYM_RING_LIMIT);
+}
+
+// ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
+
+// The engine's view of an ACK lags its arrival by the receive pipeline, so
+// a new-data segment is held to the largest send limit of the last
+// LIMIT_LAG cycles.
+#define LIMIT_HIST 16
+#define LIMIT_LAG  64
+
+// A timeout may come this much earlier or later than the model's RTO. The
+// timer counts whole microseconds and each RTT sample is cut to one, and the
+// retransmission is staged after the expiry.
+#define RTO_EARLY_US 4
+#define RTO_LATE_US  8
+
+typedef struct {
+  int      open;
+  int      established;
+  uint32_t una;
+  uint32_t max;
+  uint32_t right;
+  uint32_t wnd;
+  uint32_t smss;
+  uint32_t cwnd;
+  uint32_t ssthresh;
+  uint32_t ca_bytes;
+  int      dupacks;
+  int      fast_recovery;
+  int      fast_rtx_due;
+  int      rto_recovery;
+  uint32_t recover;
+
+  uint32_t min_rto_ms;
+  int      retry_limit;
+  int      have_sample;
+  int64_t  srtt8;
+  int64_t  rttvar4;
+  int      backoff;
+  int      retries;
+  int      timing;
+  uint32_t timed_end;
+  uint64_t timed_cycle;
+  int      timer_on;
+  uint64_t timer_start;
+  int      expiry_reported;
+
+  uint64_t limit_cycle[LIMIT_HIST];
+  uint32_t limit_value[LIMIT_HIST];
+  int      limit_pos;
+
+  int      timeouts;
+  int      fast_rtx;
+  int      samples;
+  int      retransmits;
+  int      new_segs;
+  uint32_t max_in_flight;
+  uint64_t last_timeout_cycles;
+  uint64_t last_timeout_want;
+  uint64_t recover_end;
+} tx_t;
+
+static tx_t tx[GYM_SESSIONS];
+
+static uint32_t min_u32(uint32_t a, uint32_t b) { return a < b ? a : b; }
+
+static uint64_t tx_rto_us(const tx_t *t) {
+  uint64_t rto = (uint64_t)(t->srtt8 >> 3) + (uint64_t)t->rttvar4;
+  uint64_t floor_us = (uint64_t)t->min_rto_ms * 1000u;
+  if (rto < floor_us) rto = floor_us;
+  rto <<= t->backoff;
+  return rto > GYM_RTO_MAX_US ? GYM_RTO_MAX_US : rto;
+}
+
+static uint64_t us_to_cycles(uint64_t us) { return us * 3125u / 8u; }
+
+static uint32_t tx_limit(const tx_t *t) {
+  return t->una + min_u32(min_u32(t->cwnd, t->wnd), GYM_RING_LIMIT);
+}
+
+static void tx_note_limit(tx_t *t, uint64_t cycle) {
+  t->limit_pos = (t->limit_pos + 1) % LIMIT_HIST;
+  t->limit_cycle[t->limit_pos] = cycle;
+  t->limit_value[t->limit_pos] = tx_limit(t);
+}
+
+// Largest send limit in force at any time from cycle `from` on
+static uint32_t tx_allowed(const tx_t *t, uint64_t from) {
+  uint32_t best = tx_limit(t);
+  int i, k = t->limit_pos;
+  for (i = 0; i < LIMIT_HIST; i++) {
+    int idx = (k - i + LIMIT_HIST) % LIMIT_HIST;
+    if (t->limit_cycle[idx] == 0) break;
+    if (seq_gt(t->limit_value[idx], best)) best = t->limit_value[idx];
+    if (t->limit_cycle[idx] < from) break;
+  }
+  return best;
+}
+
+void gym_tx_config(int si, uint32_t min_rto_ms, int retry_limit) {
+  tx[si].min_rto_ms = min_rto_ms ? min_rto_ms : 1;
+  tx[si].retry_limit = retry_limit;
+}
+
+static void tx_open(tx_t *t, uint32_t iss) {
+  uint32_t min_rto = t->min_rto_ms;
+  int retry = t->retry_limit;
+  memset(t, 0, sizeof(*t));
+  t->min_rto_ms = min_rto ? min_rto : 1;
+  t->retry_limit = retry;
+  t->open = 1;
+  t->una = iss;
+  t->max = iss + 1;
+  t->smss = 536;
+  t->ssthresh = 0xFFFFFFFFu;
+}
+
+static void tx_sample(tx_t *t, uint64_t cycles) {
+  int64_t r = (int64_t)(cycles * 8u / 3125u);
+  int64_t err;
+  t->samples++;
+  if (!t->have_sample) {
+    t->srtt8 = r << 3;
+    t->rttvar4 = r << 1;
+    t->have_sample = 1;
+    return;
+  }
+  err = r - (t->srtt8 >> 3);
+  t->srtt8 += err;
+  if (err < 0) err = -err;
+  t->rttvar4 += err - (t->rttvar4 >> 2);
+}
+
+// The engine's segment on the wire, with a good FCS
+int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int fin, int rst,
+               char *err) {
+  tx_t *t = &tx[si];
+  uint32_t end = seq + len;
+  uint32_t allowed;
+
+  if (syn) {
+    tx_open(t, seq);
+    return 0;
+  }
+  if (!t->open) return 0;
+  if (rst) {
+    t->open = 0;
+    return 0;
+  }
+  if (fin && seq_gt(end + 1, t->max)) t->max = end + 1;
+  if (len == 0 || !t->established) return 0;
+
+  // keepalive and zero-window probe
+  if (len == 1 && (seq == t->una - 1 || t->wnd == 0)) {
+    if (seq_gt(end, t->max)) t->max = end;
+    return 0;
+  }
+
+  if (!seq_lt(seq, t->max)) {
+    if (seq != t->max)
+      return ERR("session %d: new data at %u leaves a gap above SND.NXT %u", si, seq, t->max);
+    allowed = tx_allowed(t, start > LIMIT_LAG ? start - LIMIT_LAG : 0);
+    t->new_segs++;
+    t->max = end;
+    if (t->max - t->una > t->max_in_flight) t->max_in_flight = t->max - t->una;
+    if (!t->timing && !t->rto_recovery) {
+      t->timing = 1;
+      t->timed_end = end;
+      t->timed_cycle = start;
+    }
+    if (!t->timer_on) {
+      t->timer_on = 1;
+      t->timer_start = start;
+      t->expiry_reported = 0;
+    }
+    if (seq_gt(end, allowed))
+      return ERR("session %d: new data [%u,%u) beyond SND.UNA %u + min(cwnd %u, window %u, "
+                 "%u), limit %u", si, seq, end, t->una, t->cwnd, t->wnd, GYM_RING_LIMIT,
+                 allowed);
+    return 0;
+  }
+
+  // retransmission
+  t->retransmits++;
+  if (seq_gt(end, t->max))
+    return ERR("session %d: retransmission [%u,%u) runs past SND.NXT %u", si, seq, end, t->max);
+  if (len > GYM_RTX_SEG_MAX)
+    return ERR("session %d: retransmission of %u bytes", si, len);
+  if (t->fast_rtx_due && seq == t->una) {
+    t->fast_rtx_due = 0;
+    t->fast_rtx++;
+    t->timing = 0;
+    if (len > t->smss)
+      return ERR("session %d: fast retransmission of %u bytes, SMSS %u", si, len, t->smss);
+    return 0;
+  }
+  if (seq == t->una && t->timer_on &&
+      start + us_to_cycles(RTO_EARLY_US) >= t->timer_start + us_to_cycles(tx_rto_us(t))) {
+    uint64_t want = us_to_cycles(tx_rto_us(t));
+    uint64_t seen = start - t->timer_start;
+    uint32_t flight = t->max - t->una;
+    t->timeouts++;
+    t->last_timeout_cycles = seen;
+    t->last_timeout_want = want;
+    t->ssthresh = flight / 2 > 2 * t->smss ? flight / 2 : 2 * t->smss;
+    t->cwnd = t->smss;
+    t->ca_bytes = 0;
+    t->dupacks = 0;
+    t->fast_recovery = 0;
+    t->fast_rtx_due = 0;
+    t->rto_recovery = 1;
+    t->recover = t->max;
+    t->timing = 0;
+    t->retries++;
+    if (t->have_sample && seen > want + us_to_cycles(RTO_LATE_US) + want / 100) {
+      t->backoff++;
+      t->timer_start = start;
+      t->expiry_reported = 0;
+      tx_note_limit(t, start);
+      return ERR("session %d: timeout after %llu cycles, model RTO %llu cycles", si,
+                 (unsigned long long)seen, (unsigned long long)want);
+    }
+    if (t->backoff < 16) t->backoff++;
+    t->timer_start = start;
+    t->expiry_reported = 0;
+    tx_note_limit(t, start);
+    if (seq_gt(end, t->una + t->smss))
+      return ERR("session %d: timeout retransmission [%u,%u) beyond one SMSS %u", si, seq, end,
+                 t->smss);
+    return 0;
+  }
+  if (t->rto_recovery) {
+    allowed = tx_allowed(t, start > LIMIT_LAG ? start - LIMIT_LAG : 0);
+    if (seq_gt(end, allowed))
+      return ERR("session %d: retransmission [%u,%u) after a timeout beyond SND.UNA %u + "
+                 "cwnd %u", si, seq, end, t->una, t->cwnd);
+    return 0;
+  }
+  if (seq == t->una && t->timer_on)
+    return ERR("session %d: retransmission at SND.UNA %u after %llu cycles, neither a third "
+               "duplicate ACK nor the RTO of %llu cycles", si, seq,
+               (unsigned long long)(start - t->timer_start),
+               (unsigned long long)us_to_cycles(tx_rto_us(t)));
+  return 0;
+}
+
+// A segment of the venue as it reaches the engine
+void gym_tx_ack(int si, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t pay_len, int syn,
+                int fin, int rst, int peer_mss) {
+  tx_t *t = &tx[si];
+  uint32_t wnd = right - ack;
+  if (!t->open) return;
+  if (rst) {
+    t->open = 0;
+    return;
+  }
+  if (syn) {
+    if (t->established || ack != t->una + 1) return;
+    t->established = 1;
+    t->una = ack;
+    t->smss = peer_mss > 0 ? (uint32_t)peer_mss : 536;
+    if (t->smss > GYM_SMSS_CAP) t->smss = GYM_SMSS_CAP;
+    t->cwnd = 4 * t->smss;
+    t->wnd = wnd;
+    t->right = right;
+    t->timer_on = 0;
+    tx_note_limit(t, cycle);
+    return;
+  }
+  if (!t->established) return;
+
+  if (seq_gt(ack, t->una) && !seq_gt(ack, t->max)) {
+    uint32_t acked = ack - t->una;
+    t->una = ack;
+    if (t->timing && !seq_lt(ack, t->timed_end)) {
+      t->timing = 0;
+      tx_sample(t, cycle - t->timed_cycle);
+      t->backoff = 0;
+    }
+    if (t->fast_recovery) {
+      t->cwnd = t->ssthresh;
+      t->fast_recovery = 0;
+      t->fast_rtx_due = 0;
+    } else if (t->cwnd < t->ssthresh) {
+      t->cwnd += min_u32(acked, t->smss);
+    } else {
+      t->ca_bytes += acked;
+      if (t->ca_bytes >= t->cwnd) {
+        t->ca_bytes -= t->cwnd;
+        t->cwnd += t->smss;
+      }
+    }
+    t->dupacks = 0;
+    t->retries = 0;
+    if (t->rto_recovery && !seq_lt(ack, t->recover)) {
+      t->rto_recovery = 0;
+      t->recover_end = cycle;
+    }
+    if (t->una == t->max) {
+      t->timer_on = 0;
+    } else {
+      t->timer_on = 1;
+      t->timer_start = cycle;
+      t->expiry_reported = 0;
+    }
+  } else if (ack == t->una && pay_len == 0 && !fin && t->una != t->max && wnd == t->wnd) {
+    t->dupacks++;
+    if (t->dupacks == 3 && !t->rto_recovery) {
+      uint32_t flight = t->max - t->una;
+      t->ssthresh = flight / 2 > 2 * t->smss ? flight / 2 : 2 * t->smss;
+      t->cwnd = t->ssthresh + 3 * t->smss;
+      t->fast_recovery = 1;
+      t->fast_rtx_due = 1;
+    } else if (t->dupacks > 3 && t->fast_recovery) {
+      t->cwnd += t->smss;
+    }
+  }
+  if (!seq_lt(ack, t->una)) {
+    t->wnd = wnd;
+    t->right = right;
+  }
+  tx_note_limit(t, cycle);
+}
+
+// After a timeout arms are refused until SND.UNA passes the recovery point.
+// The engine learns of an expiry before its retransmission is on the wire,
+// and of the recovery's end some cycles after the ACK, so both edges may
+// show either cause.
+static int tx_arm_session(int si, uint64_t cycle, int *maybe) {
+  tx_t *t = &tx[si];
+  if (!t->open || !t->established) return 0;
+  if (t->rto_recovery) return 1;
+  if (t->recover_end && cycle < t->recover_end + LIMIT_LAG) *maybe = 1;
+  if (t->timer_on && t->have_sample &&
+      cycle + us_to_cycles(RTO_EARLY_US) >= t->timer_start + us_to_cycles(tx_rto_us(t)))
+    *maybe = 1;
+  return 0;
+}
+
+// Whether a send limit of the last LIMIT_LAG cycles let SND.UNA plus
+// end_offset through, for an arm that meets a shrinking limit
+int gym_tx_recent_room(int si, uint64_t cycle, uint32_t end_offset) {
+  tx_t *t = &tx[si];
+  if (!t->open || !t->established) return 0;
+  return !seq_gt(t->una + end_offset, tx_allowed(t, cycle > LIMIT_LAG ? cycle - LIMIT_LAG : 0));
+}
+
+void gym_tx_reset(void) {
+  int i;
+  for (i = 0; i < GYM_SESSIONS; i++) tx[i].open = 0;
+}
+
+// Reports a timer that should have expired and shows nothing on the wire
+int gym_tx_tick(int si, uint64_t cycle, char *err) {
+  tx_t *t = &tx[si];
+  uint64_t want, late;
+  if (!t->open || !t->established || !t->timer_on || !t->have_sample || t->expiry_reported ||
+      t->wnd == 0)
+    return 0;
+  want = us_to_cycles(tx_rto_us(t));
+  late = want + us_to_cycles(RTO_LATE_US) + want / 100;
+  if (cycle < t->timer_start + late) return 0;
+  t->expiry_reported = 1;
+  if (t->retries >= t->retry_limit && t->retry_limit > 0) return 0;
+  return ERR("session %d: no retransmission %llu cycles after the timer start, model RTO %llu "
+             "cycles (SRTT %lld us, RTTVAR %lld us, backoff %d)", si,
+             (unsigned long long)(cycle - t->timer_start), (unsigned long long)want,
+             (long long)(t->srtt8 >> 3), (long long)(t->rttvar4 >> 2), t->backoff);
+}
+
+int64_t gym_tx_query(int si, int what) {
+  tx_t *t = &tx[si];
+  switch (what) {
+    case GYM_TX_CWND:                return t->cwnd;
+    case GYM_TX_SSTHRESH:            return t->ssthresh;
+    case GYM_TX_SRTT_US:             return t->srtt8 >> 3;
+    case GYM_TX_RTTVAR_US:           return t->rttvar4 >> 2;
+    case GYM_TX_RTO_US:              return (int64_t)tx_rto_us(t);
+    case GYM_TX_TIMEOUTS:            return t->timeouts;
+    case GYM_TX_FAST_RTX:            return t->fast_rtx;
+    case GYM_TX_SAMPLES:             return t->samples;
+    case GYM_TX_LAST_TIMEOUT_CYCLES: return (int64_t)t->last_timeout_cycles;
+    case GYM_TX_LAST_TIMEOUT_WANT:   return (int64_t)t->last_timeout_want;
+    case GYM_TX_RETRANSMITS:         return t->retransmits;
+    case GYM_TX_NEW_SEGS:            return t->new_segs;
+    case GYM_TX_IN_FLIGHT:           return t->max - t->una;
+    case GYM_TX_SMSS:                return t->smss;
+    case GYM_TX_MAX_IN_FLIGHT:       return t->max_in_flight;
+    case GYM_TX_TIMER_DUE:
+      return t->timer_on ? (int64_t)(t->timer_start + us_to_cycles(tx_rto_us(t))) : -1;
+    default:                         return 0;
+  }
 }

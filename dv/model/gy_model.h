@@ -177,4 +177,40 @@ int  gym_tcp_engine_seg(int s, uint32_t seq, uint32_t len, int syn, int fin, int
                         char *err);
 void gym_tcp_state(int s, uint32_t *una, uint32_t *nxt, uint32_t *limit);
 
+// ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
+
+#define GYM_CYCLES_PER_MS  390625ull
+#define GYM_SMSS_CAP       230
+#define GYM_RTX_SEG_MAX    194
+#define GYM_RTO_MAX_US     60000000ull
+
+enum {
+  GYM_TX_CWND = 0,
+  GYM_TX_SSTHRESH,
+  GYM_TX_SRTT_US,
+  GYM_TX_RTTVAR_US,
+  GYM_TX_RTO_US,
+  GYM_TX_TIMEOUTS,
+  GYM_TX_FAST_RTX,
+  GYM_TX_SAMPLES,
+  GYM_TX_LAST_TIMEOUT_CYCLES,
+  GYM_TX_LAST_TIMEOUT_WANT,
+  GYM_TX_RETRANSMITS,
+  GYM_TX_NEW_SEGS,
+  GYM_TX_IN_FLIGHT,
+  GYM_TX_SMSS,
+  GYM_TX_MAX_IN_FLIGHT,
+  GYM_TX_TIMER_DUE
+};
+
+void gym_tx_config(int s, uint32_t min_rto_ms, int retry_limit);
+int  gym_tx_seg(int s, uint64_t start, uint32_t seq, uint32_t len, int syn, int fin, int rst,
+                char *err);
+void gym_tx_ack(int s, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t pay_len,
+                int syn, int fin, int rst, int peer_mss);
+int  gym_tx_tick(int s, uint64_t cycle, char *err);
+int64_t gym_tx_query(int s, int what);
+void gym_tx_reset(void);
+int  gym_tx_recent_room(int s, uint64_t cycle, uint32_t end_offset);
+
 #endif

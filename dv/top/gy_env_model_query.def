@@ -25,3 +25,19 @@ MODEL_TX_GOOD_1         = 27,
 MODEL_TX_KILLED_0       = 28,
 MODEL_TX_KILLED_1       = 29,
 MODEL_DRAINED_BYTES     = 30,
+MODEL_TX_CWND           = 60,
+MODEL_TX_SSTHRESH       = 61,
+MODEL_TX_SRTT_US        = 62,
+MODEL_TX_RTTVAR_US      = 63,
+MODEL_TX_RTO_US         = 64,
+MODEL_TX_TIMEOUTS       = 65,
+MODEL_TX_FAST_RTX       = 66,
+MODEL_TX_SAMPLES        = 67,
+MODEL_TX_LAST_TIMEOUT   = 68,
+MODEL_TX_TIMEOUT_WANT   = 69,
+MODEL_TX_RETRANSMITS    = 70,
+MODEL_TX_NEW_SEGS       = 71,
+MODEL_TX_IN_FLIGHT      = 72,
+MODEL_TX_SMSS           = 73,
+MODEL_TX_MAX_IN_FLIGHT  = 74,
+MODEL_TX_TIMER_DUE      = 75,
