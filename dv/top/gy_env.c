@@ -64,7 +64,21 @@ typedef struct {
   int      has_ack;
   uint32_t ack;
   uint32_t right;
+  int      tcp_flags;
 } frame_meta_t;
+
+// First bytes the engine sent at each sequence number of a session, for
+// the check of every later retransmission
+#define SENT_RING 16384
+
+typedef struct {
+  int      open;
+  uint32_t hi;
+  uint8_t  byte[SENT_RING];
+  int      fin;
+  int      compared;
+  int      killed_frames;
+} sent_t;
 
 typedef struct {
   uint64_t cycle;
@@ -167,6 +181,8 @@ static struct {
   int          drained_bytes;
   int          no_drain;
   int          dec_segments;
+
+  sent_t      *sent[GYM_SESSIONS];
 } env;
 
 // ---- Errors -----------------------------------------------------------------------
@@ -273,6 +289,59 @@ static void log_order(int port, int s, const gypcs_tx_frame_t *w, const gy_parse
   memcpy(o->msg, m, o->msg_len);
 }
 
+// Send-side invariants on every good frame of a session: the model checks
+// the send limit and the timers, and every byte sent again must equal the
+// byte first sent at its sequence number, so an aborted frame that reached
+// the retransmit store shows up in the retransmission that reads it.
+static void tx_invariants(int s, const gypcs_tx_frame_t *w, const gy_parsed_t *p) {
+  char err[GYM_ERR_LEN];
+  sent_t *t;
+  const uint8_t *pay = w->data + p->pay_off;
+  int syn = (p->flags & GY_TCP_SYN) != 0;
+  int rst = (p->flags & GY_TCP_RST) != 0;
+  int fin = (p->flags & GY_TCP_FIN) != 0;
+  int i;
+
+  if (gym_tx_seg(s, w->start_cycle, p->seq, (uint32_t)p->pay_len, syn, fin, rst, err))
+    gy_env_error(err);
+  if (!env.sent[s]) env.sent[s] = calloc(1, sizeof(sent_t));
+  t = env.sent[s];
+  if (syn) {
+    t->open = 1;
+    t->fin = 0;
+    t->hi = p->seq + 1;
+    return;
+  }
+  if (fin) t->fin = 1;
+  // a pure ACK carries SND.NXT, so an aborted frame that consumed sequence
+  // space shows here; a keepalive sits one below
+  if (t->open && !rst && !fin && !t->fin && p->pay_len == 0 && p->seq != t->hi &&
+      p->seq != t->hi - 1)
+    env_errf("session %d: pure ACK at sequence %u, %u sent so far", s, p->seq, t->hi);
+  if (!t->open || rst || p->pay_len == 0) return;
+  // keepalive and zero-window probe bytes are not data
+  if (p->pay_len == 1 && gy_seq_lt(p->seq, t->hi)) return;
+  if (gy_seq_gt(p->seq, t->hi)) {
+    env_errf("session %d: segment at %u leaves a gap after %u", s, p->seq, t->hi);
+    t->hi = p->seq;
+  }
+  for (i = 0; i < p->pay_len; i++) {
+    uint32_t q = p->seq + (uint32_t)i;
+    if (gy_seq_lt(q, t->hi)) {
+      if ((uint32_t)(t->hi - q) > SENT_RING) continue;
+      t->compared++;
+      if (t->byte[q % SENT_RING] != pay[i]) {
+        env_errf("session %d: byte at sequence %u sent again as %02x, first sent as %02x", s, q,
+                 pay[i], t->byte[q % SENT_RING]);
+        return;
+      }
+    } else {
+      t->byte[q % SENT_RING] = pay[i];
+      t->hi = q + 1;
+    }
+  }
+}
+
 static void on_tx_frame(int port, const gypcs_tx_frame_t *w) {
   gy_parsed_t p;
   int s = -1, len = w->len - 4, i;
@@ -286,7 +355,10 @@ static void on_tx_frame(int port, const gypcs_tx_frame_t *w) {
 
   if (w->killed) {
     env.tx_killed[port]++;
-    if (s >= 0) log_order(port, s, w, &p);
+    if (s >= 0) {
+      log_order(port, s, w, &p);
+      if (env.sent[s]) env.sent[s]->killed_frames++;
+    }
     return;
   }
   env.tx_good[port]++;
@@ -310,6 +382,7 @@ static void on_tx_frame(int port, const gypcs_tx_frame_t *w) {
     }
   }
   if (s >= 0) log_order(port, s, w, &p);
+  if (s >= 0) tx_invariants(s, w, &p);
   gyp_rx_frame(port, w->data, len, env.cycle);
 }
 
@@ -352,6 +425,9 @@ void gy_env_reset(sv_long cycle, int asserted) {
   if (!asserted) return;
   env.ready_cycle = 0;
   gym_reset();
+  gym_tx_reset();
+  for (int i = 0; i < GYM_SESSIONS; i++)
+    if (env.sent[i]) env.sent[i]->open = 0;
   gyp_reset();
   gypcs_reset();
   memset(env.seg, 0, sizeof(env.seg));
@@ -368,8 +444,13 @@ void gy_env_no_drain(int on) { env.no_drain = on; }
 // ---- Per-cycle XGMII ----------------------------------------------------------------
 
 void gy_env_tick(sv_long cycle) {
+  char err[GYM_ERR_LEN];
+  int s;
   env.cycle = (uint64_t)cycle;
   gyp_tick((uint64_t)cycle);
+  if (env.in_reset) return;
+  for (s = 0; s < gym_sessions(); s++)
+    if (gym_tx_tick(s, (uint64_t)cycle, err)) gy_env_error(err);
 }
 
 void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
@@ -392,6 +473,10 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     fm->has_ack = f->has_ack;
     fm->ack = f->ack;
     fm->right = f->right;
+    {
+      gy_parsed_t hp;
+      fm->tcp_flags = (gy_parse(f->data, f->len, &hp) > 0 && hp.is_tcp) ? hp.flags : 0;
+    }
     fm->discard = env.in_reset || env.ready_cycle == 0;
     fm->start_cycle = (uint64_t)cycle;
     fm->start_lane = b->start_lane;
@@ -417,6 +502,10 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     // the engine, not when the peer builds it
     if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
       gym_tcp_peer_ack(fm->session, fm->ack, fm->right);
+    if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
+      gym_tx_ack(fm->session, (uint64_t)cycle, fm->ack, fm->right, (uint32_t)fm->pay_len,
+                 (fm->tcp_flags & GY_TCP_SYN) != 0, (fm->tcp_flags & GY_TCP_FIN) != 0,
+                 (fm->tcp_flags & GY_TCP_RST) != 0, gyp_sess(fm->session)->cfg.mss);
   }
   *data = b->data;
   *ctrl = b->ctrl;
@@ -899,6 +988,9 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       break;
     }
     case PEER_SET_DEAF: gyp_set_deaf(s, (int)a); break;
+    case PEER_SET_TX_IMPAIR: gyp_set_tx_impair((uint32_t)a, (uint32_t)b, (uint32_t)c); break;
+    case PEER_DROP_TX_DATA: gyp_drop_tx(s, (int)b, (int)a); break;
+    case PEER_DROP_TX_ACKS: gyp_drop_tx_acks(s, (int)a); break;
     case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
       uint8_t f[GY_FRAME_MAX];
@@ -948,6 +1040,10 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_OUT_LEN: return p->out_len;
     case PEER_HB_GAP_MIN: return (sv_long)p->hb_gap_min;
     case PEER_HB_GAP_MAX: return (sv_long)p->hb_gap_max;
+    case PEER_TX_DROPPED: return p->tx_dropped;
+    case PEER_DUPACKS_SENT: return p->dupacks_sent;
+    case PEER_TX_DUPLICATED: return p->tx_duplicated;
+    case PEER_TX_REORDERED: return p->tx_reordered;
     default: return 0;
   }
 }
@@ -977,11 +1073,32 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_TX_KILLED_0: return env.tx_killed[0];
     case MODEL_TX_KILLED_1: return env.tx_killed[1];
     case MODEL_DRAINED_BYTES: return env.drained_bytes;
+    case MODEL_TX_CWND:
+    case MODEL_TX_SSTHRESH:
+    case MODEL_TX_SRTT_US:
+    case MODEL_TX_RTTVAR_US:
+    case MODEL_TX_RTO_US:
+    case MODEL_TX_TIMEOUTS:
+    case MODEL_TX_FAST_RTX:
+    case MODEL_TX_SAMPLES:
+    case MODEL_TX_LAST_TIMEOUT:
+    case MODEL_TX_TIMEOUT_WANT:
+    case MODEL_TX_RETRANSMITS:
+    case MODEL_TX_NEW_SEGS:
+    case MODEL_TX_IN_FLIGHT:
+    case MODEL_TX_SMSS:
+    case MODEL_TX_MAX_IN_FLIGHT:
+    case MODEL_TX_TIMER_DUE: return gym_tx_query(s, what - MODEL_TX_CWND);
     default: return 0;
   }
 }
 
 void gy_env_set_live(int s, int live) { gym_set_live(s, live); }
+
+// SHADOW_RTO as written: minimum RTO in ms and the retry limit
+void gy_env_tx_config(int s, int shadow_rto) {
+  gym_tx_config(s, (uint32_t)shadow_rto & 0xFFFF, (shadow_rto >> 16) & 0xF);
+}
 
 // A configuration commit to a live session changes its throttle in the
 // model from the cycle the commit is seen to complete.
@@ -1152,7 +1269,7 @@ int gy_env_finish(const char *allow, int check_streams) {
     env.pcap = NULL;
   }
   for (s = 0; s < GYP_SESSIONS; s++)
-    if (gyp_sess(s)->configured && gyp_sess(s)->ooo_rx)
+    if (gyp_sess(s)->configured && gyp_sess(s)->ooo_rx && !gyp_sess(s)->tx_impaired)
       env_errf("session %d: the engine sent %d segments above the venue's RCV.NXT", s,
                gyp_sess(s)->ooo_rx);
   if (check_streams) {
@@ -1181,6 +1298,16 @@ int gy_env_finish(const char *allow, int check_streams) {
            env.kill_count);
   if (env.drained_bytes)
     printf("MEASURE %s drained_bytes=%d\n", env.test, env.drained_bytes);
+  for (s = 0; s < gym_sessions(); s++)
+    if (gym_tx_query(s, GYM_TX_RETRANSMITS) || gyp_sess(s)->tx_dropped)
+      printf("MEASURE %s session%d tx_new_segments=%lld retransmits=%lld timeouts=%lld "
+             "fast_retransmits=%lld rtt_samples=%lld engine_frames_lost=%d bytes_compared=%d\n",
+             env.test, s, (long long)gym_tx_query(s, GYM_TX_NEW_SEGS),
+             (long long)gym_tx_query(s, GYM_TX_RETRANSMITS),
+             (long long)gym_tx_query(s, GYM_TX_TIMEOUTS),
+             (long long)gym_tx_query(s, GYM_TX_FAST_RTX),
+             (long long)gym_tx_query(s, GYM_TX_SAMPLES), gyp_sess(s)->tx_dropped,
+             env.sent[s] ? env.sent[s]->compared : 0);
   if (env.three_ends)
     printf("MEASURE %s transfers_with_three_message_ends=%d\n", env.test, env.three_ends);
   if (env.ts_checked)

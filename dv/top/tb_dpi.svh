@@ -75,6 +75,7 @@ import "DPI-C" function void gy_env_mtpl_commit(input int tpl);
 import "DPI-C" function void gy_env_time_offset(input int port, input int tx, input int ns,
                                                 input int frac);
 import "DPI-C" function void gy_env_set_live(input int s, input int live);
+import "DPI-C" function void gy_env_tx_config(input int s, input int shadow_rto);
 import "DPI-C" function void gy_env_set_throttle(input int s, input int iss,
                                                  input int throttle_n, input int throttle_w);
 
