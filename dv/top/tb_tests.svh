@@ -1226,6 +1226,15 @@
       "rx_reorder":    t_rx_reorder();
       "config_live":   t_config_live();
       "rx_line_rate":  t_rx_line_rate();
+      "tx_rto":        t_tx_rto();
+      "tx_fast_rtx":   t_tx_fast_rtx();
+      "tx_rtx_loss":   t_tx_rtx_loss();
+      "tx_retry_limit": t_tx_retry_limit();
+      "tx_loss_random": t_tx_loss_random();
+      "tx_rto_spec":   t_tx_rto_spec();
+      "tx_abort_ack":  t_tx_abort_ack();
+      "tx_window_armed": t_tx_window_armed();
+      "tx_wrap_loss":  t_tx_wrap_loss();
       default:         fail({"unknown test ", name});
     endcase
   endtask

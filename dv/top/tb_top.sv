@@ -542,6 +542,7 @@ module tb_top;
     csr_write(R_SHADOW_THR_N, 32'(thr_n));
     csr_write(R_SHADOW_THR_W, thr_w);
     csr_write(R_SHADOW_RTO, 32'h0008_0001);
+    gy_env_tx_config(s, 32'h0008_0001);
     csr_write(R_SHADOW_COMMIT, 32'(s) | 32'h8000_0000);
     do begin
       csr_read(R_SHADOW_COMMIT, data);
@@ -844,6 +845,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_tx.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -888,7 +890,8 @@ module tb_top;
     // out-of-order store.
     gy_env_no_drain(int'(!(test_name == "rx_kill" || test_name == "rx_impair" ||
                            test_name == "rx_reorder" ||
-                           test_name == "reset_traffic" || test_name == "session_cmds")));
+                           test_name == "reset_traffic" || test_name == "session_cmds" ||
+                           test_name == "tx_loss_random")));
     run_test(test_name);
     finish_test("");
   end

@@ -13,6 +13,7 @@ TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/g
                  $(wildcard dv/top/gy_env_*.def)
 TOP_ENV_C     := $(TOP_MODEL_C) $(TOP_PEER_C) dv/top/gy_env.c
 TOP_SV        := dv/top/tb_top.sv dv/top/tb_dpi.svh dv/top/tb_tests.svh $(wildcard dv/top/gy_env_*.def)
+TOP_SV        += dv/top/tb_tests_tx.svh
 TOP_RTL       := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/*.vlt)
 
 MODEL_TESTS   := model_timestamps model_deframer model_stream model_kill model_orders \
@@ -25,6 +26,9 @@ TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_po
                  config_live
 TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadlines \
                  reset_traffic seq_wrap rx_cases rx_reorder rx_line_rate
+TOP_SMALL     += tx_rto tx_fast_rtx tx_rtx_loss tx_retry_limit tx_loss_random tx_rto_spec \
+                 tx_abort_ack tx_window_armed
+TOP_LARGE     += tx_loss_random tx_wrap_loss
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)
