@@ -17,7 +17,7 @@ TOP_SV        += dv/top/tb_tests_tx.svh
 TOP_RTL       := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/*.vlt)
 
 MODEL_TESTS   := model_timestamps model_deframer model_stream model_kill model_orders \
-                 model_tcp
+                 model_tcp model_tx
 PEER_TESTS    := peer_handshake peer_order_reply peer_split_and_impair peer_bad_fcs
 
 TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_port \

@@ -314,13 +314,63 @@ static void test_tcp(void) {
         "segment past the ring accepted");
 }
 
+// RTT sample of 195,312 cycles (499 us): SRTT 499, RTTVAR 249, RTO 1497 us
+static void test_tx(void) {
+  uint32_t iss = 0xFFFFFFF0u, a = iss + 1;
+  uint64_t t;
+  int i;
+  gym_init(1);
+  gym_tx_reset();
+  gym_tx_config(0, 1, 8);
+  gym_tx_seg(0, 100, iss, 0, 1, 0, 0, err);
+  gym_tx_ack(0, 200, a, a + 65535, 0, 1, 0, 0, 1460);
+  CHECK(gym_tx_query(0, GYM_TX_SMSS) == 230, "SMSS %lld", (long long)gym_tx_query(0, GYM_TX_SMSS));
+  CHECK(gym_tx_query(0, GYM_TX_CWND) == 920, "initial cwnd %lld",
+        (long long)gym_tx_query(0, GYM_TX_CWND));
+  CHECK(gym_tx_seg(0, 1000, a, 41, 0, 0, 0, err) == 0, "first segment: %s", err);
+  gym_tx_ack(0, 1000 + 195312, a + 41, a + 41 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_SRTT_US) == 499 && gym_tx_query(0, GYM_TX_RTTVAR_US) == 249 &&
+        gym_tx_query(0, GYM_TX_RTO_US) == 1497, "SRTT %lld RTTVAR %lld RTO %lld",
+        (long long)gym_tx_query(0, GYM_TX_SRTT_US), (long long)gym_tx_query(0, GYM_TX_RTTVAR_US),
+        (long long)gym_tx_query(0, GYM_TX_RTO_US));
+  CHECK(gym_tx_query(0, GYM_TX_CWND) == 961, "slow start cwnd %lld",
+        (long long)gym_tx_query(0, GYM_TX_CWND));
+
+  // timeout, early retransmission refused, backoff
+  t = 300000;
+  CHECK(gym_tx_seg(0, t, a + 41, 41, 0, 0, 0, err) == 0, "second segment: %s", err);
+  CHECK(gym_tx_seg(0, t + 3900, a + 41, 41, 0, 0, 0, err) != 0, "early retransmission taken");
+  CHECK(gym_tx_seg(0, t + 584765, a + 41, 41, 0, 0, 0, err) == 0, "timeout: %s", err);
+  CHECK(gym_tx_query(0, GYM_TX_TIMEOUTS) == 1 && gym_tx_query(0, GYM_TX_CWND) == 230 &&
+        gym_tx_query(0, GYM_TX_RTO_US) == 2994, "timeout state cwnd %lld RTO %lld",
+        (long long)gym_tx_query(0, GYM_TX_CWND), (long long)gym_tx_query(0, GYM_TX_RTO_US));
+  CHECK(gym_tx_tick(0, t + 584765 + 2 * 584765 + 30000, err) != 0, "missing timeout not seen");
+  gym_tx_ack(0, t + 3 * 584765, a + 82, a + 82 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_SAMPLES) == 1, "sample from a retransmitted segment");
+
+  // third duplicate ACK, fast retransmission, deflation
+  t = 4000000;
+  for (i = 0; i < 6; i++)
+    CHECK(gym_tx_seg(0, t + 20 * i, a + 82 + 41 * i, 41, 0, 0, 0, err) == 0, "burst: %s", err);
+  for (i = 0; i < 3; i++) gym_tx_ack(0, t + 500 + i, a + 82, a + 82 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_SSTHRESH) == 460 && gym_tx_query(0, GYM_TX_CWND) == 1150,
+        "fast retransmit ssthresh %lld cwnd %lld", (long long)gym_tx_query(0, GYM_TX_SSTHRESH),
+        (long long)gym_tx_query(0, GYM_TX_CWND));
+  CHECK(gym_tx_seg(0, t + 600, a + 82, 41, 0, 0, 0, err) == 0, "fast retransmission: %s", err);
+  gym_tx_ack(0, t + 900, a + 82 + 246, a + 82 + 246 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_FAST_RTX) == 1 && gym_tx_query(0, GYM_TX_CWND) == 460,
+        "after recovery cwnd %lld", (long long)gym_tx_query(0, GYM_TX_CWND));
+  CHECK(gym_tx_seg(0, t + 1000, a + 328, 461, 0, 0, 0, err) != 0, "segment beyond cwnd taken");
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
     void (*fn)(void);
   } tests[] = {{"model_timestamps", test_timestamps}, {"model_deframer", test_deframer},
                {"model_stream", test_stream},         {"model_kill", test_kill},
-               {"model_orders", test_orders},         {"model_tcp", test_tcp}};
+               {"model_orders", test_orders},         {"model_tcp", test_tcp},
+               {"model_tx", test_tx}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
