@@ -18,7 +18,8 @@ TOP_RTL       := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/*.vlt)
 
 MODEL_TESTS   := model_timestamps model_deframer model_stream model_kill model_orders \
                  model_tcp model_tx
-PEER_TESTS    := peer_handshake peer_order_reply peer_split_and_impair peer_bad_fcs
+PEER_TESTS    := peer_handshake peer_order_reply peer_split_and_impair peer_bad_fcs \
+                 peer_engine_loss
 
 TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_port \
                  deadlines reset_traffic seq_wrap arm_refusals throttle rx_impair \

@@ -242,6 +242,32 @@ static void test_bad_fcs(void) {
   CHECK(e.rx_len == 7 + 200, "retransmission delivered %u bytes", e.rx_len);
 }
 
+// The first of four engine heartbeats is lost. The three behind it are kept
+// above RCV.NXT and answered by duplicate ACKs, and the retransmission
+// releases all four in order.
+static void test_engine_loss(void) {
+  uint8_t hb[3] = {0, 1, 0x48};
+  uint32_t first;
+  int i;
+  setup(5, 300, 0x7FFFFFF0u);
+  login();
+  gyp_drop_tx(0, 0, 1);
+  first = e.snd_nxt;
+  for (i = 0; i < 4; i++) engine_send(GY_TCP_ACK | GY_TCP_PSH, hb, 3, 0);
+  run(400);
+  CHECK(gyp_sess(0)->tx_dropped == 1, "engine segments lost %d", gyp_sess(0)->tx_dropped);
+  CHECK(gyp_sess(0)->dupacks_sent == 3, "duplicate ACKs %d", gyp_sess(0)->dupacks_sent);
+  CHECK(gyp_sess(0)->heartbeats_rx == 0, "heartbeats taken across the hole");
+  e.snd_nxt = first;
+  engine_send(GY_TCP_ACK | GY_TCP_PSH, hb, 3, 0);
+  e.snd_nxt = first + 12;
+  run(400);
+  CHECK(gyp_sess(0)->heartbeats_rx == 4, "heartbeats %d after the retransmission",
+        gyp_sess(0)->heartbeats_rx);
+  CHECK(gyp_sess(0)->rcv_nxt == first + 12, "venue RCV.NXT %u, %u expected",
+        gyp_sess(0)->rcv_nxt, first + 12);
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
@@ -249,7 +275,8 @@ int main(int argc, char **argv) {
   } tests[] = {{"peer_handshake", test_handshake},
                {"peer_order_reply", test_order_reply},
                {"peer_split_and_impair", test_split_and_impair},
-               {"peer_bad_fcs", test_bad_fcs}};
+               {"peer_bad_fcs", test_bad_fcs},
+               {"peer_engine_loss", test_engine_loss}};
   int i, failed = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
