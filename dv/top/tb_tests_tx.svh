@@ -182,8 +182,9 @@
     cwnd = gy_env_model_query(0, MODEL_TX_CWND);
     tx_burst(0, 64'd30000, sent);
     $display("MEASURE %s first_burst_orders=%0d model_cwnd=%0d", run_name, sent, cwnd);
-    if (cwnd != 4 * gy_env_model_query(0, MODEL_TX_SMSS))
-      fail($sformatf("model cwnd %0d after the open, four SMSS expected", cwnd));
+    // four SMSS at the SYN-ACK, grown in slow start by the 15-byte login
+    if (cwnd != 4 * gy_env_model_query(0, MODEL_TX_SMSS) + 15)
+      fail($sformatf("model cwnd %0d after the login, four SMSS and 15 bytes expected", cwnd));
     if (sent * 41 > cwnd || (sent + 1) * 41 <= cwnd)
       fail($sformatf("%0d orders of 41 bytes fit the initial cwnd of %0d bytes", sent, cwnd));
     tx_drain(0, 20 * delay);
