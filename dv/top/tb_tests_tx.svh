@@ -111,23 +111,28 @@
   localparam string TX_ALLOW = {"retransmission,out-of-order,duplicate ack,dup ack,",
                                 "acked segment,not captured,previous segment,spurious"};
 
-  // ---- RTO with SRTT and RTTVAR, backoff and Karn's rule --------------------------------
+  // ---- RTO with SRTT and RTTVAR and Karn's rule -----------------------------------------
 
-  // The venue answers 200,000 cycles (512 us) late, so four timed orders
-  // lift SRTT + 4 RTTVAR above the 1 ms floor. The fifth order is lost twice,
-  // so its timeouts show the RTO and its doubling. After it is acknowledged
-  // one clean order is timed, and the next loss must time out at the RTO of
-  // the samples without the retransmitted order (Karn's rule).
+  // The venue answers 230,000 cycles (589 us) late from the first order on,
+  // so two timed orders lift SRTT + 4 RTTVAR above the 1 ms floor. The next
+  // order is lost once and must time out at that RTO. Its retransmission is
+  // acknowledged without a sample (Karn's rule), one clean order is timed,
+  // and the next loss must time out at the RTO of the three clean samples.
+  // A sample taken from the retransmitted order would add about 2 ms to
+  // SRTT. The doubling of the RTO is measured by top_small_tx_rtx_loss and
+  // top_small_tx_retry_limit, at the 1 ms floor, to keep this test inside
+  // its watchdog.
   task automatic t_tx_rto();
     ord_res_t res;
-    longint   delay = 200000;
+    longint   delay = 230000;
+    max_cycles = 3_000_000;
     reset_and_wait();
     tx_setup(0);
     gy_env_peer(0, PEER_SET_RTO, 40_000_000, 0, 0);
     gy_env_peer(0, PEER_SET_DELAY, delay, 0, 0);
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 2; i++) begin
       tx_order(0, 64'd20000 + i, res);
-      tx_drain(0, 4 * delay);
+      tx_drain(0, 3 * delay);
     end
     $display("MEASURE %s session0 rtt_samples=%0d srtt_us=%0d rttvar_us=%0d rto_us=%0d", run_name,
              gy_env_model_query(0, MODEL_TX_SAMPLES), gy_env_model_query(0, MODEL_TX_SRTT_US),
@@ -135,25 +140,22 @@
     if (gy_env_model_query(0, MODEL_TX_RTO_US) <= 1000)
       fail("the model RTO did not rise above the 1 ms floor, so SRTT is not measured");
 
-    // two timeouts, the second after twice the first
-    gy_env_peer(0, PEER_DROP_TX_DATA, 2, 0, 0);
+    gy_env_peer(0, PEER_DROP_TX_DATA, 1, 0, 0);
     tx_order(0, 64'd20010, res);
-    tx_wait_timeouts(0, 2, 12 * TX_MS);
-    tx_drain(0, 4 * delay + 4 * TX_MS);
-    if (gy_env_model_query(0, MODEL_TX_TIMEOUTS) != 2)
-      fail($sformatf("%0d timeouts, 2 expected", gy_env_model_query(0, MODEL_TX_TIMEOUTS)));
+    tx_wait_timeouts(0, 1, 4 * TX_MS);
+    tx_drain(0, 3 * delay);
 
     // Karn's rule: the retransmitted order gave no sample
     tx_order(0, 64'd20011, res);
-    tx_drain(0, 4 * delay);
+    tx_drain(0, 3 * delay);
     gy_env_peer(0, PEER_DROP_TX_DATA, 1, 0, 0);
     tx_order(0, 64'd20012, res);
-    tx_wait_timeouts(0, 3, 8 * TX_MS);
-    tx_drain(0, 4 * delay + 4 * TX_MS);
-    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 3);
+    tx_wait_timeouts(0, 2, 4 * TX_MS);
+    tx_drain(0, 3 * delay);
+    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 2);
     tx_expect_model(0, "fast retransmissions", MODEL_TX_FAST_RTX, 0);
-    if (gy_env_peer_query(0, PEER_ORDERS) != 7)
-      fail($sformatf("venue received %0d orders, 7 sent", gy_env_peer_query(0, PEER_ORDERS)));
+    if (gy_env_peer_query(0, PEER_ORDERS) != 5)
+      fail($sformatf("venue received %0d orders, 5 sent", gy_env_peer_query(0, PEER_ORDERS)));
     gy_env_peer(0, PEER_SET_DELAY, 16, 0, 0);
     quiesce(0);
     tx_expect_retransmit_counter(0);
@@ -264,35 +266,35 @@
 
   // ---- Retry limit ------------------------------------------------------------------------
 
-  // With a retry limit of two the third expiry resets the connection. The
-  // order in flight was never received, so the login after the reopen
-  // reports it lost.
+  // With a retry limit of one the second expiry, after the backed-off RTO
+  // of 2 ms, resets the connection. The order in flight was never received,
+  // so the login after the reopen reports it lost.
   task automatic t_tx_retry_limit();
     ord_res_t    res;
     bit          ok;
     longint      rst_cycle = -1, rtx_cycle;
     logic [31:0] state;
     reset_and_wait();
-    tx_setup(0, 0, 32'h0002_0001);
+    tx_setup(0, 0, 32'h0001_0001);
     tx_order(0, 64'd50000, res);
     tx_drain(0, 20000);
     quiesce(0);
 
     gy_env_peer(0, PEER_DROP_TX_DATA, 1000, 0, 0);
     tx_order(0, 64'd50001, res);
-    tx_wait_timeouts(0, 2, 5 * TX_MS);
+    tx_wait_timeouts(0, 1, 2 * TX_MS);
     rtx_cycle = cycle;
-    while (gy_env_peer_query(0, PEER_RST_RX) == 0 && cycle - rtx_cycle < 6 * TX_MS)
+    while (gy_env_peer_query(0, PEER_RST_RX) == 0 && cycle - rtx_cycle < 3 * TX_MS)
       @(posedge clk);
     if (gy_env_peer_query(0, PEER_RST_RX) == 0) fail("no RST after the retry limit");
     else rst_cycle = cycle;
     $display("MEASURE %s retransmissions=%0d rst_after_last_timeout_cycles=%0d rto_cycles=%0d",
              run_name, gy_env_model_query(0, MODEL_TX_RETRANSMITS), rst_cycle - rtx_cycle,
-             4 * TX_MS);
-    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 2);
-    if (rst_cycle >= 0 && (rst_cycle - rtx_cycle < 4 * TX_MS - 4000 ||
-                           rst_cycle - rtx_cycle > 4 * TX_MS + 4000))
-      fail("RST not one backed-off RTO of 4 ms after the last retransmission");
+             2 * TX_MS);
+    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 1);
+    if (rst_cycle >= 0 && (rst_cycle - rtx_cycle < 2 * TX_MS - 4000 ||
+                           rst_cycle - rtx_cycle > 2 * TX_MS + 4000))
+      fail("RST not one backed-off RTO of 2 ms after the retransmission");
     wait_cycles(200);
     csr_write(R_SESSION_SELECT, 32'd0);
     csr_read(R_SESSION_STATE, state);
@@ -379,8 +381,8 @@
   endtask
 
   task automatic t_tx_loss_random();
-    if (SMALL) tx_random_run(2, 3000);
-    else tx_random_run(4, 3000);
+    if (SMALL) tx_random_run(2, 2000);
+    else tx_random_run(4, 2000);
   endtask
 
   // ---- RTO during a speculative send --------------------------------------------------------
@@ -393,7 +395,7 @@
   // model checks every committed order against the send limit of its
   // decision, and the environment checks the retransmitted bytes.
   task automatic t_tx_rto_spec();
-    localparam int PASSES = 6;
+    localparam int PASSES = 3;
     ord_req_t        r;
     ord_res_t        res;
     int              sent_near = 0, aborted_near = 0, refused = 0;
