@@ -38,7 +38,7 @@ The findings of the first review are listed in the following table.
        unacknowledged bytes.
      - The send limit SND.UNA + min(cwnd, SND.WND, 4064) is checked again at
        the go deadline, and every new-data frame must fit it at grant.
-     - ``tx_send_limit_go``
+     - ``tx_send_limit_go``, ``top_small_tx_rto_spec``, ``top_small_tx_window_armed``
    * - DR-03
      - serious
      - Applying the go-deadline window check to every frame blocks the SYN,
@@ -179,7 +179,7 @@ cases below. Each was checked against the design as built.
        no session on the port can retransmit again.
      - A retransmission that fails its grant check is discarded, and the
        ring restages from the current SND.UNA if data is outstanding.
-     - ``rtx_stale_large``, ``rtx_stale_small``, ``tx_rtx``
+     - ``rtx_stale_large``, ``rtx_stale_small``, ``tx_rtx``, ``top_small_tx_loss_random``, ``top_large_tx_loss_random``
    * - DR-21
      - serious
      - A bit error in a length field makes a framing error before the FCS
@@ -204,7 +204,7 @@ cases below. Each was checked against the design as built.
        ``tcp_seq_grant_range``.
      - The grant check also requires the segment to end at or below the send
        limit.
-     - ``tx_rtx``
+     - ``tx_rtx``, ``top_small_tx_rto_spec`` (retransmissions after a timeout held to one SMSS of cwnd)
    * - DR-24
      - serious
      - A frame killed because its records do not fit the commit FIFO still
