@@ -101,13 +101,14 @@ one is named.
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
+| RTO at the 1 ms floor and its doubling | 390,625 and 781,250 cycles (model) | 390,335 and 781,248 cycles, a third timeout 390,633 | `top_small_tx_rtx_loss` (fails its payload check, see known issues) |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | 22 orders of 41 bytes in a cwnd of 935, 11 in 460 after recovery | `top_small_tx_fast_rtx` |
 | Abort in the last allowed cycle with an ACK queued | ABORT_STRATEGY, no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
 | Orders deciding while the peer window closes | SENT, ABORT_SEND_LIMIT or SEND_LIMIT by the window in force | 24 sent, 12 aborted, 12 refused over a 48-cycle sweep | `top_small_tx_window_armed` |
 
 tshark's TCP analysis of every captured frame found no bad checksum and no
 flag the test did not cause, and every FCS matched zlib's crc32, except in
-`top_small_tx_fast_rtx` (see known issues).
+`top_small_tx_fast_rtx` and `top_small_tx_rtx_loss` (see known issues).
 
 Every top-level test also checks the send side: each new-data segment must
 end inside SND.UNA + min(cwnd, peer window, 4,064) as the model tracks them,
@@ -137,7 +138,7 @@ kept in the suite or a weakness found by reasoning.
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
-| Fast retransmission payload | A 194-byte fast retransmission from SND.UNA carried zeros from the late fields of its third order on, under a bad TCP checksum. `top_small_tx_fast_rtx` fails and is listed in `dv/known_issues.txt`. |
+| Retransmission payload | A 194-byte retransmission of a run of orders from SND.UNA, fast or by RTO, carried zeros from about payload offset 104 on, under a bad TCP checksum. Single-order retransmissions were byte-exact. `top_small_tx_fast_rtx` and `top_small_tx_rtx_loss` fail and are listed in `dv/known_issues.txt`. |
 | Send-side figures | The interface specification does not state SMSS, the initial cwnd and ssthresh, the RTT sample rules, the initial RTO or whether a backed-off RTO is kept after an ACK that gives no sample. The model takes the rules of the architecture document and RFC 6298, and the tests time one clean order after every backoff so that both readings of the last point agree. |
 | Transmit tests not all run | `top_small_tx_rto`, `top_small_tx_retry_limit`, `top_small_tx_rto_spec`, `top_small_tx_loss_random`, `top_large_tx_loss_random` and `top_large_tx_wrap_loss` were written but had not finished a run when this was recorded. The doubling of the RTO is measured only at the 1 ms floor. |
 | Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
