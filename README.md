@@ -140,5 +140,5 @@ kept in the suite or a weakness found by reasoning.
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
 | Retransmission payload | A 194-byte retransmission of a run of orders from SND.UNA, fast or by RTO, carried zeros from about payload offset 104 on, under a bad TCP checksum. Single-order retransmissions were byte-exact. `top_small_tx_fast_rtx` and `top_small_tx_rtx_loss` fail and are listed in `dv/known_issues.txt`. |
 | Send-side figures | The interface specification does not state SMSS, the initial cwnd and ssthresh, the RTT sample rules, the initial RTO or whether a backed-off RTO is kept after an ACK that gives no sample. The model takes the rules of the architecture document and RFC 6298, and the tests time one clean order after every backoff so that both readings of the last point agree. |
-| Transmit tests not all run | `top_small_tx_rto`, `top_small_tx_retry_limit`, `top_small_tx_rto_spec`, `top_small_tx_loss_random`, `top_large_tx_loss_random` and `top_large_tx_wrap_loss` were written but had not finished a run when this was recorded. The doubling of the RTO is measured only at the 1 ms floor. |
+| Transmit tests not all run | `top_small_tx_rto`, `top_small_tx_retry_limit`, `top_small_tx_rto_spec`, `top_small_tx_loss_random`, `top_large_tx_loss_random` and `top_large_tx_wrap_loss` were written but had not finished a run when this was recorded, so they have no result. Each retransmits runs of orders, so each is expected to meet the retransmission payload fault above. The doubling of the RTO is measured only at the 1 ms floor. |
 | Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
