@@ -102,6 +102,7 @@ one is named.
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
 | RTO at the 1 ms floor and its doubling | 390,625 and 781,250 cycles (model) | 390,335 and 781,248 cycles, a third timeout 390,633 | `top_small_tx_rtx_loss` (fails its payload check, see known issues) |
+| Retry limit of one | RST one doubled RTO (781,250 cycles) after the retransmission, lost order reported | timeout 390,438 cycles, RST 781,161 cycles later, LOST event after the reopen | `top_small_tx_retry_limit` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | 22 orders of 41 bytes in a cwnd of 935, 11 in 460 after recovery | `top_small_tx_fast_rtx` |
 | Abort in the last allowed cycle with an ACK queued | ABORT_STRATEGY, no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
 | Orders deciding while the peer window closes | SENT, ABORT_SEND_LIMIT or SEND_LIMIT by the window in force | 24 sent, 12 aborted, 12 refused over a 48-cycle sweep | `top_small_tx_window_armed` |
@@ -140,5 +141,5 @@ kept in the suite or a weakness found by reasoning.
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
 | Retransmission payload | A 194-byte retransmission of a run of orders from SND.UNA, fast or by RTO, carried zeros from about payload offset 104 on, under a bad TCP checksum. Single-order retransmissions were byte-exact. `top_small_tx_fast_rtx` and `top_small_tx_rtx_loss` fail and are listed in `dv/known_issues.txt`. |
 | Send-side figures | The interface specification does not state SMSS, the initial cwnd and ssthresh, the RTT sample rules, the initial RTO or whether a backed-off RTO is kept after an ACK that gives no sample. The model takes the rules of the architecture document and RFC 6298, and the tests time one clean order after every backoff so that both readings of the last point agree. |
-| Transmit tests not all run | `top_small_tx_rto`, `top_small_tx_retry_limit`, `top_small_tx_rto_spec`, `top_small_tx_loss_random`, `top_large_tx_loss_random` and `top_large_tx_wrap_loss` were written but had not finished a run when this was recorded, so they have no result. Each retransmits runs of orders, so each is expected to meet the retransmission payload fault above. The doubling of the RTO is measured only at the 1 ms floor. |
+| Transmit tests not all run | `top_small_tx_rto`, `top_small_tx_rto_spec`, `top_small_tx_loss_random`, `top_large_tx_loss_random` and `top_large_tx_wrap_loss` were written but had not finished a run when this was recorded, so they have no result. Each retransmits runs of orders, so each is expected to meet the retransmission payload fault above. The doubling of the RTO is measured only at the 1 ms floor. |
 | Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
