@@ -39,7 +39,8 @@ The findings of the first review are listed in the following table.
      - The send limit SND.UNA + min(cwnd, SND.WND, 4064) is checked again at
        the go deadline, and every new-data frame must fit it at grant. The
        arm check counts the session's own commits and frames in flight.
-     - ``tx_send_limit_go``, ``tx_arm_send_limit``, assertion
+     - ``tx_send_limit_go``, ``tx_arm_send_limit``, ``top_small_tx_rto_spec``,
+       ``top_small_tx_window_armed``, assertion
        ``a_new_data_window`` in every test that instantiates gy_txspec
    * - DR-03
      - serious
@@ -192,7 +193,7 @@ cases below. Each was checked against the design as built.
        no session on the port can retransmit again.
      - A retransmission that fails its grant check is discarded, and the
        ring restages from the current SND.UNA if data is outstanding.
-     - ``rtx_stale_large``, ``rtx_stale_small``, ``tx_rtx``
+     - ``rtx_stale_large``, ``rtx_stale_small``, ``tx_rtx``, ``top_small_tx_loss_random``, ``top_large_tx_loss_random``
    * - DR-21
      - serious
      - A bit error in a length field makes a framing error before the FCS
@@ -217,7 +218,7 @@ cases below. Each was checked against the design as built.
        ``tcp_seq_grant_range``.
      - The grant check also requires the segment to end at or below the send
        limit.
-     - ``tx_rtx``
+     - ``tx_rtx``, ``top_small_tx_rto_spec`` (retransmissions after a timeout held to one SMSS of cwnd)
    * - DR-24
      - serious
      - A frame killed because its records do not fit the commit FIFO still

@@ -146,6 +146,17 @@ typedef struct {
   int      dup_acks_rx;   // of those, ACKs that did not move SND.UNA with data outstanding
   int      no_fast_rtx;
   int      corrupt_next;
+
+  // impairment of the engine's own segments
+  int      tx_drop_skip;
+  int      tx_drop_count;
+  int      tx_ack_drop_count;
+  int      tx_impaired;
+  int      tx_dropped;
+  int      tx_duplicated;
+  int      tx_reordered;
+  int      dupacks_sent;
+  void    *ooo;
 } gyp_sess_t;
 
 typedef struct {
@@ -174,6 +185,9 @@ void gyp_set_deaf(int s, int on);
 void gyp_set_fast_rtx(int s, int on);
 void gyp_set_reorder_depth(int depth);
 void gyp_corrupt_next(int s);
+void gyp_set_tx_impair(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm);
+void gyp_drop_tx(int s, int skip, int count);
+void gyp_drop_tx_acks(int s, int count);
 
 // ---- Traffic --------------------------------------------------------------------
 

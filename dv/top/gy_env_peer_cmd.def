@@ -27,3 +27,6 @@ PEER_SET_DEAF           = 19,  // a on, the peer ignores the engine's frames
 PEER_SET_FAST_RTX       = 40,  // a on, the venue's fast retransmit after three duplicate ACKs
 PEER_SET_REORDER_DEPTH  = 41,  // a frames the reorder impairment may hold at once
 PEER_CORRUPT_NEXT       = 42,  // the next data segment carries wrong payload under its old checksum
+PEER_SET_TX_IMPAIR      = 60,  // a loss, b duplicate, c reorder, per million, of the engine's data and pure ACKs
+PEER_DROP_TX_DATA       = 61,  // a data segments of session s lost after b passed
+PEER_DROP_TX_ACKS       = 62,  // a pure ACKs of session s lost

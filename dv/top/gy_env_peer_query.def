@@ -27,3 +27,7 @@ PEER_HB_GAP_MAX         = 19,
 PEER_ENG_WINDOW         = 40,
 PEER_ENG_ACKS           = 41,
 PEER_DUP_ACKS           = 42,
+PEER_TX_DROPPED         = 60,
+PEER_DUPACKS_SENT       = 61,
+PEER_TX_DUPLICATED      = 62,
+PEER_TX_REORDERED       = 63,

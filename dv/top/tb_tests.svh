@@ -1235,6 +1235,15 @@
       "rx_ooo_reset_drain":       t_rx_ooo_reset_drain();
       "rx_ooo_drain_kill":        t_rx_ooo_drain_kill();
       "rx_ooo_random":            t_rx_ooo_random();
+      "tx_rto":        t_tx_rto();
+      "tx_fast_rtx":   t_tx_fast_rtx();
+      "tx_rtx_loss":   t_tx_rtx_loss();
+      "tx_retry_limit": t_tx_retry_limit();
+      "tx_loss_random": t_tx_loss_random();
+      "tx_rto_spec":   t_tx_rto_spec();
+      "tx_abort_ack":  t_tx_abort_ack();
+      "tx_window_armed": t_tx_window_armed();
+      "tx_wrap_loss":  t_tx_wrap_loss();
       default:         fail({"unknown test ", name});
     endcase
   endtask

@@ -14,11 +14,13 @@ TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/g
 TOP_ENV_C     := $(TOP_MODEL_C) $(TOP_PEER_C) dv/top/gy_env.c
 TOP_SV        := dv/top/tb_top.sv dv/top/tb_dpi.svh dv/top/tb_tests.svh $(wildcard dv/top/gy_env_*.def)
 TOP_SV        += dv/top/tb_tests_rx.svh
+TOP_SV        += dv/top/tb_tests_tx.svh
 TOP_RTL       := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/*.vlt)
 
 MODEL_TESTS   := model_timestamps model_deframer model_stream model_kill model_orders \
-                 model_tcp
-PEER_TESTS    := peer_handshake peer_order_reply peer_split_and_impair peer_bad_fcs
+                 model_tcp model_tx
+PEER_TESTS    := peer_handshake peer_order_reply peer_split_and_impair peer_bad_fcs \
+                 peer_engine_loss
 
 TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_port \
                  deadlines reset_traffic seq_wrap arm_refusals throttle rx_impair \
@@ -30,6 +32,9 @@ MODEL_TESTS   += model_rx_store
 TOP_SMALL     += rx_ooo_random rx_ooo_full rx_ooo_fifth rx_ooo_overlap_delivered \
                  rx_ooo_overlap_held rx_ooo_wrap rx_ooo_kill rx_ooo_reset_drain rx_ooo_drain_kill
 TOP_LARGE     += rx_ooo_random
+TOP_SMALL     += tx_rto tx_fast_rtx tx_rtx_loss tx_retry_limit tx_loss_random tx_rto_spec \
+                 tx_abort_ack tx_window_armed
+TOP_LARGE     += tx_loss_random tx_wrap_loss
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)

@@ -135,9 +135,22 @@ one is named.
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
 | First drained transfer after the terminate of the frame that fills the gap | stated in the specification (t + 16 on an idle port) | t + 16 | `rx_pair_ooo_writeback` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
+| RTO at the 1 ms floor and its doubling | 390,625 and 781,250 cycles (model) | 390,335 and 781,248 cycles, a third timeout 390,633 | `top_small_tx_rtx_loss` (fails its payload check, see known issues) |
+| Retry limit of one | RST one doubled RTO (781,250 cycles) after the retransmission, lost order reported | timeout 390,438 cycles, RST 781,161 cycles later, LOST event after the reopen | `top_small_tx_retry_limit` |
+| Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | 22 orders of 41 bytes in a cwnd of 935, 11 in 460 after recovery | `top_small_tx_fast_rtx` |
+| Abort in the last allowed cycle with an ACK queued | ABORT_STRATEGY, no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
+| Orders deciding while the peer window closes | SENT, ABORT_SEND_LIMIT or SEND_LIMIT by the window in force | 24 sent, 12 aborted, 12 refused over a 48-cycle sweep | `top_small_tx_window_armed` |
 
 tshark's TCP analysis of every captured frame found no bad checksum and no
-flag the test did not cause, and every FCS matched zlib's crc32.
+flag the test did not cause, and every FCS matched zlib's crc32, except in
+`top_small_tx_fast_rtx` and `top_small_tx_rtx_loss` (see known issues).
+
+Every top-level test also checks the send side: each new-data segment must
+end inside SND.UNA + min(cwnd, peer window, 4,064) as the model tracks them,
+allowing 64 cycles for the engine to take an ACK, every retransmission and
+timeout must match the model's RTO, and every byte sent again must equal the
+byte first sent at its sequence number. The `top_*_tx_*` tests make the
+venue lose, duplicate and reorder the engine's own segments.
 
 ### Synthesis and timing
 
@@ -220,3 +233,7 @@ kept in the suite or a weakness found by reasoning.
 | Mutant rows of gy_tcprx not yet run | Rows M34 to M37 were drawn from the tree with the out-of-order store and committed, but their run had not finished when this was written. gy_tcprx is therefore not yet listed in `dv/mutants/units.txt`, and `make mutants` reports the four rows as not run. The other 29 live rows were killed by the test in their row, and M28 survives as proved equivalent. |
 | Mutant rows on the merged deframer | M06 to M08 were run on the tree after the out-of-order store merge, while their test had passed on the tree before it. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port. The clamp does not depend on the session count, but the proof was not run at 64 sessions, where eqy makes about 7,000 partitions. |
+| Retransmission payload | A 194-byte retransmission of a run of orders from SND.UNA, fast or by RTO, carried zeros from about payload offset 104 on, under a bad TCP checksum. Single-order retransmissions were byte-exact. `top_small_tx_fast_rtx` and `top_small_tx_rtx_loss` fail and are listed in `dv/known_issues.txt`. |
+| Send-side figures | The interface specification does not state SMSS, the initial cwnd and ssthresh, the RTT sample rules, the initial RTO or whether a backed-off RTO is kept after an ACK that gives no sample. The model takes the rules of the architecture document and RFC 6298, and the tests time one clean order after every backoff so that both readings of the last point agree. |
+| Transmit tests not all run | `top_small_tx_rto`, `top_small_tx_rto_spec`, `top_small_tx_loss_random`, `top_large_tx_loss_random` and `top_large_tx_wrap_loss` were written but had not finished a run when this was recorded, so they have no result. Each retransmits runs of orders, so each is expected to meet the retransmission payload fault above. The doubling of the RTO is measured only at the 1 ms floor. |
+| Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
