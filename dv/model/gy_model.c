@@ -100,6 +100,17 @@ typedef struct {
   uint32_t right_edge;
   uint32_t cur_right;
   int      tcp_open;
+  uint32_t cwnd_floor;
+
+  int      rc_armed;
+  uint32_t rc_iss;
+  uint32_t rc_first;
+  uint32_t rc_max;
+  uint32_t rc_last_wait;
+
+  rec_t   *seq_log;
+  int      seq_log_count;
+  int      seq_log_cap;
 } sess_t;
 
 typedef struct {
@@ -313,7 +324,17 @@ static void ot_record(int s, const uint8_t *msg, int len) {
   int i;
 
   m.group++;
-  if (gym_msg_sequenced(type)) m.s[s].in_vseq++;
+  if (gym_msg_sequenced(type)) {
+    sess_t *ss = &m.s[s];
+    ss->in_vseq++;
+    if (ss->seq_log_count == ss->seq_log_cap) {
+      ss->seq_log_cap = ss->seq_log_cap ? ss->seq_log_cap * 2 : 64;
+      ss->seq_log = realloc(ss->seq_log, sizeof(rec_t) * ss->seq_log_cap);
+    }
+    memcpy(ss->seq_log[ss->seq_log_count].msg, msg, len);
+    ss->seq_log[ss->seq_log_count].len = len;
+    ss->seq_log_count++;
+  }
   if (type == GYM_MSG_LOGIN_ACCEPT && len >= 7) {
     uint32_t next = get32(msg + 3);
     for (i = 0; i < m.ot_cap; i++) {
@@ -395,6 +416,17 @@ int gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_q
 
   for (i = 0; i < m.evt_count; i++) {
     if (m.evt[i].session != s) continue;
+    // A lost-order sweep runs beside the venue records that follow the
+    // login accept, and no record names a lost order, so its events may
+    // come between theirs.
+    if (m.evt[i].kind == GYM_OEVT_LOST) {
+      if (kind == GYM_OEVT_LOST && m.evt[i].clid == clid) {
+        memmove(&m.evt[i], &m.evt[i + 1], sizeof(evt_t) * (m.evt_count - i - 1));
+        m.evt_count--;
+        return 0;
+      }
+      continue;
+    }
     if (first < 0) {
       first = i;
       group = m.evt[i].group;
@@ -427,6 +459,12 @@ int gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_q
 
 int gym_evt_pending(void) { return m.evt_count; }
 
+int gym_evt_pending_kind(int s, int kind) {
+  int i, n = 0;
+  for (i = 0; i < m.evt_count; i++) n += m.evt[i].session == s && m.evt[i].kind == kind;
+  return n;
+}
+
 void gym_evt_dump(char *out, int len) {
   int i, n = 0;
   out[0] = 0;
@@ -452,6 +490,7 @@ void gym_init(int small) {
   for (i = 0; i < GYM_SESSIONS; i++) {
     free(m.s[i].stream);
     free(m.s[i].recs);
+    free(m.s[i].seq_log);
   }
   free(m.ot);
   free(m.evt);
@@ -477,6 +516,12 @@ void gym_reset(void) {
     m.s[i].tcp_open = 0;
     m.s[i].in_vseq = 0;
     m.s[i].out_vseq = 1;
+    m.s[i].seq_log_count = 0;
+    m.s[i].rc_armed = 0;
+    m.s[i].rc_first = 0;
+    m.s[i].rc_max = 0;
+    m.s[i].rc_last_wait = 0;
+    m.s[i].cwnd_floor = 0;
   }
   memset(m.seg, 0, sizeof(m.seg));
   memset(m.ot, 0, sizeof(ot_entry_t) * m.ot_cap);
@@ -502,6 +547,7 @@ void gym_set_session(int s, int port, int vlan, uint32_t iss, int throttle_n,
   m.s[s].port = port;
   m.s[s].vlan = vlan;
   m.s[s].iss = iss;
+  m.s[s].rc_iss = iss;
   m.s[s].throttle_n = throttle_n;
   m.s[s].throttle_w = throttle_w;
 }
@@ -511,9 +557,9 @@ void gym_set_time_offset(int port, int tx, uint32_t ns, uint32_t frac) {
   m.off_frac[port][tx] = frac;
 }
 
+// The outbound venue sequence is kept until the login accept loads it.
 void gym_conn_open(int s) {
   sess_clear_stream(&m.s[s]);
-  m.s[s].out_vseq = 1;
   m.s[s].live = 0;
 }
 
@@ -727,8 +773,9 @@ static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t
     return;
   }
   // cwnd is not visible at the ports. It is taken to be at least one
-  // full-sized segment, so only an arm with data in flight may see it.
-  if (inflight > 0) pred->alt_cause = GYM_REFUSE_SEND_LIMIT;
+  // full-sized segment, so only an arm with data in flight may see it, and
+  // a test that knows a floor for cwnd makes the check exact below it.
+  if (inflight > 0 && inflight + len > s->cwnd_floor) pred->alt_cause = GYM_REFUSE_SEND_LIMIT;
   if (s->throttle_n && throttle_count(s, cycle) >= s->throttle_n) {
     pred->cause = GYM_REFUSE_THROTTLE;
     return;
@@ -881,4 +928,60 @@ void gym_tcp_state(int si, uint32_t *una, uint32_t *nxt, uint32_t *limit) {
   *una = s->snd_una;
   *nxt = s->snd_nxt_max;
   *limit = s->snd_una + (wnd < GYM_RING_LIMIT ? wnd : GYM_RING_LIMIT);
+}
+
+void gym_set_cwnd_floor(int si, uint32_t bytes) { m.s[si].cwnd_floor = bytes; }
+
+// ---- Reconnect ----------------------------------------------------------------------
+
+// A commit to a CLOSED session loads the ISS. F and M of the last commit
+// apply from the next wait.
+void gym_recon_commit(int si, int closed, uint32_t iss, uint32_t first_ms, uint32_t max_ms) {
+  sess_t *s = &m.s[si];
+  if (closed) {
+    s->iss = iss;
+    s->rc_iss = iss;
+  }
+  s->rc_first = first_ms;
+  s->rc_max = max_ms;
+}
+
+void gym_recon_open_cmd(int si) {
+  m.s[si].rc_armed = 1;
+  m.s[si].rc_last_wait = 0;
+}
+
+void gym_recon_live(int si) { m.s[si].rc_last_wait = 0; }
+void gym_recon_disarm(int si) { m.s[si].rc_armed = 0; }
+int gym_recon_armed(int si) { return m.s[si].rc_armed && m.s[si].rc_first != 0; }
+
+// A lost connection reaches CLOSED: returns the wait in ms, or 0 when the
+// session is not reopened. The first wait is F and each later one doubles,
+// up to the larger of F and M, and every wait moves the ISS on by one step.
+uint32_t gym_recon_loss(int si) {
+  sess_t *s = &m.s[si];
+  uint32_t cap, w;
+  if (!s->rc_armed || s->rc_first == 0) return 0;
+  cap = s->rc_max > s->rc_first ? s->rc_max : s->rc_first;
+  w = s->rc_last_wait == 0 ? s->rc_first : 2 * s->rc_last_wait;
+  if (w > cap) w = cap;
+  s->rc_last_wait = w;
+  s->rc_iss += GYM_RECONNECT_ISS_STEP;
+  return w;
+}
+
+uint32_t gym_recon_iss(int si) { return m.s[si].rc_iss; }
+
+// ---- Sequenced venue messages delivered since reset ----------------------------------
+
+int gym_seq_log_count(int si) { return m.s[si].seq_log_count; }
+
+const uint8_t *gym_seq_log_msg(int si, int k, int *len) {
+  sess_t *s = &m.s[si];
+  if (k < 0 || k >= s->seq_log_count) {
+    *len = 0;
+    return NULL;
+  }
+  *len = s->seq_log[k].len;
+  return s->seq_log[k].msg;
 }

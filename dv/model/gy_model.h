@@ -167,6 +167,7 @@ int  gym_undecided(int s);
 int  gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_qty,
                  uint64_t fill_price, char *err);
 int  gym_evt_pending(void);
+int  gym_evt_pending_kind(int s, int kind);
 void gym_evt_dump(char *out, int len);
 
 // ---- TCP ----------------------------------------------------------------------------
@@ -176,5 +177,23 @@ void gym_tcp_peer_ack(int s, uint32_t ack, uint32_t right_edge);
 int  gym_tcp_engine_seg(int s, uint32_t seq, uint32_t len, int syn, int fin, int rst,
                         char *err);
 void gym_tcp_state(int s, uint32_t *una, uint32_t *nxt, uint32_t *limit);
+void gym_set_cwnd_floor(int s, uint32_t bytes);
+
+// ---- Reconnect ----------------------------------------------------------------------
+
+#define GYM_RECONNECT_ISS_STEP 0x01000000u
+
+void     gym_recon_commit(int s, int closed, uint32_t iss, uint32_t first_ms, uint32_t max_ms);
+void     gym_recon_open_cmd(int s);
+void     gym_recon_live(int s);
+void     gym_recon_disarm(int s);
+uint32_t gym_recon_loss(int s);
+uint32_t gym_recon_iss(int s);
+int      gym_recon_armed(int s);
+
+// ---- Sequenced venue messages delivered since reset ----------------------------------
+
+int      gym_seq_log_count(int s);
+const uint8_t *gym_seq_log_msg(int s, int k, int *len);
 
 #endif

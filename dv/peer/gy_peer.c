@@ -354,7 +354,7 @@ static void venue_parse(gyp_sess_t *s) {
         s->logouts_rx++;
         if (s->logged_in) {
           s->logged_in = 0;
-          gyp_send_logout(si);
+          if (!s->logout_reply_off) gyp_send_logout(si);
         }
         break;
       case 0x4E:
@@ -432,6 +432,7 @@ static void new_connection(gyp_sess_t *s, const gy_parsed_t *f) {
   s->logged_in = 0;
   s->dupacks = 0;
   s->last_progress = p.now;
+  s->eng_data_seen = 0;
   s->conns++;
   if (p.hooks.conn_open) p.hooks.conn_open(si);
 }
@@ -472,12 +473,27 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
 
   if (rst) {
     s->rst_rx++;
+    if (s->state != GYP_CLOSED) {
+      s->closed_at = cycle;
+      s->closes++;
+    }
     s->state = GYP_CLOSED;
     s->logged_in = 0;
     return;
   }
   if (syn) {
     s->syn_count++;
+    s->syn_at = cycle;
+    s->last_syn_seq = f.seq;
+    // a refusing venue answers with RST and ACK of the SYN, as a closed port
+    if (s->refuse_syn) {
+      s->refusals++;
+      s->state = GYP_CLOSED;
+      s->rcv_nxt = f.seq + 1;
+      s->closed_at = cycle;
+      send_tcp(s, 0, GY_TCP_RST | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
+      return;
+    }
     if (ack) peer_error(s, "peer %d: engine sent SYN-ACK", si);
     if (f.mss != s->cfg.eng_mss)
       peer_error(s, "peer %d: SYN MSS %d, configured %d", si, f.mss, s->cfg.eng_mss);
@@ -489,6 +505,20 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
     return;
   }
   if (s->state == GYP_CLOSED) return;
+
+  // retransmissions of engine data, counted before a deaf venue drops them
+  if (f.pay_len > 0 && !fin) {
+    uint32_t end = f.seq + (uint32_t)f.pay_len;
+    int keepalive = f.pay_len == 1 && s->eng_data_seen && end == s->eng_data_end;
+    if (s->eng_data_seen && gy_seq_lt(f.seq, s->eng_data_end) && !keepalive) {
+      if (!s->rtx_segs) s->rtx_len_first = f.pay_len;
+      if (f.pay_len > s->rtx_len_max) s->rtx_len_max = f.pay_len;
+      s->rtx_segs++;
+    }
+    if (!s->eng_data_seen || gy_seq_gt(end, s->eng_data_end)) s->eng_data_end = end;
+    s->eng_data_seen = 1;
+  }
+
   // a deaf venue loses the engine's data, as if the link dropped it
   if (s->deaf && (f.pay_len > 0 || fin)) return;
   if (f.mss >= 0 || f.wscale >= 0) peer_error(s, "peer %d: option on a non-SYN segment", si);
@@ -523,8 +553,25 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
     }
     if (s->state == GYP_LAST_ACK && s->fin_sent && f.ack == s->fin_seq + 1) {
       s->state = GYP_CLOSED;
+      s->fin_ack_at = cycle;
+      s->closed_at = cycle;
+      s->closes++;
       return;
     }
+  }
+
+  // keepalive: at most one byte just below RCV.NXT
+  if (!fin && f.pay_len <= 1 && f.seq + 1 == s->rcv_nxt &&
+      (s->state == GYP_ESTABLISHED || s->state == GYP_CLOSE_WAIT)) {
+    if (s->keepalives_rx) {
+      uint64_t gap = cycle - s->ka_last;
+      if (!s->ka_gap_min || gap < s->ka_gap_min) s->ka_gap_min = gap;
+      if (gap > s->ka_gap_max) s->ka_gap_max = gap;
+    }
+    s->ka_last = cycle;
+    s->keepalives_rx++;
+    if (!s->ignore_keepalive) send_ack(s);
+    return;
   }
 
   // data
@@ -548,11 +595,16 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
   }
   if (fin && f.seq + (uint32_t)f.pay_len == s->rcv_nxt && !s->fin_rcvd) {
     s->fin_rcvd = 1;
+    s->fin_rx_at = cycle;
     s->rcv_nxt++;
-    s->state = GYP_CLOSE_WAIT;
+    s->state = s->state == GYP_FIN_WAIT ? GYP_CLOSED : GYP_CLOSE_WAIT;
+    if (s->state == GYP_CLOSED) {
+      s->closed_at = cycle;
+      s->closes++;
+    }
   }
   if (f.pay_len > 0 || fin) send_ack(s);
-  if (s->state == GYP_CLOSE_WAIT && !s->fin_sent) {
+  if (s->state == GYP_CLOSE_WAIT && !s->fin_sent && !s->hold_fin) {
     s->fin_sent = 1;
     s->fin_seq = s->snd_max;
     send_tcp(s, s->snd_max, GY_TCP_FIN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
@@ -657,7 +709,31 @@ int gyp_send_range(int si, uint32_t off, int len, int bad_fcs, int bad_tcp) {
 void gyp_send_rst(int si) {
   gyp_sess_t *s = &p.s[si];
   send_tcp(s, s->snd_max, GY_TCP_RST | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
+  if (s->state != GYP_CLOSED) {
+    s->closed_at = p.now;
+    s->closes++;
+  }
   s->state = GYP_CLOSED;
+}
+
+// Venue FIN: an active close from ESTABLISHED, or the FIN held back in
+// CLOSE-WAIT
+void gyp_send_fin(int si) {
+  gyp_sess_t *s = &p.s[si];
+  if ((s->state != GYP_ESTABLISHED && s->state != GYP_CLOSE_WAIT) || s->fin_sent) return;
+  s->fin_sent = 1;
+  s->fin_seq = s->snd_max;
+  send_tcp(s, s->snd_max, GY_TCP_FIN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
+  s->snd_max++;
+  s->snd_nxt = s->snd_max;
+  s->state = s->state == GYP_ESTABLISHED ? GYP_FIN_WAIT : GYP_LAST_ACK;
+}
+
+// The same FIN again, as if its ACK had been lost
+void gyp_resend_fin(int si) {
+  gyp_sess_t *s = &p.s[si];
+  if (!s->fin_sent) return;
+  send_tcp(s, s->fin_seq, GY_TCP_FIN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
 }
 
 int gyp_unsent(int si) {
@@ -761,3 +837,7 @@ void gyp_set_accept_figure(int si, int64_t figure) { p.s[si].accept_override = f
 void gyp_set_auto_reply(int si, int on) { p.s[si].auto_reply = on; }
 void gyp_set_window(int si, uint32_t bytes) { p.s[si].cfg.rcv_wnd = bytes; }
 void gyp_set_deaf(int si, int on) { p.s[si].deaf = on; }
+void gyp_set_refuse_syn(int si, int on) { p.s[si].refuse_syn = on; }
+void gyp_set_ignore_keepalive(int si, int on) { p.s[si].ignore_keepalive = on; }
+void gyp_set_hold_fin(int si, int on) { p.s[si].hold_fin = on; }
+void gyp_set_logout_reply(int si, int on) { p.s[si].logout_reply_off = !on; }

@@ -61,7 +61,8 @@ enum {
   GYP_SYN_RCVD,
   GYP_ESTABLISHED,
   GYP_CLOSE_WAIT,
-  GYP_LAST_ACK
+  GYP_LAST_ACK,
+  GYP_FIN_WAIT
 };
 
 typedef struct {
@@ -141,6 +142,30 @@ typedef struct {
   int      data_rx_segs;
   int      retransmits;
   int      errors;
+
+  // reconnect, keepalive and close behaviour
+  int      refuse_syn;
+  int      refusals;
+  uint32_t last_syn_seq;
+  uint64_t syn_at;
+  uint64_t closed_at;
+  int      closes;
+  int      ignore_keepalive;
+  int      keepalives_rx;
+  uint64_t ka_last;
+  uint64_t ka_gap_min;
+  uint64_t ka_gap_max;
+  int      hold_fin;
+  int      logout_reply_off;
+  uint64_t fin_rx_at;
+  uint64_t fin_ack_at;
+
+  // retransmissions from the engine
+  int      eng_data_seen;
+  uint32_t eng_data_end;
+  int      rtx_segs;
+  int      rtx_len_first;
+  int      rtx_len_max;
 } gyp_sess_t;
 
 typedef struct {
@@ -166,6 +191,10 @@ void gyp_set_accept_figure(int s, int64_t figure);
 void gyp_set_auto_reply(int s, int on);
 void gyp_set_window(int s, uint32_t bytes);
 void gyp_set_deaf(int s, int on);
+void gyp_set_refuse_syn(int s, int on);
+void gyp_set_ignore_keepalive(int s, int on);
+void gyp_set_hold_fin(int s, int on);
+void gyp_set_logout_reply(int s, int on);
 
 // ---- Traffic --------------------------------------------------------------------
 
@@ -189,6 +218,8 @@ void gyp_send_raw_stream(int s, const uint8_t *bytes, int n);
 int  gyp_push_segment(int s, int len, int bad_fcs, int bad_tcp, int err_char);
 int  gyp_send_range(int s, uint32_t off, int len, int bad_fcs, int bad_tcp);
 void gyp_send_rst(int s);
+void gyp_send_fin(int s);
+void gyp_resend_fin(int s);
 int  gyp_unsent(int s);
 int  gyp_unacked(int s);
 uint32_t gyp_stream_len(int s);

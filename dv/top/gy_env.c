@@ -899,6 +899,13 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       break;
     }
     case PEER_SET_DEAF: gyp_set_deaf(s, (int)a); break;
+    case PEER_SET_REFUSE_SYN: gyp_set_refuse_syn(s, (int)a); break;
+    case PEER_SET_IGNORE_KA: gyp_set_ignore_keepalive(s, (int)a); break;
+    case PEER_SET_HOLD_FIN: gyp_set_hold_fin(s, (int)a); break;
+    case PEER_SET_LOGOUT_REPLY: gyp_set_logout_reply(s, (int)a); break;
+    case PEER_SEND_FIN: gyp_send_fin(s); break;
+    case PEER_RESEND_FIN: gyp_resend_fin(s); break;
+    case PEER_SET_WSCALE: gyp_sess(s)->cfg.wscale = (int)a; break;
     case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
       uint8_t f[GY_FRAME_MAX];
@@ -948,6 +955,21 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_OUT_LEN: return p->out_len;
     case PEER_HB_GAP_MIN: return (sv_long)p->hb_gap_min;
     case PEER_HB_GAP_MAX: return (sv_long)p->hb_gap_max;
+    case PEER_SYN_AT: return (sv_long)p->syn_at;
+    case PEER_LAST_SYN_SEQ: return p->last_syn_seq;
+    case PEER_REFUSALS: return p->refusals;
+    case PEER_CLOSED_AT: return (sv_long)p->closed_at;
+    case PEER_CLOSES: return p->closes;
+    case PEER_KEEPALIVES_RX: return p->keepalives_rx;
+    case PEER_KA_GAP_MIN: return (sv_long)p->ka_gap_min;
+    case PEER_KA_GAP_MAX: return (sv_long)p->ka_gap_max;
+    case PEER_KA_LAST: return (sv_long)p->ka_last;
+    case PEER_FIN_RX_AT: return (sv_long)p->fin_rx_at;
+    case PEER_FIN_ACK_AT: return (sv_long)p->fin_ack_at;
+    case PEER_RTX_SEGS: return p->rtx_segs;
+    case PEER_RTX_LEN_FIRST: return p->rtx_len_first;
+    case PEER_RTX_LEN_MAX: return p->rtx_len_max;
+    case PEER_TCP_STATE: return p->state;
     default: return 0;
   }
 }
@@ -977,11 +999,49 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_TX_KILLED_0: return env.tx_killed[0];
     case MODEL_TX_KILLED_1: return env.tx_killed[1];
     case MODEL_DRAINED_BYTES: return env.drained_bytes;
+    case MODEL_RECON_ISS: return gym_recon_iss(s);
+    case MODEL_SEQ_LOG_COUNT: return gym_seq_log_count(s);
+    case MODEL_RECON_ARMED: return gym_recon_armed(s);
+    case MODEL_LOST_PENDING: return gym_evt_pending_kind(s, GYM_OEVT_LOST);
     default: return 0;
   }
 }
 
 void gy_env_set_live(int s, int live) { gym_set_live(s, live); }
+
+// ---- Reconnect --------------------------------------------------------------------
+
+void gy_env_recon_commit(int s, int closed, int iss, int first_ms, int max_ms) {
+  gym_recon_commit(s, closed, (uint32_t)iss, (uint32_t)first_ms, (uint32_t)max_ms);
+}
+
+void gy_env_recon_open(int s) { gym_recon_open_cmd(s); }
+void gy_env_recon_live(int s) { gym_recon_live(s); }
+void gy_env_recon_disarm(int s) { gym_recon_disarm(s); }
+int gy_env_recon_loss(int s) { return (int)gym_recon_loss(s); }
+void gy_env_set_cwnd_floor(int s, int bytes) { gym_set_cwnd_floor(s, (uint32_t)bytes); }
+
+// Every sequenced message the venue logged must be on the decoded stream
+// once, in venue order, over all connections since reset. Returns the
+// number of messages checked.
+int gy_env_replay_check(int s) {
+  gyp_sess_t *p = gyp_sess(s);
+  int n = gym_seq_log_count(s), k, len;
+  const uint8_t *msg;
+  if ((uint32_t)n != p->log_count)
+    env_errf("session %d: %d sequenced venue messages decoded, the venue sent %u", s, n,
+             p->log_count);
+  for (k = 0; k < n && (uint32_t)k < p->log_count; k++) {
+    msg = gym_seq_log_msg(s, k, &len);
+    if (len != p->log_len[k] || memcmp(msg, p->log[k], len)) {
+      env_errf("session %d: decoded sequenced message %d differs from venue message %d "
+               "(type %02x, venue %02x)", s, k + 1, k + 1, len > 2 ? msg[2] : 0,
+               p->log_len[k] > 2 ? p->log[k][2] : 0);
+      break;
+    }
+  }
+  return n;
+}
 
 // A configuration commit to a live session changes its throttle in the
 // model from the cycle the commit is seen to complete.

@@ -25,3 +25,7 @@ MODEL_TX_GOOD_1         = 27,
 MODEL_TX_KILLED_0       = 28,
 MODEL_TX_KILLED_1       = 29,
 MODEL_DRAINED_BYTES     = 30,
+MODEL_RECON_ISS         = 80,
+MODEL_SEQ_LOG_COUNT     = 81,
+MODEL_RECON_ARMED       = 82,
+MODEL_LOST_PENDING      = 83,

@@ -24,3 +24,10 @@ PEER_SET_RX_GAP         = 16,  // a least gap, b greatest gap, c lane-4 starts p
 PEER_SEND_FILL_LEAVES   = 17,  // a client order ID, b quantity, c leaves
 PEER_SEND_FOREIGN_FRAME = 18,  // a length of an ARP frame on port s
 PEER_SET_DEAF           = 19,  // a on, the peer ignores the engine's frames
+PEER_SET_REFUSE_SYN     = 80,  // a on, the venue answers every SYN with RST and ACK
+PEER_SET_IGNORE_KA      = 81,  // a on, keepalives get no ACK
+PEER_SET_HOLD_FIN       = 82,  // a on, the venue's FIN waits in CLOSE-WAIT for PEER_SEND_FIN
+PEER_SET_LOGOUT_REPLY   = 83,  // a on, the venue answers a logout with its own
+PEER_SEND_FIN           = 84,  // none, active close or the held FIN
+PEER_RESEND_FIN         = 85,  // none, the last FIN again
+PEER_SET_WSCALE         = 86,  // a window scale offered in the next SYN-ACK

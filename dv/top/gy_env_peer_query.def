@@ -24,3 +24,18 @@ PEER_CONNECTIONS        = 16,
 PEER_OUT_LEN            = 17,
 PEER_HB_GAP_MIN         = 18,
 PEER_HB_GAP_MAX         = 19,
+PEER_SYN_AT             = 80,
+PEER_LAST_SYN_SEQ       = 81,
+PEER_REFUSALS           = 82,
+PEER_CLOSED_AT          = 83,
+PEER_CLOSES             = 84,
+PEER_KEEPALIVES_RX      = 85,
+PEER_KA_GAP_MIN         = 86,
+PEER_KA_GAP_MAX         = 87,
+PEER_KA_LAST            = 88,
+PEER_FIN_RX_AT          = 89,
+PEER_FIN_ACK_AT         = 90,
+PEER_RTX_SEGS           = 91,
+PEER_RTX_LEN_FIRST      = 92,
+PEER_RTX_LEN_MAX        = 93,
+PEER_TCP_STATE          = 94,

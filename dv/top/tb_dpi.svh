@@ -110,3 +110,13 @@ import "DPI-C" function int gy_env_peer_has_order(input int s, input longint uns
 import "DPI-C" function void gy_env_ord_evt(input int s, input int kind,
                                             input longint unsigned clid, input int leaves,
                                             input int fill_qty, input longint unsigned price);
+
+// ---- Reconnect ---------------------------------------------------------------
+import "DPI-C" function void gy_env_recon_commit(input int s, input int closed, input int iss,
+                                                 input int first_ms, input int max_ms);
+import "DPI-C" function void gy_env_recon_open(input int s);
+import "DPI-C" function void gy_env_recon_live(input int s);
+import "DPI-C" function void gy_env_recon_disarm(input int s);
+import "DPI-C" function int gy_env_recon_loss(input int s);
+import "DPI-C" function void gy_env_set_cwnd_floor(input int s, input int bytes);
+import "DPI-C" function int gy_env_replay_check(input int s);

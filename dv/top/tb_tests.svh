@@ -1226,6 +1226,13 @@
       "rx_reorder":    t_rx_reorder();
       "config_live":   t_config_live();
       "rx_line_rate":  t_rx_line_rate();
+      "timer_regs":    t_timer_regs();
+      "reconnect":     t_reconnect();
+      "reconnect_disabled": t_reconnect_disabled();
+      "reconnect_inflight": t_reconnect_inflight();
+      "reconnect_replay": t_reconnect_replay();
+      "rtx_cut":       t_rtx_cut();
+      "arm_send_limit": t_arm_send_limit();
       default:         fail({"unknown test ", name});
     endcase
   endtask

@@ -25,6 +25,8 @@ module tb_top;
   localparam logic [15:0] R_TIME_RX_NS_0   = 16'h0020;
   localparam logic [15:0] R_SHADOW_PORT    = 16'h0040;
   localparam logic [15:0] R_SHADOW_ISS     = 16'h0044;
+  // Reserved since the MSS, scale and login user come from the header
+  // template only
   localparam logic [15:0] R_SHADOW_MSS     = 16'h0048;
   localparam logic [15:0] R_SHADOW_USER_HI = 16'h004C;
   localparam logic [15:0] R_SHADOW_USER_LO = 16'h0050;
@@ -42,6 +44,9 @@ module tb_top;
   localparam logic [15:0] R_CAM_LOCAL_IP   = 16'h0084;
   localparam logic [15:0] R_CAM_PORTS      = 16'h0088;
   localparam logic [15:0] R_CAM_CTRL       = 16'h008C;
+  localparam logic [15:0] R_SHADOW_KA      = 16'h0090;
+  localparam logic [15:0] R_SHADOW_CLOSE   = 16'h0094;
+  localparam logic [15:0] R_SHADOW_RECON   = 16'h0098;
   localparam logic [15:0] R_SESSION_SELECT = 16'h0100;
   localparam logic [15:0] R_SESSION_STATE  = 16'h0104;
   localparam logic [15:0] R_SND_UNA        = 16'h0108;
@@ -518,7 +523,12 @@ module tb_top;
   task automatic configure_session(input int s, input int port, input bit vlan,
                                    input int unsigned iss, input int unsigned venue_iss,
                                    input int thr_n = 0, input int unsigned thr_w = 0,
-                                   input int unsigned hb_ms = 16'hFFFF);
+                                   input int unsigned hb_ms = 16'hFFFF,
+                                   input int unsigned silence_ms = 16'hFFFF,
+                                   input int unsigned keepalive_ms = 0,
+                                   input logic [31:0] close_ms = 32'h03E8_03E8,
+                                   input logic [31:0] reconnect_ms = 32'h0,
+                                   input logic [31:0] rto = 32'h0008_0001);
     logic [31:0] data;
     int          n = 0;
     gy_env_session(s, port, int'(vlan), int'(iss), int'(venue_iss), thr_n, int'(thr_w));
@@ -537,11 +547,16 @@ module tb_top;
     csr_write(R_SHADOW_USER_HI, 32'(gy_env_cfg(s, 'h4C)));
     csr_write(R_SHADOW_USER_LO, 32'(gy_env_cfg(s, 'h50)));
     // Heartbeat and silence timers at their longest so that no timer fires
-    // inside a test unless the test sets it.
-    csr_write(R_SHADOW_TIMERS, 32'hFFFF_0000 | 32'(hb_ms[15:0]));
+    // inside a test unless the test sets it. Template word 10, written
+    // above, carries the MSS and scale into this commit.
+    csr_write(R_SHADOW_TIMERS, (32'(silence_ms[15:0]) << 16) | 32'(hb_ms[15:0]));
     csr_write(R_SHADOW_THR_N, 32'(thr_n));
     csr_write(R_SHADOW_THR_W, thr_w);
-    csr_write(R_SHADOW_RTO, 32'h0008_0001);
+    csr_write(R_SHADOW_RTO, rto);
+    csr_write(R_SHADOW_KA, keepalive_ms);
+    csr_write(R_SHADOW_CLOSE, close_ms);
+    csr_write(R_SHADOW_RECON, reconnect_ms);
+    gy_env_recon_commit(s, 1, int'(iss), int'(reconnect_ms[15:0]), int'(reconnect_ms[31:16]));
     csr_write(R_SHADOW_COMMIT, 32'(s) | 32'h8000_0000);
     do begin
       csr_read(R_SHADOW_COMMIT, data);
@@ -558,6 +573,7 @@ module tb_top;
     longint      t0 = cycle;
     ok = 1'b0;
     csr_write(R_SESSION_CMD, 32'(s) | (32'd1 << 8));
+    gy_env_recon_open(s);
     csr_write(R_SESSION_SELECT, 32'(s));
     do begin
       wait_cycles(20);
@@ -570,6 +586,7 @@ module tb_top;
     if (data[3:0] != 4'(GY_TCP_ESTABLISHED) || data[6:4] != 3'(GY_VEN_LIVE))
       fail($sformatf("session %0d: state %h with arms accepted", s, data));
     gy_env_set_live(s, 1);
+    gy_env_recon_live(s);
     ok = 1'b1;
     $display("MEASURE %s session%0d open_to_arms_accepted_cycles=%0d", run_name, s, cycle - t0);
   endtask
@@ -844,6 +861,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_session.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 

@@ -1,0 +1,791 @@
+// =============================================================================
+// tb_tests_session.svh : Reconnect, timer, send-limit and rate tests
+// =============================================================================
+
+  // ---- Timing helpers --------------------------------------------------------------
+
+  localparam longint SES_MS = 390625;
+
+  // A timer of T ms expires between T - 1 and T ms after its start and is
+  // acted on within 2 x SESSIONS + 32 cycles. Measured at the venue, the
+  // grant, the frame and the venue's turnaround add under 300 cycles more.
+  function automatic longint timer_slack();
+    return longint'(2 * SESSIONS + 32 + 300);
+  endfunction
+
+  function automatic bit in_timer_window(input longint gap, input int ms, input int extra_ms = 0);
+    longint lo = longint'(ms - 1 + (extra_ms > 0 ? extra_ms - 1 : 0)) * SES_MS - 300;
+    longint hi = longint'(ms + extra_ms) * SES_MS + 2 * timer_slack();
+    return gap >= lo && gap <= hi;
+  endfunction
+
+  task automatic session_state(input int s, output logic [31:0] state);
+    csr_write(R_SESSION_SELECT, 32'(s));
+    csr_read(R_SESSION_STATE, state);
+  endtask
+
+  // Polls SESSION_STATE until the TCP state reads want. Returns the cycle of
+  // the first read that shows it, or -1.
+  task automatic wait_tcp_state(input int s, input int want, input longint limit,
+                                output longint at);
+    logic [31:0] state;
+    longint      t0 = cycle;
+    at = -1;
+    csr_write(R_SESSION_SELECT, 32'(s));
+    while (cycle - t0 < limit) begin
+      csr_read(R_SESSION_STATE, state);
+      if (int'(state[3:0]) == want) begin
+        at = cycle;
+        return;
+      end
+      wait_cycles(40);
+    end
+  endtask
+
+  task automatic wait_peer_count(input int s, input int what, input longint above,
+                                 input longint limit, output bit ok);
+    longint t0 = cycle;
+    ok = 1'b0;
+    while (cycle - t0 < limit) begin
+      if (gy_env_peer_query(s, what) > above) begin
+        ok = 1'b1;
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Waits for arms to be accepted again after an automatic open
+  task automatic await_live(input int s, input longint limit, output bit ok);
+    logic [31:0] state;
+    longint      t0 = cycle;
+    ok = 1'b0;
+    csr_write(R_SESSION_SELECT, 32'(s));
+    while (cycle - t0 < limit) begin
+      csr_read(R_SESSION_STATE, state);
+      if (state[8]) begin
+        if (state[3:0] != 4'(GY_TCP_ESTABLISHED) || state[6:4] != 3'(GY_VEN_LIVE) || state[9])
+          fail($sformatf("session %0d: state %h with arms accepted", s, state));
+        gy_env_set_live(s, 1);
+        gy_env_recon_live(s);
+        ok = 1'b1;
+        return;
+      end
+      wait_cycles(50);
+    end
+    fail($sformatf("session %0d: arms not accepted within %0d cycles of the reconnect", s, limit));
+  endtask
+
+  // A lost connection has closed at the venue. The engine must show the
+  // reconnect wait, then send a SYN from the next ISS after the wait the
+  // model gives, log in for the next inbound message and reach LIVE.
+  // extra_ms is a close timer that runs at the engine before the wait.
+  task automatic expect_reconnect(input int s, input string kind, input int extra_ms = 0,
+                                  input bit to_live = 1'b1);
+    int          wait_ms;
+    longint      closed_at, syn_at, syns, gap;
+    logic [31:0] state;
+    bit          ok, seen_wait = 1'b0;
+    longint      t0 = cycle;
+
+    gy_env_set_live(s, 0);
+    wait_ms = gy_env_recon_loss(s);
+    closed_at = gy_env_peer_query(s, PEER_CLOSED_AT);
+    syns = gy_env_peer_query(s, PEER_SYNS);
+    if (wait_ms == 0) begin
+      fail($sformatf("%s: the model gives no reconnect", kind));
+      return;
+    end
+
+    // reconnect-wait bit while CLOSED
+    csr_write(R_SESSION_SELECT, 32'(s));
+    while (!seen_wait && gy_env_peer_query(s, PEER_SYNS) == syns &&
+           cycle - t0 < longint'(extra_ms + wait_ms + 1) * SES_MS) begin
+      csr_read(R_SESSION_STATE, state);
+      if (state[9]) begin
+        seen_wait = 1'b1;
+        if (state[3:0] != 4'(GY_TCP_CLOSED) || state[8])
+          fail($sformatf("%s: state %h during the reconnect wait", kind, state));
+      end else begin
+        wait_cycles(100);
+      end
+    end
+    if (!seen_wait) fail($sformatf("%s: SESSION_STATE[9] never read one before the SYN", kind));
+
+    wait_peer_count(s, PEER_SYNS, syns, longint'(extra_ms + wait_ms + 2) * SES_MS, ok);
+    if (!ok) begin
+      fail($sformatf("%s: no SYN within %0d ms of the close", kind, extra_ms + wait_ms + 2));
+      return;
+    end
+    syn_at = gy_env_peer_query(s, PEER_SYN_AT);
+    gap = syn_at - closed_at;
+    $display("MEASURE %s reconnect %s wait_ms=%0d extra_ms=%0d close_to_syn_cycles=%0d", run_name,
+             kind, wait_ms, extra_ms, gap);
+    if (!in_timer_window(gap, wait_ms, extra_ms))
+      fail($sformatf("%s: SYN %0d cycles after the close, wait of %0d ms (plus %0d ms)", kind,
+                     gap, wait_ms, extra_ms));
+    if (32'(gy_env_peer_query(s, PEER_LAST_SYN_SEQ)) != 32'(gy_env_model_query(s, MODEL_RECON_ISS)))
+      fail($sformatf("%s: SYN from ISS %h, model %h", kind,
+                     32'(gy_env_peer_query(s, PEER_LAST_SYN_SEQ)),
+                     32'(gy_env_model_query(s, MODEL_RECON_ISS))));
+    if (!to_live) return;
+    await_live(s, 40 * SES_MS / 10, ok);
+    if (!ok) return;
+    if (gy_env_peer_query(s, PEER_LOGIN_NEXT_IN) != gy_env_model_query(s, MODEL_IN_VSEQ) + 1)
+      fail($sformatf("%s: login asks for inbound %0d, %0d messages were decoded", kind,
+                     gy_env_peer_query(s, PEER_LOGIN_NEXT_IN),
+                     gy_env_model_query(s, MODEL_IN_VSEQ)));
+  endtask
+
+  // No SYN may leave for a while, and the session stays CLOSED without the
+  // reconnect-wait bit
+  task automatic expect_no_reconnect(input int s, input string kind, input int ms);
+    longint      syns = gy_env_peer_query(s, PEER_SYNS);
+    logic [31:0] state;
+    wait_cycles(int'(longint'(ms) * SES_MS));
+    if (gy_env_peer_query(s, PEER_SYNS) != syns)
+      fail($sformatf("%s: %0d SYNs sent by a session that must stay closed", kind,
+                     gy_env_peer_query(s, PEER_SYNS) - syns));
+    session_state(s, state);
+    if (state[3:0] != 4'(GY_TCP_CLOSED) || state[9])
+      fail($sformatf("%s: state %h, expected CLOSED without a reconnect wait", kind, state));
+  endtask
+
+  task automatic session_cmd(input int s, input int cmd);
+    csr_write(R_SESSION_CMD, 32'(s) | (32'(cmd) << 8));
+  endtask
+
+  // Commit of a new reconnect word, everything else as configured
+  task automatic commit_reconnect(input int s, input bit closed, input logic [31:0] word,
+                                  input int unsigned iss = 32'h1000_0000);
+    logic [31:0] data;
+    int          n = 0;
+    csr_write(R_SHADOW_RECON, word);
+    gy_env_recon_commit(s, int'(closed), int'(iss), int'(word[15:0]), int'(word[31:16]));
+    csr_write(R_SHADOW_COMMIT, 32'(s) | 32'h8000_0000);
+    do begin
+      csr_read(R_SHADOW_COMMIT, data);
+      if (++n > 2000) begin
+        fail("shadow commit stays pending");
+        break;
+      end
+    end while (data[31]);
+  endtask
+
+  // Sends one order and lets the venue answer it
+  task automatic one_order(input int s, input longint unsigned clid);
+    ord_req_t r;
+    ord_res_t res;
+    r = new_order(s, clid);
+    do_order(r, res);
+    if (res.cause != 0 || res.status != 0)
+      fail($sformatf("session %0d clid %0d: cause %0d status %0d", s, clid, res.cause,
+                     res.status));
+  endtask
+
+  // ---- Timer registers ---------------------------------------------------------------
+
+  task automatic t_timer_regs();
+    localparam int KA  = 2;
+    localparam int FW2 = 1;
+    localparam int TW  = 3;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint      at, t_ack, t_resend;
+    bit          ok;
+
+    max_cycles = 24_000_000;
+    reset_and_wait();
+
+    // reset values and reserved addresses
+    csr_expect(R_SHADOW_PORT, 32'h0);
+    csr_expect(R_SHADOW_ISS, 32'h0);
+    csr_expect(R_SHADOW_TIMERS, 32'h0);
+    csr_expect(R_SHADOW_THR_N, 32'h0);
+    csr_expect(R_SHADOW_THR_W, 32'h0);
+    csr_expect(R_SHADOW_RTO, 32'h0);
+    csr_expect(R_SHADOW_COMMIT, 32'h0);
+    csr_expect(R_SHADOW_KA, 32'h0);
+    csr_expect(R_SHADOW_CLOSE, 32'h03E8_03E8);
+    csr_expect(R_SHADOW_RECON, 32'h0);
+    for (int k = 0; k < 3; k++) begin
+      logic [15:0] a = R_SHADOW_MSS + 16'(4 * k);
+      csr_write_resp(a, 32'hFFFF_FFFF, resp);
+      if (resp !== RESP_OKAY) fail($sformatf("write of reserved %h answered %b", a, resp));
+      csr_read_resp(a, data, resp);
+      if (resp !== RESP_OKAY || data !== 32'h0)
+        fail($sformatf("reserved %h reads %h with %b", a, data, resp));
+    end
+    csr_write(R_SHADOW_KA, 32'hFFFF_FFFF);
+    csr_expect(R_SHADOW_KA, 32'h0000_FFFF);
+    csr_write(R_SHADOW_CLOSE, 32'h1234_5678);
+    csr_expect(R_SHADOW_CLOSE, 32'h1234_5678);
+    csr_write(R_SHADOW_RECON, 32'h8765_4321);
+    csr_expect(R_SHADOW_RECON, 32'h8765_4321);
+    session_state(0, data);
+    if (data[9:0] != 10'h0) fail($sformatf("session 0 after reset: state %h", data));
+
+    // keepalive every KA ms, answered by the venue
+    note_session(0, 0, 1'b0);
+    gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
+    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 0, 0, KA,
+                      (32'(TW) << 16) | 32'(FW2));
+    open_session(0, ok);
+    if (!ok) finish_test("");
+    quiesce(0);
+    wait_peer_count(0, PEER_KEEPALIVES_RX, 3, longint'(5 * KA) * SES_MS, ok);
+    $display("MEASURE %s keepalive_ms=%0d keepalives=%0d gap_cycles min=%0d max=%0d", run_name, KA,
+             gy_env_peer_query(0, PEER_KEEPALIVES_RX), gy_env_peer_query(0, PEER_KA_GAP_MIN),
+             gy_env_peer_query(0, PEER_KA_GAP_MAX));
+    if (!ok) fail("fewer than four keepalives in five intervals");
+    else if (!in_timer_window(gy_env_peer_query(0, PEER_KA_GAP_MIN), KA) ||
+             !in_timer_window(gy_env_peer_query(0, PEER_KA_GAP_MAX), KA))
+      fail("keepalive spacing outside the SHADOW_KEEPALIVE interval");
+    if (gy_env_peer_query(0, PEER_RST_RX) != 0) fail("RST while keepalives were answered");
+    one_order(0, 64'd20001);
+    quiesce(0);
+
+    // FIN-WAIT-2: the venue acknowledges the FIN and holds its own
+    gy_env_peer(0, PEER_SET_HOLD_FIN, 1, 0, 0);
+    session_cmd(0, 2);
+    gy_env_set_live(0, 0);
+    wait_peer_count(0, PEER_FIN_RCVD, 0, 20000, ok);
+    if (!ok) fail("no FIN after the close command");
+    t_ack = gy_env_peer_query(0, PEER_FIN_RX_AT);
+    wait_tcp_state(0, int'(GY_TCP_FIN_WAIT_2), 20000, at);
+    if (at < 0) fail("FIN-WAIT-2 not shown after the venue's ACK");
+    wait_tcp_state(0, int'(GY_TCP_CLOSED), longint'(FW2 + 2) * SES_MS, at);
+    $display("MEASURE %s fin_wait_2_ms=%0d ack_to_closed_cycles=%0d", run_name, FW2, at - t_ack);
+    if (at < 0 || !in_timer_window(at - t_ack, FW2))
+      fail($sformatf("FIN-WAIT-2 lasted %0d cycles, SHADOW_CLOSE gives %0d ms", at - t_ack, FW2));
+
+    // TIME-WAIT, restarted by the venue's FIN sent again
+    gy_env_peer(0, PEER_SET_HOLD_FIN, 1, 0, 0);
+    open_session(0, ok);
+    if (!ok) finish_test("");
+    quiesce(0);
+    session_cmd(0, 2);
+    gy_env_set_live(0, 0);
+    wait_peer_count(0, PEER_FIN_RCVD, 0, 20000, ok);
+    wait_tcp_state(0, int'(GY_TCP_FIN_WAIT_2), 20000, at);
+    if (at < 0) fail("FIN-WAIT-2 not shown before the venue's FIN");
+    gy_env_peer(0, PEER_SEND_FIN, 0, 0, 0);
+    wait_peer_count(0, PEER_FIN_ACK_AT, 0, 20000, ok);
+    if (!ok) fail("the venue's FIN was not acknowledged");
+    t_ack = gy_env_peer_query(0, PEER_FIN_ACK_AT);
+    wait_tcp_state(0, int'(GY_TCP_TIME_WAIT), 20000, at);
+    if (at < 0) fail("TIME-WAIT not shown after the venue's FIN");
+    wait_until(t_ack + SES_MS * 3 / 2);
+    t_resend = cycle;
+    gy_env_peer(0, PEER_RESEND_FIN, 0, 0, 0);
+    wait_tcp_state(0, int'(GY_TCP_CLOSED), longint'(TW + 2) * SES_MS, at);
+    $display("MEASURE %s time_wait_ms=%0d first_ack_to_closed_cycles=%0d fin_again_to_closed_cycles=%0d",
+             run_name, TW, at - t_ack, at - t_resend);
+    if (at < 0 || !in_timer_window(at - t_resend, TW))
+      fail($sformatf("TIME-WAIT ended %0d cycles after the FIN sent again, SHADOW_CLOSE gives %0d ms",
+                     at - t_resend, TW));
+    if (at >= 0 && at - t_ack <= longint'(TW) * SES_MS + 2 * timer_slack())
+      fail("TIME-WAIT was not restarted by the FIN received in it");
+    gy_env_peer(0, PEER_SET_HOLD_FIN, 0, 0, 0);
+    wait_cycles(500);
+    finish_test("same ports,ACKed segment,not captured,Keep-Alive,retransmission");
+  endtask
+
+  // ---- Reconnect after each kind of loss ------------------------------------------------
+
+  // F = 2 ms and M = 6 ms give waits of 2, 4, 6 and 6 ms while the venue
+  // refuses, and 2 ms again after every connection that reached LIVE.
+  task automatic t_reconnect();
+    localparam int F = 2;
+    localparam int M = 6;
+    bit     ok;
+    longint closes;
+
+    max_cycles = 40_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
+    // retry limit 1, minimum RTO 1 ms
+    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 16'hFFFF, 16'hFFFF, 0,
+                      32'h0001_0001, (32'(M) << 16) | 32'(F), 32'h0001_0001);
+    open_session(0, ok);
+    if (!ok) finish_test("");
+    venue_mix(0, 10);
+    one_order(0, 64'd21001);
+    quiesce(0);
+
+    // RST from the venue, then three refused SYNs
+    closes = gy_env_peer_query(0, PEER_CLOSES);
+    gy_env_peer(0, PEER_SET_REFUSE_SYN, 1, 0, 0);
+    gy_env_peer(0, PEER_SEND_RST, 0, 0, 0);
+    for (int k = 0; k < 3; k++) begin
+      expect_reconnect(0, $sformatf("rst_refused_%0d", k), 0, 1'b0);
+      closes = gy_env_peer_query(0, PEER_CLOSES);
+    end
+    gy_env_peer(0, PEER_SET_REFUSE_SYN, 0, 0, 0);
+    expect_reconnect(0, "rst_refused_3_accepted");
+    venue_mix(0, 10);
+    one_order(0, 64'd21002);
+    quiesce(0);
+    check_tcp_registers(0);
+
+    // retry limit: the venue loses an order and every retransmission
+    closes = gy_env_peer_query(0, PEER_CLOSES);
+    gy_env_peer(0, PEER_SET_DEAF, 1, 0, 0);
+    one_order(0, 64'd21003);
+    wait_peer_count(0, PEER_CLOSES, closes, 12 * SES_MS, ok);
+    if (!ok) fail("no RST at the retry limit");
+    gy_env_peer(0, PEER_SET_DEAF, 0, 0, 0);
+    expect_reconnect(0, "retry_limit");
+    venue_mix(0, 10);
+    one_order(0, 64'd21004);
+    quiesce(0);
+    check_tcp_registers(0);
+
+    // FIN from the venue while LIVE
+    closes = gy_env_peer_query(0, PEER_CLOSES);
+    gy_env_peer(0, PEER_SEND_FIN, 0, 0, 0);
+    wait_peer_count(0, PEER_CLOSES, closes, 40000, ok);
+    if (!ok) fail("the engine did not close after the venue's FIN");
+    expect_reconnect(0, "venue_fin");
+    venue_mix(0, 10);
+    one_order(0, 64'd21005);
+    quiesce(0);
+    check_tcp_registers(0);
+
+    // keepalive retry limit: the venue stops answering keepalives
+    configure_timers(0, 16'hFFFF, 16'hFFFF, 1);
+    gy_env_peer(0, PEER_SET_IGNORE_KA, 1, 0, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    closes = gy_env_peer_query(0, PEER_CLOSES);
+    wait_peer_count(0, PEER_CLOSES, closes, 6 * SES_MS, ok);
+    if (!ok) fail("no RST at the keepalive retry limit");
+    gy_env_peer(0, PEER_SET_IGNORE_KA, 0, 0, 0);
+    expect_reconnect(0, "keepalive_limit");
+    configure_timers(0, 16'hFFFF, 16'hFFFF, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    one_order(0, 64'd21006);
+    quiesce(0);
+
+    // silence timeout: logout and FIN, TIME-WAIT of 1 ms, then the wait
+    configure_timers(0, 16'hFFFF, 1, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    closes = gy_env_peer_query(0, PEER_CLOSES);
+    wait_peer_count(0, PEER_CLOSES, closes, 4 * SES_MS, ok);
+    if (!ok) fail("the engine did not close after the silence timeout");
+    if (gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0) fail("no logout at the silence timeout");
+    expect_reconnect(0, "silence", 1);
+    configure_timers(0, 16'hFFFF, 16'hFFFF, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    one_order(0, 64'd21007);
+    venue_mix(0, 10);
+    quiesce(0);
+    check_tcp_registers(0);
+    void'(gy_env_replay_check(0));
+    finish_test("same ports,ACKed segment,not captured,retransmission,Keep-Alive,out-of-order,Previous segment");
+  endtask
+
+  // Live commit of the heartbeat, silence and keepalive intervals
+  task automatic configure_timers(input int s, input int unsigned hb_ms,
+                                  input int unsigned silence_ms, input int unsigned keepalive_ms);
+    logic [31:0] data;
+    int          n = 0;
+    csr_write(R_SHADOW_TIMERS, (32'(silence_ms[15:0]) << 16) | 32'(hb_ms[15:0]));
+    csr_write(R_SHADOW_KA, keepalive_ms);
+    csr_write(R_SHADOW_COMMIT, 32'(s) | 32'h8000_0000);
+    do begin
+      csr_read(R_SHADOW_COMMIT, data);
+      if (++n > 2000) begin
+        fail("shadow commit stays pending");
+        break;
+      end
+    end while (data[31]);
+  endtask
+
+  // ---- Reconnect disabled and stopped ------------------------------------------------
+
+  task automatic wait_reconnect_bit(input int s, input string kind);
+    logic [31:0] state;
+    longint      t0 = cycle;
+    csr_write(R_SESSION_SELECT, 32'(s));
+    do begin
+      csr_read(R_SESSION_STATE, state);
+      if (cycle - t0 > SES_MS) begin
+        fail($sformatf("%s: reconnect wait never shown, state %h", kind, state));
+        return;
+      end
+    end while (!state[9]);
+  endtask
+
+  task automatic venue_rst(input int s);
+    gy_env_peer(s, PEER_SEND_RST, 0, 0, 0);
+    gy_env_set_live(s, 0);
+  endtask
+
+  task automatic reopen(input int s);
+    bit ok;
+    open_session(s, ok);
+    if (!ok) finish_test("");
+    quiesce(s);
+  endtask
+
+  task automatic t_reconnect_disabled();
+    localparam int F = 2;
+    logic [31:0] word;
+    bit          ok;
+    longint      rsts, syns, t0;
+
+    max_cycles = 40_000_000;
+    word = 32'(F) | (32'd4 << 16);
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
+
+    // first wait of zero: a venue RST ends the session for good
+    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 16'hFFFF, 16'hFFFF, 0,
+                      32'h0001_0001, 32'h0);
+    reopen(0);
+    venue_rst(0);
+    if (gy_env_recon_loss(0) != 0) fail("model reconnects with a first wait of zero");
+    expect_no_reconnect(0, "first_wait_zero", F + 1);
+
+    // armed, then closed by software
+    commit_reconnect(0, 1'b1, word);
+    reopen(0);
+    session_cmd(0, 2);
+    gy_env_set_live(0, 0);
+    gy_env_recon_disarm(0);
+    expect_no_reconnect(0, "close_command", F + 1);
+    if (gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0) fail("no logout after the close command");
+
+    // a LOGOUT from the venue disarms
+    reopen(0);
+    gy_env_peer(0, PEER_SEND_LOGOUT, 0, 0, 0);
+    gy_env_set_live(0, 0);
+    gy_env_recon_disarm(0);
+    expect_no_reconnect(0, "venue_logout", F + 2);
+
+    // F = 0 committed during a wait ends it
+    reopen(0);
+    venue_rst(0);
+    void'(gy_env_recon_loss(0));
+    wait_reconnect_bit(0, "zero_during_wait");
+    commit_reconnect(0, 1'b1, 32'h0);
+    expect_no_reconnect(0, "zero_during_wait", F + 1);
+
+    // close and reset during a wait; a reset sends no RST
+    commit_reconnect(0, 1'b1, word);
+    reopen(0);
+    venue_rst(0);
+    void'(gy_env_recon_loss(0));
+    wait_reconnect_bit(0, "close_during_wait");
+    session_cmd(0, 2);
+    gy_env_recon_disarm(0);
+    expect_no_reconnect(0, "close_during_wait", F + 1);
+    reopen(0);
+    venue_rst(0);
+    void'(gy_env_recon_loss(0));
+    wait_reconnect_bit(0, "reset_during_wait");
+    rsts = gy_env_peer_query(0, PEER_RST_RX);
+    session_cmd(0, 3);
+    gy_env_recon_disarm(0);
+    expect_no_reconnect(0, "reset_during_wait", F + 1);
+    if (gy_env_peer_query(0, PEER_RST_RX) != rsts) fail("RST sent by a reset during the wait");
+
+    // open during a wait: at once, from the moved ISS, and the next wait is F
+    reopen(0);
+    venue_rst(0);
+    void'(gy_env_recon_loss(0));
+    wait_reconnect_bit(0, "open_during_wait");
+    syns = gy_env_peer_query(0, PEER_SYNS);
+    t0 = cycle;
+    session_cmd(0, 1);
+    gy_env_recon_open(0);
+    wait_peer_count(0, PEER_SYNS, syns, 5000, ok);
+    if (!ok) fail("no SYN at once after an open during the wait");
+    else $display("MEASURE %s open_during_wait_to_syn_cycles=%0d", run_name,
+                  gy_env_peer_query(0, PEER_SYN_AT) - t0);
+    if (32'(gy_env_peer_query(0, PEER_LAST_SYN_SEQ)) != 32'(gy_env_model_query(0, MODEL_RECON_ISS)))
+      fail($sformatf("open during the wait: SYN from %h, model ISS %h",
+                     32'(gy_env_peer_query(0, PEER_LAST_SYN_SEQ)),
+                     32'(gy_env_model_query(0, MODEL_RECON_ISS))));
+    await_live(0, 4 * SES_MS, ok);
+    quiesce(0);
+    venue_rst(0);
+    expect_reconnect(0, "after_open_during_wait");
+    quiesce(0);
+    check_tcp_registers(0);
+    finish_test("same ports,ACKed segment,not captured,retransmission,Previous segment");
+  endtask
+
+  // ---- Reconnect with orders and venue messages in flight ------------------------------
+
+  // Arms with the heartbeat template are always refused. The cause shows
+  // whether the session takes arms: SESSION until the lost-order sweep has
+  // ended, TEMPLATE after.
+  task automatic probe_arm(input int s, input longint unsigned clid, output int cause);
+    longint a;
+    int     n = 0;
+    arm_lock.get(1);
+    ord_arm_valid <= 1'b1;
+    ord_arm <= '{session: 6'(s), tpl: 4'd3, clid: clid, orig_clid: 64'd0};
+    do begin
+      @(posedge clk);
+      if (++n > 10000) break;
+    end while (!ord_arm_ready);
+    a = cycle;
+    ord_arm_valid <= 1'b0;
+    arm_lock.put(1);
+    cause = 0;
+    while (cycle < a + 3) begin
+      @(posedge clk);
+      if (ord_refuse_valid && ord_refuse.session == 6'(s)) cause = int'(ord_refuse.cause);
+    end
+  endtask
+
+  task automatic t_reconnect_inflight();
+    localparam int F = 2;
+    bit     ok;
+    int     cause, refused = 0, lost_pending = 0;
+    longint closes, logins, unsent;
+
+    max_cycles = 20_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
+    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 16'hFFFF, 16'hFFFF, 0,
+                      32'h0001_0001, 32'(F) | (32'd4 << 16));
+    reopen(0);
+
+    // acknowledged orders stay live in the table
+    one_order(0, 64'd22001);
+    one_order(0, 64'd22002);
+    quiesce(0);
+
+    // received by the venue and not yet acknowledged
+    gy_env_peer(0, PEER_SET_AUTO_REPLY, 0, 0, 0);
+    one_order(0, 64'd22003);
+    quiesce(0);
+
+    // venue messages held back, orders lost on the way
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 40);
+    gy_env_peer(0, PEER_SEND_FILL_LEAVES, 22001, 10, 90);
+    venue_mix(0, 8);
+    unsent = gy_env_peer_query(0, PEER_UNSENT);
+    gy_env_peer(0, PEER_SET_DEAF, 1, 0, 0);
+    one_order(0, 64'd22004);
+    one_order(0, 64'd22005);
+    wait_cycles(100);
+
+    closes = gy_env_peer_query(0, PEER_CLOSES);
+    logins = gy_env_peer_query(0, PEER_LOGINS);
+    venue_rst(0);
+    gy_env_peer(0, PEER_SET_DEAF, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 40);
+
+    // arms probed from the login on, until the session takes them
+    fork
+      expect_reconnect(0, "inflight");
+      begin
+        wait_peer_count(0, PEER_LOGINS, logins, 4 * SES_MS, ok);
+        for (int k = 0; k < 400; k++) begin
+          probe_arm(0, 64'd22900 + k, cause);
+          if (cause == int'(GY_REFUSE_SESSION)) begin
+            refused++;
+          end else begin
+            if (cause != int'(GY_REFUSE_TEMPLATE))
+              fail($sformatf("probe arm after the login: cause %0d", cause));
+            lost_pending = gy_env_model_query(0, MODEL_LOST_PENDING);
+            break;
+          end
+          wait_cycles(4);
+        end
+      end
+    join
+    $display("MEASURE %s probes_refused_session=%0d venue_unsent_at_loss=%0d", run_name, refused,
+             unsent);
+    if (refused == 0) fail("no arm was refused between the login and the end of the sweep");
+    if (lost_pending != 0)
+      fail($sformatf("arms taken with %0d order events of the sweep still due", lost_pending));
+
+    // numbering resumes from the venue's figure, the survivors still answer
+    gy_env_peer(0, PEER_SET_AUTO_REPLY, 1, 0, 0);
+    one_order(0, 64'd22006);
+    gy_env_peer(0, PEER_SEND_ACK, 22003, 103, 0);
+    gy_env_peer(0, PEER_SEND_FILL_LEAVES, 22002, 2, 100);
+    one_order(0, 64'd22004);
+    quiesce(0);
+    check_tcp_registers(0);
+    void'(gy_env_replay_check(0));
+    $display("MEASURE %s order_events=%0d", run_name, evt_count);
+    finish_test("same ports,ACKed segment,not captured,retransmission,Previous segment,out-of-order");
+  endtask
+
+  // ---- Replay across segment boundaries ------------------------------------------------
+
+  // Session 1 on port 1 loses its connection three times with part of the
+  // venue's stream delivered, cut inside a message. Session 0 on port 0
+  // carries traffic alongside.
+  task automatic t_reconnect_replay();
+    localparam int F = 2;
+    bit     ok;
+    longint sent, target, base;
+    int     len;
+    if (PORTS < 2) begin
+      fail("reconnect_replay needs the large build");
+      return;
+    end
+    max_cycles = 30_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 1, 1'b0);
+    gy_env_peer(1, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
+    setup_session(0);
+    configure_session(1, 1, 1'b0, 32'h2000_0000, 32'h7100_0000, 0, 0, 16'hFFFF, 16'hFFFF, 0,
+                      32'h0001_0001, 32'(F) | (32'd4 << 16));
+    reopen(1);
+    quiesce(0);
+
+    for (int round = 0; round < 3; round++) begin
+      gy_env_peer(1, PEER_SET_SEGMENTATION, 1, 1, 37);
+      venue_mix(1, 20);
+      venue_mix(0, 10);
+      one_order(1, 64'd23000 + round * 10);
+      one_order(0, 64'd23500 + round * 10);
+      quiesce(1);
+
+      // the next messages leave in short manual segments, up to about half
+      gy_env_peer(1, PEER_SET_SEGMENTATION, 0, 1, 37);
+      venue_mix(1, 16);
+      gy_env_peer(1, PEER_SEND_BULLETIN, round, 0, 0);
+      venue_mix(1, 8);
+      target = gy_env_peer_query(1, PEER_UNSENT) / 2 + round * 7;
+      base = gy_env_model_query(1, MODEL_COMMITTED);
+      sent = 0;
+      for (int k = 0; sent < target && k < 400; k++) begin
+        len = gy_env_peer_segment(1, 5 + (k * 7 + round) % 31, 0);
+        sent += len;
+        wait_cycles(40);
+      end
+      for (int n = 0; n < 2000 && gy_env_model_query(1, MODEL_COMMITTED) - base < sent; n++)
+        wait_cycles(10);
+      $display("MEASURE %s round%0d delivered_before_loss=%0d held_back=%0d in_vseq=%0d", run_name,
+               round, sent, gy_env_peer_query(1, PEER_UNSENT), gy_env_model_query(1, MODEL_IN_VSEQ));
+      venue_rst(1);
+      gy_env_peer(1, PEER_SET_SEGMENTATION, 1, 1, 37);
+      expect_reconnect(1, $sformatf("replay_%0d", round));
+      quiesce(1);
+      one_order(1, 64'd23001 + round * 10);
+      quiesce(1);
+      check_tcp_registers(1);
+    end
+    quiesce(0);
+    check_tcp_registers(0);
+    $display("MEASURE %s replay_checked_messages session0=%0d session1=%0d", run_name,
+             gy_env_replay_check(0), gy_env_replay_check(1));
+    finish_test("same ports,ACKed segment,not captured,retransmission,Previous segment,out-of-order");
+  endtask
+
+  // ---- Retransmissions cut at the frame cap ----------------------------------------------
+
+  // The venue drops six orders on each session, so the RTO resends from
+  // SND.UNA with 246 bytes outstanding and cwnd at one SMSS of 230 bytes.
+  task automatic t_rtx_cut();
+    bit ok;
+    int want[2] = '{198, 194};
+    max_cycles = 12_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 0, 1'b1);
+    setup_session(0);
+    setup_session(1, 0, 1'b1, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+    for (int s = 0; s < 2; s++) gy_env_peer(s, PEER_SET_DEAF, 1, 0, 0);
+    for (int i = 0; i < 6; i++)
+      for (int s = 0; s < 2; s++) one_order(s, 64'd24000 + s * 100 + i);
+    for (int s = 0; s < 2; s++) begin
+      wait_peer_count(s, PEER_RTX_SEGS, 0, 4 * SES_MS, ok);
+      if (!ok) fail($sformatf("session %0d: no retransmission within 4 ms", s));
+    end
+    for (int s = 0; s < 2; s++) gy_env_peer(s, PEER_SET_DEAF, 0, 0, 0);
+    quiesce(0, 3_000_000);
+    quiesce(1, 3_000_000);
+    for (int s = 0; s < 2; s++) begin
+      $display("MEASURE %s session%0d tagged=%0d retransmissions=%0d first_payload=%0d largest_payload=%0d cap=%0d",
+               run_name, s, s, gy_env_peer_query(s, PEER_RTX_SEGS),
+               gy_env_peer_query(s, PEER_RTX_LEN_FIRST), gy_env_peer_query(s, PEER_RTX_LEN_MAX),
+               want[s]);
+      if (gy_env_peer_query(s, PEER_RTX_LEN_MAX) > want[s])
+        fail($sformatf("session %0d: retransmission of %0d payload bytes, cap %0d", s,
+                       gy_env_peer_query(s, PEER_RTX_LEN_MAX), want[s]));
+      if (gy_env_peer_query(s, PEER_RTX_LEN_FIRST) != want[s])
+        fail($sformatf("session %0d: first retransmission of %0d bytes with 246 outstanding, cap %0d",
+                       s, gy_env_peer_query(s, PEER_RTX_LEN_FIRST), want[s]));
+      check_tcp_registers(s);
+    end
+    finish_test("retransmission,ACKed segment,not captured,Previous segment,out-of-order,Dup");
+  endtask
+
+  // ---- Arm check at the send limit ---------------------------------------------------
+
+  // The venue offers no window scale, so SND.WND is exact in bytes, and it
+  // holds its ACKs back until each burst is over. cwnd is at least 4 SMSS
+  // (920 bytes), so below that the window alone sets the limit and the
+  // model's refusal is exact. Each next arm follows the previous status by
+  // 1 to 12 cycles, inside the lag of the session's own commit.
+  task automatic t_arm_send_limit();
+    ord_req_t r;
+    ord_res_t res;
+    bit       ok;
+    int       windows[6] = '{205, 204, 246, 245, 123, 164};
+    int       sent, refused, gap_k = 0;
+    longint   clid = 64'd25000;
+
+    max_cycles = 8_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000);
+    gy_env_peer(0, PEER_SET_WSCALE, 0, 0, 0);
+    open_session(0, ok);
+    if (!ok) finish_test("");
+    quiesce(0);
+    gy_env_set_cwnd_floor(0, 920);
+    foreach (windows[w]) begin
+      gy_env_peer(0, PEER_SET_WINDOW, windows[w], 0, 0);
+      gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+      quiesce(0);
+      gy_env_peer(0, PEER_SET_DELAY, 4000, 0, 0);
+      sent = 0;
+      refused = 0;
+      for (int i = 0; i < 8 && refused == 0; i++) begin
+        r = new_order(0, clid++);
+        r.late_mode = LATE_FROM_ARM;
+        r.late_off = 1;
+        r.go_mode = GO_FROM_ARM;
+        r.go_off = 2;
+        r.check_frame = 1'b0;
+        r.expect_idle = 1'b0;
+        r.expect_status = int'(GY_OSTAT_SENT);
+        do_order(r, res);
+        if (res.cause == int'(GY_REFUSE_SEND_LIMIT)) refused++;
+        else if (res.cause == 0) sent++;
+        else fail($sformatf("window %0d: arm %0d refused with cause %0d", windows[w], i, res.cause));
+        wait_cycles(1 + gap_k % 12);
+        gap_k++;
+      end
+      $display("MEASURE %s window=%0d orders_sent=%0d then_refused=%0d bytes=%0d", run_name,
+               windows[w], sent, refused, sent * msg_len(0));
+      if (sent != windows[w] / msg_len(0) || refused != 1)
+        fail($sformatf("window %0d: %0d orders of %0d bytes sent before the refusal, %0d fit",
+                       windows[w], sent, msg_len(0), windows[w] / msg_len(0)));
+      gy_env_peer(0, PEER_SET_DELAY, 16, 0, 0);
+      quiesce(0);
+    end
+    gy_env_peer(0, PEER_SET_WINDOW, 1 << 20, 0, 0);
+    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    quiesce(0);
+    check_tcp_registers(0);
+    print_arm_to_wire();
+    finish_test("Zero Window,Zero window,ZeroWindow,window full,completely full,Window full");
+  endtask
