@@ -501,6 +501,7 @@ void gym_init(int small) {
   m.orders = small ? 512 : 4096;
   m.ot_cap = m.orders;
   m.ot = calloc(m.ot_cap, sizeof(ot_entry_t));
+  for (i = 0; i < GYM_SESSIONS; i++) m.s[i].out_vseq = 1;
 }
 
 // Engine reset: sessions, streams, order table and offsets clear, templates

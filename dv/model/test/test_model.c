@@ -314,13 +314,39 @@ static void test_tcp(void) {
         "segment past the ring accepted");
 }
 
+// Waits of the specification's example (F = 10, M = 50), the cap at F when
+// M is smaller, and the ISS step per wait
+static void test_reconnect(void) {
+  static const uint32_t want[6] = {10, 20, 40, 50, 50, 50};
+  int i;
+  gym_init(1);
+  gym_set_session(0, 0, 0, 0x10000000u, 0, 0);
+  gym_recon_commit(0, 1, 0x10000000u, 10, 50);
+  CHECK(gym_recon_loss(0) == 0, "reconnect before an open command");
+  gym_recon_open_cmd(0);
+  for (i = 0; i < 6; i++) CHECK(gym_recon_loss(0) == want[i], "wait %d: %u", i, want[i]);
+  CHECK(gym_recon_iss(0) == 0x16000000u, "ISS after six waits %08x", gym_recon_iss(0));
+  gym_recon_live(0);
+  CHECK(gym_recon_loss(0) == 10, "first wait after LIVE");
+  gym_recon_commit(0, 1, 0xFF800000u, 40, 5);
+  gym_recon_open_cmd(0);
+  CHECK(gym_recon_loss(0) == 40 && gym_recon_loss(0) == 40, "cap at F when M is smaller");
+  CHECK(gym_recon_iss(0) == 0x01800000u, "ISS wraps %08x", gym_recon_iss(0));
+  gym_recon_disarm(0);
+  CHECK(gym_recon_loss(0) == 0, "reconnect after a disarm");
+  gym_recon_open_cmd(0);
+  gym_recon_commit(0, 1, 0x10000000u, 0, 50);
+  CHECK(gym_recon_loss(0) == 0, "reconnect with F = 0");
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
     void (*fn)(void);
   } tests[] = {{"model_timestamps", test_timestamps}, {"model_deframer", test_deframer},
                {"model_stream", test_stream},         {"model_kill", test_kill},
-               {"model_orders", test_orders},         {"model_tcp", test_tcp}};
+               {"model_orders", test_orders},         {"model_tcp", test_tcp},
+               {"model_reconnect", test_reconnect}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
