@@ -1228,6 +1228,7 @@
       "rx_line_rate":  t_rx_line_rate();
       "timer_regs":    t_timer_regs();
       "reconnect":     t_reconnect();
+      "reconnect_loss": t_reconnect_loss();
       "reconnect_disabled": t_reconnect_disabled();
       "reconnect_inflight": t_reconnect_inflight();
       "reconnect_replay": t_reconnect_replay();

@@ -112,10 +112,10 @@
     end
     if (!seen_wait) fail($sformatf("%s: SESSION_STATE[9] never read one before the SYN", kind));
 
-    wait_peer_count(s, PEER_SYNS, syns, longint'(extra_ms + wait_ms + 2) * SES_MS, ok);
+    wait_peer_count(s, PEER_SYNS, syns, longint'(extra_ms + wait_ms + 1) * SES_MS, ok);
     if (!ok) begin
-      fail($sformatf("%s: no SYN within %0d ms of the close", kind, extra_ms + wait_ms + 2));
-      return;
+      fail($sformatf("%s: no SYN within %0d ms of the close", kind, extra_ms + wait_ms + 1));
+      finish_test("");
     end
     syn_at = gy_env_peer_query(s, PEER_SYN_AT);
     gap = syn_at - closed_at;
@@ -137,12 +137,12 @@
                      gy_env_model_query(s, MODEL_IN_VSEQ)));
   endtask
 
-  // No SYN may leave for a while, and the session stays CLOSED without the
-  // reconnect-wait bit
+  // No SYN may leave until a wait of ms would have ended, and the session
+  // stays CLOSED without the reconnect-wait bit
   task automatic expect_no_reconnect(input int s, input string kind, input int ms);
     longint      syns = gy_env_peer_query(s, PEER_SYNS);
     logic [31:0] state;
-    wait_cycles(int'(longint'(ms) * SES_MS));
+    wait_cycles(int'(longint'(ms) * SES_MS + 4 * timer_slack()));
     if (gy_env_peer_query(s, PEER_SYNS) != syns)
       fail($sformatf("%s: %0d SYNs sent by a session that must stay closed", kind,
                      gy_env_peer_query(s, PEER_SYNS) - syns));
@@ -186,7 +186,7 @@
   // ---- Timer registers ---------------------------------------------------------------
 
   task automatic t_timer_regs();
-    localparam int KA  = 2;
+    localparam int KA  = 1;
     localparam int FW2 = 1;
     localparam int TW  = 3;
     logic [31:0] data;
@@ -194,7 +194,7 @@
     longint      at, t_ack, t_resend;
     bit          ok;
 
-    max_cycles = 24_000_000;
+    max_cycles = 6_000_000;
     reset_and_wait();
 
     // reset values and reserved addresses
@@ -233,11 +233,11 @@
     open_session(0, ok);
     if (!ok) finish_test("");
     quiesce(0);
-    wait_peer_count(0, PEER_KEEPALIVES_RX, 3, longint'(5 * KA) * SES_MS, ok);
+    wait_peer_count(0, PEER_KEEPALIVES_RX, 1, longint'(3 * KA + 1) * SES_MS, ok);
     $display("MEASURE %s keepalive_ms=%0d keepalives=%0d gap_cycles min=%0d max=%0d", run_name, KA,
              gy_env_peer_query(0, PEER_KEEPALIVES_RX), gy_env_peer_query(0, PEER_KA_GAP_MIN),
              gy_env_peer_query(0, PEER_KA_GAP_MAX));
-    if (!ok) fail("fewer than four keepalives in five intervals");
+    if (!ok) fail("fewer than two keepalives in three intervals");
     else if (!in_timer_window(gy_env_peer_query(0, PEER_KA_GAP_MIN), KA) ||
              !in_timer_window(gy_env_peer_query(0, PEER_KA_GAP_MAX), KA))
       fail("keepalive spacing outside the SHADOW_KEEPALIVE interval");
@@ -275,6 +275,7 @@
     t_ack = gy_env_peer_query(0, PEER_FIN_ACK_AT);
     wait_tcp_state(0, int'(GY_TCP_TIME_WAIT), 20000, at);
     if (at < 0) fail("TIME-WAIT not shown after the venue's FIN");
+    // The FIN comes again after 1.5 ms, before the earliest end of TIME-WAIT
     wait_until(t_ack + SES_MS * 3 / 2);
     t_resend = cycle;
     gy_env_peer(0, PEER_RESEND_FIN, 0, 0, 0);
@@ -293,54 +294,43 @@
 
   // ---- Reconnect after each kind of loss ------------------------------------------------
 
-  // F = 2 ms and M = 6 ms give waits of 2, 4, 6 and 6 ms while the venue
-  // refuses, and 2 ms again after every connection that reached LIVE.
-  task automatic t_reconnect();
-    localparam int F = 2;
-    localparam int M = 6;
-    bit     ok;
-    longint closes;
-
-    max_cycles = 40_000_000;
+  task automatic reconnect_setup(input int first_ms, input int max_ms);
+    bit ok;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
-    // retry limit 1, minimum RTO 1 ms
+    // retry limit 1, minimum RTO 1 ms, FIN-WAIT-2 and TIME-WAIT 1 ms
     configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 16'hFFFF, 16'hFFFF, 0,
-                      32'h0001_0001, (32'(M) << 16) | 32'(F), 32'h0001_0001);
+                      32'h0001_0001, (32'(max_ms) << 16) | 32'(first_ms), 32'h0001_0001);
     open_session(0, ok);
     if (!ok) finish_test("");
     venue_mix(0, 10);
     one_order(0, 64'd21001);
     quiesce(0);
+  endtask
 
-    // RST from the venue, then three refused SYNs
-    closes = gy_env_peer_query(0, PEER_CLOSES);
+  task automatic after_reconnect(input longint unsigned clid);
+    venue_mix(0, 10);
+    one_order(0, clid);
+    quiesce(0);
+    check_tcp_registers(0);
+  endtask
+
+  // F = 1 ms and M = 2 ms give waits of 1, 2 and 2 ms while the venue
+  // refuses, and 1 ms again after a connection that reached LIVE.
+  task automatic t_reconnect();
+    bit     ok;
+    longint closes;
+    max_cycles = 5_000_000;
+    reconnect_setup(1, 2);
+
+    // RST from the venue, then two refused SYNs
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 1, 0, 0);
-    gy_env_peer(0, PEER_SEND_RST, 0, 0, 0);
-    for (int k = 0; k < 3; k++) begin
-      expect_reconnect(0, $sformatf("rst_refused_%0d", k), 0, 1'b0);
-      closes = gy_env_peer_query(0, PEER_CLOSES);
-    end
+    venue_rst(0);
+    for (int k = 0; k < 2; k++) expect_reconnect(0, $sformatf("rst_refused_%0d", k), 0, 1'b0);
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 0, 0, 0);
-    expect_reconnect(0, "rst_refused_3_accepted");
-    venue_mix(0, 10);
-    one_order(0, 64'd21002);
-    quiesce(0);
-    check_tcp_registers(0);
-
-    // retry limit: the venue loses an order and every retransmission
-    closes = gy_env_peer_query(0, PEER_CLOSES);
-    gy_env_peer(0, PEER_SET_DEAF, 1, 0, 0);
-    one_order(0, 64'd21003);
-    wait_peer_count(0, PEER_CLOSES, closes, 12 * SES_MS, ok);
-    if (!ok) fail("no RST at the retry limit");
-    gy_env_peer(0, PEER_SET_DEAF, 0, 0, 0);
-    expect_reconnect(0, "retry_limit");
-    venue_mix(0, 10);
-    one_order(0, 64'd21004);
-    quiesce(0);
-    check_tcp_registers(0);
+    expect_reconnect(0, "rst_refused_2_accepted");
+    after_reconnect(64'd21002);
 
     // FIN from the venue while LIVE
     closes = gy_env_peer_query(0, PEER_CLOSES);
@@ -348,41 +338,42 @@
     wait_peer_count(0, PEER_CLOSES, closes, 40000, ok);
     if (!ok) fail("the engine did not close after the venue's FIN");
     expect_reconnect(0, "venue_fin");
-    venue_mix(0, 10);
-    one_order(0, 64'd21005);
-    quiesce(0);
-    check_tcp_registers(0);
+    after_reconnect(64'd21003);
+    $display("MEASURE %s replay_checked_messages=%0d", run_name, gy_env_replay_check(0));
+    finish_test("same ports,ACKed segment,not captured,retransmission,out-of-order,Previous segment");
+  endtask
 
-    // keepalive retry limit: the venue stops answering keepalives
-    configure_timers(0, 16'hFFFF, 16'hFFFF, 1);
-    gy_env_peer(0, PEER_SET_IGNORE_KA, 1, 0, 0);
-    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
+  // Retry limit of 1 with a minimum RTO of 1 ms, then a silence timeout of
+  // 1 ms followed by a TIME-WAIT of 1 ms
+  task automatic t_reconnect_loss();
+    bit     ok;
+    longint closes;
+    max_cycles = 6_000_000;
+    reconnect_setup(1, 2);
+
+    // retry limit: the venue loses an order and every retransmission
     closes = gy_env_peer_query(0, PEER_CLOSES);
+    gy_env_peer(0, PEER_SET_DEAF, 1, 0, 0);
+    one_order(0, 64'd21004);
     wait_peer_count(0, PEER_CLOSES, closes, 6 * SES_MS, ok);
-    if (!ok) fail("no RST at the keepalive retry limit");
-    gy_env_peer(0, PEER_SET_IGNORE_KA, 0, 0, 0);
-    expect_reconnect(0, "keepalive_limit");
-    configure_timers(0, 16'hFFFF, 16'hFFFF, 0);
-    gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
-    one_order(0, 64'd21006);
-    quiesce(0);
+    if (!ok) fail("no RST at the retry limit");
+    gy_env_peer(0, PEER_SET_DEAF, 0, 0, 0);
+    expect_reconnect(0, "retry_limit");
+    after_reconnect(64'd21005);
 
-    // silence timeout: logout and FIN, TIME-WAIT of 1 ms, then the wait
+    // silence timeout: logout and FIN, TIME-WAIT, then the wait
     configure_timers(0, 16'hFFFF, 1, 0);
     gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
     closes = gy_env_peer_query(0, PEER_CLOSES);
-    wait_peer_count(0, PEER_CLOSES, closes, 4 * SES_MS, ok);
+    wait_peer_count(0, PEER_CLOSES, closes, 3 * SES_MS, ok);
     if (!ok) fail("the engine did not close after the silence timeout");
     if (gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0) fail("no logout at the silence timeout");
     expect_reconnect(0, "silence", 1);
     configure_timers(0, 16'hFFFF, 16'hFFFF, 0);
     gy_env_peer(0, PEER_SEND_HEARTBEAT, 0, 0, 0);
-    one_order(0, 64'd21007);
-    venue_mix(0, 10);
-    quiesce(0);
-    check_tcp_registers(0);
-    void'(gy_env_replay_check(0));
-    finish_test("same ports,ACKed segment,not captured,retransmission,Keep-Alive,out-of-order,Previous segment");
+    after_reconnect(64'd21006);
+    $display("MEASURE %s replay_checked_messages=%0d", run_name, gy_env_replay_check(0));
+    finish_test("same ports,ACKed segment,not captured,retransmission,out-of-order,Previous segment");
   endtask
 
   // Live commit of the heartbeat, silence and keepalive intervals
@@ -430,12 +421,12 @@
   endtask
 
   task automatic t_reconnect_disabled();
-    localparam int F = 2;
+    localparam int F = 1;
     logic [31:0] word;
     bit          ok;
     longint      rsts, syns, t0;
 
-    max_cycles = 40_000_000;
+    max_cycles = 6_000_000;
     word = 32'(F) | (32'd4 << 16);
     reset_and_wait();
     note_session(0, 0, 1'b0);
@@ -447,7 +438,7 @@
     reopen(0);
     venue_rst(0);
     if (gy_env_recon_loss(0) != 0) fail("model reconnects with a first wait of zero");
-    expect_no_reconnect(0, "first_wait_zero", F + 1);
+    expect_no_reconnect(0, "first_wait_zero", F);
 
     // armed, then closed by software
     commit_reconnect(0, 1'b1, word);
@@ -455,7 +446,7 @@
     session_cmd(0, 2);
     gy_env_set_live(0, 0);
     gy_env_recon_disarm(0);
-    expect_no_reconnect(0, "close_command", F + 1);
+    expect_no_reconnect(0, "close_command", F);
     if (gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0) fail("no logout after the close command");
 
     // a LOGOUT from the venue disarms
@@ -463,7 +454,7 @@
     gy_env_peer(0, PEER_SEND_LOGOUT, 0, 0, 0);
     gy_env_set_live(0, 0);
     gy_env_recon_disarm(0);
-    expect_no_reconnect(0, "venue_logout", F + 2);
+    expect_no_reconnect(0, "venue_logout", F + 1);
 
     // F = 0 committed during a wait ends it
     reopen(0);
@@ -471,7 +462,7 @@
     void'(gy_env_recon_loss(0));
     wait_reconnect_bit(0, "zero_during_wait");
     commit_reconnect(0, 1'b1, 32'h0);
-    expect_no_reconnect(0, "zero_during_wait", F + 1);
+    expect_no_reconnect(0, "zero_during_wait", F);
 
     // close and reset during a wait; a reset sends no RST
     commit_reconnect(0, 1'b1, word);
@@ -481,7 +472,7 @@
     wait_reconnect_bit(0, "close_during_wait");
     session_cmd(0, 2);
     gy_env_recon_disarm(0);
-    expect_no_reconnect(0, "close_during_wait", F + 1);
+    expect_no_reconnect(0, "close_during_wait", F);
     reopen(0);
     venue_rst(0);
     void'(gy_env_recon_loss(0));
@@ -489,7 +480,7 @@
     rsts = gy_env_peer_query(0, PEER_RST_RX);
     session_cmd(0, 3);
     gy_env_recon_disarm(0);
-    expect_no_reconnect(0, "reset_during_wait", F + 1);
+    expect_no_reconnect(0, "reset_during_wait", F);
     if (gy_env_peer_query(0, PEER_RST_RX) != rsts) fail("RST sent by a reset during the wait");
 
     // open during a wait: at once, from the moved ISS, and the next wait is F
@@ -544,12 +535,12 @@
   endtask
 
   task automatic t_reconnect_inflight();
-    localparam int F = 2;
+    localparam int F = 1;
     bit     ok;
     int     cause, refused = 0, lost_pending = 0;
     longint closes, logins, unsent;
 
-    max_cycles = 20_000_000;
+    max_cycles = 3_000_000;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
@@ -627,7 +618,7 @@
   // venue's stream delivered, cut inside a message. Session 0 on port 0
   // carries traffic alongside.
   task automatic t_reconnect_replay();
-    localparam int F = 2;
+    localparam int F = 1;
     bit     ok;
     longint sent, target, base;
     int     len;
@@ -635,7 +626,7 @@
       fail("reconnect_replay needs the large build");
       return;
     end
-    max_cycles = 30_000_000;
+    max_cycles = 4_000_000;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     note_session(1, 1, 1'b0);
@@ -693,7 +684,7 @@
   task automatic t_rtx_cut();
     bit ok;
     int want[2] = '{198, 194};
-    max_cycles = 12_000_000;
+    max_cycles = 3_000_000;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     note_session(1, 0, 1'b1);

@@ -26,7 +26,7 @@ TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_po
 TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadlines \
                  reset_traffic seq_wrap rx_cases rx_reorder rx_line_rate
 MODEL_TESTS   += model_reconnect
-TOP_SMALL     += timer_regs reconnect reconnect_disabled reconnect_inflight rtx_cut \
+TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
                  arm_send_limit
 TOP_LARGE     += reconnect_replay
 TOP_SV        += dv/top/tb_tests_session.svh
