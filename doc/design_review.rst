@@ -38,7 +38,7 @@ The findings of the first review are listed in the following table.
        unacknowledged bytes.
      - The send limit SND.UNA + min(cwnd, SND.WND, 4064) is checked again at
        the go deadline, and every new-data frame must fit it at grant.
-     - ``tx_send_limit_go``
+     - ``tx_send_limit_go``, ``top_small_arm_send_limit``
    * - DR-03
      - serious
      - Applying the go-deadline window check to every frame blocks the SYN,
@@ -110,7 +110,7 @@ The findings of the first review are listed in the following table.
      - Entries keep their outbound sequence. Login accept carries the
        venue's expected number, entries at or above it are reported lost
        and numbering resumes from it.
-     - ``ordtab_sweep_large``, ``session_open``
+     - ``ordtab_sweep_large``, ``session_open``, ``top_small_reconnect_inflight``
    * - DR-13
      - minor
      - The SYN-ACK does not match RCV.NXT in SYN-SENT and is dropped.
@@ -171,7 +171,8 @@ cases below. Each was checked against the design as built.
        a set not yet swept and is reported lost and freed while live.
      - Arms for the session are refused from login accept until the sweep
        has visited every set.
-     - ``ordtab_sweep_large``, ``ordtab_sweep_small``, ``session_open``
+     - ``ordtab_sweep_large``, ``ordtab_sweep_small``, ``session_open``,
+       ``top_small_reconnect_inflight`` (arms probed from the login to the end of the sweep)
    * - DR-20
      - serious
      - A staged retransmission that an ACK covers before its grant fails the

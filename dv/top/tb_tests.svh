@@ -1234,6 +1234,7 @@
       "reconnect_replay": t_reconnect_replay();
       "rtx_cut":       t_rtx_cut();
       "arm_send_limit": t_arm_send_limit();
+      "event_worst":   t_event_worst();
       default:         fail({"unknown test ", name});
     endcase
   endtask

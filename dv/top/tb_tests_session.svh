@@ -173,10 +173,11 @@
   endtask
 
   // Sends one order and lets the venue answer it
-  task automatic one_order(input int s, input longint unsigned clid);
+  task automatic one_order(input int s, input longint unsigned clid, input bit idle = 1'b1);
     ord_req_t r;
     ord_res_t res;
     r = new_order(s, clid);
+    r.expect_idle = idle;
     do_order(r, res);
     if (res.cause != 0 || res.status != 0)
       fail($sformatf("session %0d clid %0d: cause %0d status %0d", s, clid, res.cause,
@@ -779,4 +780,73 @@
     check_tcp_registers(0);
     print_arm_to_wire();
     finish_test("Zero Window,Zero window,ZeroWindow,window full,completely full,Window full");
+  endtask
+
+  // ---- Session events at their worst rate ------------------------------------------------
+
+  // Every session of the large build sends heartbeats each millisecond and
+  // carries orders, so transmit commits, ACK segments and timer expiries
+  // reach every session, while the venue sends 1-byte segments of
+  // heartbeats at the minimum gap on both ports. The bound checker's queue
+  // assertion stays armed for the whole run.
+  task automatic t_event_worst();
+    localparam int HEARTBEATS = 500;
+    longint t0, frames0[2], sent0[2];
+    int     drops = 0, hb_min = 1 << 30;
+    bit     ok;
+    if (PORTS < 2) begin
+      fail("event_worst needs the large build");
+      return;
+    end
+    max_cycles = 4_000_000;
+    reset_and_wait();
+    for (int s = 0; s < SESSIONS; s++) begin
+      note_session(s, s % 2, 1'b0);
+      configure_session(s, s % 2, 1'b0, 32'h1000_0000 + 32'(s) * 32'h0100_0000,
+                        32'h7000_0000 + 32'(s) * 32'h0010_0000, 0, 0, 1);
+      open_session(s, ok);
+      if (!ok) finish_test("");
+    end
+    for (int s = 0; s < SESSIONS; s++) quiesce(s);
+    for (int p = 0; p < 2; p++) begin
+      gy_env_peer(p, PEER_SET_RX_GAP, 5, 5, 500);
+      frames0[p] = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p);
+    end
+
+    t0 = cycle;
+    for (int s = 0; s < SESSIONS; s++) begin
+      gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1);
+      for (int i = 0; i < HEARTBEATS; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    end
+    fork
+      begin
+        for (int i = 0; i < 2 * SESSIONS; i++) begin
+          one_order(i % SESSIONS, 64'd26000 + i, 1'b0);
+          wait_cycles(3000);
+        end
+      end
+    join
+    for (int s = 0; s < SESSIONS; s++) quiesce(s, 2_000_000);
+    for (int p = 0; p < 2; p++) begin
+      longint frames = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p) - frames0[p];
+      $display("MEASURE %s port%0d frames=%0d cycles=%0d frames_per_kilocycle=%0d", run_name, p,
+               frames, cycle - t0, frames * 1000 / (cycle - t0));
+    end
+    for (int s = 0; s < SESSIONS; s++) begin
+      logic [31:0] d;
+      csr_write(R_SESSION_SELECT, 32'(s));
+      csr_read(R_CNT_DROP, d);
+      drops += int'(d);
+      if (gy_env_peer_query(s, PEER_HEARTBEATS_RX) < hb_min)
+        hb_min = int'(gy_env_peer_query(s, PEER_HEARTBEATS_RX));
+      if (gy_env_peer_query(s, PEER_RETRANSMITS) != 0)
+        fail($sformatf("session %0d: the venue retransmitted %0d times", s,
+                       gy_env_peer_query(s, PEER_RETRANSMITS)));
+    end
+    $display("MEASURE %s sessions=%0d segments_dropped=%0d fewest_engine_heartbeats=%0d", run_name,
+             SESSIONS, drops, hb_min);
+    if (drops != 0) fail($sformatf("%0d received segments dropped", drops));
+    if (hb_min == 0) fail("a session sent no heartbeat, so its timer never expired");
+    for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 5, 16, 500);
+    finish_test("");
   endtask
