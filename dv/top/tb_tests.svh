@@ -1235,6 +1235,7 @@
       "rtx_cut":       t_rtx_cut();
       "arm_send_limit": t_arm_send_limit();
       "event_worst":   t_event_worst();
+      "ordtab_mix":    t_ordtab_mix();
       default:         fail({"unknown test ", name});
     endcase
   endtask

@@ -784,26 +784,61 @@
 
   // ---- Session events at their worst rate ------------------------------------------------
 
-  // Every session of the large build sends heartbeats each millisecond and
-  // carries orders, so transmit commits, ACK segments and timer expiries
-  // reach every session, while the venue sends 1-byte segments of
-  // heartbeats at the minimum gap on both ports. The bound checker's queue
-  // assertion stays armed for the whole run.
+  // The worst case of the specification's event-rate bound: every received
+  // frame is a 64-byte segment holding one complete heartbeat, at the 5-byte
+  // gap on both ports, while one session per port sends back-to-back new
+  // orders and cancels of 41 and 19 bytes and the other 62 sessions send
+  // heartbeats every millisecond, so their timers expire throughout. The
+  // bound checker's queue assertion stays armed for the whole run.
+  task automatic order_cancel_loop(input int s, input longint unsigned base, ref bit done,
+                                   output int pairs);
+    ord_req_t r;
+    ord_res_t res;
+    pairs = 0;
+    for (int k = 0; !done && k < 2000; k++) begin
+      r = new_order(s, base + k);
+      r.expect_idle = 1'b0;
+      r.check_frame = 1'b0;
+      r.late_mode = LATE_FROM_ARM;
+      r.late_off = 1;
+      r.go_mode = GO_FROM_ARM;
+      r.go_off = 2;
+      do_order(r, res);
+      if (res.cause != 0 || res.status != 0) begin
+        fail($sformatf("session %0d order %0d: cause %0d status %0d", s, k, res.cause, res.status));
+        return;
+      end
+      r = new_order(s, base + 5000 + k, 1);
+      r.orig = base + k;
+      r.expect_idle = 1'b0;
+      r.check_frame = 1'b0;
+      r.go_mode = GO_FROM_ARM;
+      r.go_off = 2;
+      do_order(r, res);
+      if (res.cause != 0 || res.status != 0) begin
+        fail($sformatf("session %0d cancel %0d: cause %0d status %0d", s, k, res.cause,
+                       res.status));
+        return;
+      end
+      pairs++;
+    end
+  endtask
+
   task automatic t_event_worst();
-    localparam int HEARTBEATS = 500;
-    longint t0, frames0[2], sent0[2];
-    int     drops = 0, hb_min = 1 << 30;
-    bit     ok;
+    localparam int HEARTBEATS = 1100;
+    longint t0, t1, frames0[2], tx0[2];
+    int     drops = 0, hb_min = 1 << 30, pairs[2];
+    bit     ok, done = 1'b0;
     if (PORTS < 2) begin
       fail("event_worst needs the large build");
       return;
     end
-    max_cycles = 4_000_000;
+    max_cycles = 3_000_000;
     reset_and_wait();
     for (int s = 0; s < SESSIONS; s++) begin
       note_session(s, s % 2, 1'b0);
       configure_session(s, s % 2, 1'b0, 32'h1000_0000 + 32'(s) * 32'h0100_0000,
-                        32'h7000_0000 + 32'(s) * 32'h0010_0000, 0, 0, 1);
+                        32'h7000_0000 + 32'(s) * 32'h0010_0000, 0, 0, s < 2 ? 16'hFFFF : 1);
       open_session(s, ok);
       if (!ok) finish_test("");
     end
@@ -811,33 +846,41 @@
     for (int p = 0; p < 2; p++) begin
       gy_env_peer(p, PEER_SET_RX_GAP, 5, 5, 500);
       frames0[p] = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p);
+      tx0[p] = gy_env_model_query(0, MODEL_TX_GOOD_0 + p);
+    end
+    for (int s = 0; s < SESSIONS; s++) begin
+      gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 3, 3);
+      for (int i = 0; i < HEARTBEATS; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
     end
 
     t0 = cycle;
-    for (int s = 0; s < SESSIONS; s++) begin
-      gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1);
-      for (int i = 0; i < HEARTBEATS; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
-    end
     fork
+      order_cancel_loop(0, 64'd26000, done, pairs[0]);
+      order_cancel_loop(1, 64'd36000, done, pairs[1]);
       begin
-        for (int i = 0; i < 2 * SESSIONS; i++) begin
-          one_order(i % SESSIONS, 64'd26000 + i, 1'b0);
-          wait_cycles(3000);
-        end
+        int busy;
+        do begin
+          wait_cycles(500);
+          busy = 0;
+          for (int s = 2; s < SESSIONS; s++) busy += int'(gy_env_peer_query(s, PEER_UNSENT));
+        end while (busy != 0);
+        done = 1'b1;
       end
     join
+    t1 = cycle;
     for (int s = 0; s < SESSIONS; s++) quiesce(s, 2_000_000);
     for (int p = 0; p < 2; p++) begin
       longint frames = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p) - frames0[p];
-      $display("MEASURE %s port%0d frames=%0d cycles=%0d frames_per_kilocycle=%0d", run_name, p,
-               frames, cycle - t0, frames * 1000 / (cycle - t0));
+      longint tx = gy_env_model_query(0, MODEL_TX_GOOD_0 + p) - tx0[p];
+      $display("MEASURE %s port%0d rx_frames=%0d tx_frames=%0d order_cancel_pairs=%0d flood_cycles=%0d rx_frames_per_kilocycle=%0d",
+               run_name, p, frames, tx, pairs[p], t1 - t0, frames * 1000 / (cycle - t0));
     end
     for (int s = 0; s < SESSIONS; s++) begin
       logic [31:0] d;
       csr_write(R_SESSION_SELECT, 32'(s));
       csr_read(R_CNT_DROP, d);
       drops += int'(d);
-      if (gy_env_peer_query(s, PEER_HEARTBEATS_RX) < hb_min)
+      if (s >= 2 && gy_env_peer_query(s, PEER_HEARTBEATS_RX) < hb_min)
         hb_min = int'(gy_env_peer_query(s, PEER_HEARTBEATS_RX));
       if (gy_env_peer_query(s, PEER_RETRANSMITS) != 0)
         fail($sformatf("session %0d: the venue retransmitted %0d times", s,
@@ -847,6 +890,94 @@
              SESSIONS, drops, hb_min);
     if (drops != 0) fail($sformatf("%0d received segments dropped", drops));
     if (hb_min == 0) fail("a session sent no heartbeat, so its timer never expired");
+    if (t1 - t0 < SES_MS) fail("the flood lasted less than one heartbeat interval");
     for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 5, 16, 500);
     finish_test("");
+  endtask
+
+  // ---- Order table at its worst mix ----------------------------------------------------
+
+  // Back-to-back replace orders on one session of each port, while the
+  // venue sends 1,460-byte segments of 12-byte REJECTs for unknown IDs at
+  // the minimum gap on both ports. Refusals for record room are allowed and
+  // counted, but no delivered segment may be killed and every record must
+  // give its order event.
+  task automatic replace_chain(input int s, input longint unsigned base, input int count,
+                               output int sent);
+    ord_req_t r;
+    ord_res_t res;
+    sent = 0;
+    r = new_order(s, base);
+    r.expect_idle = 1'b0;
+    do_order(r, res);
+    for (int k = 1; k <= count; k++) begin
+      r = new_order(s, base + k, 2);
+      r.orig = base + k - 1;
+      r.expect_idle = 1'b0;
+      r.check_frame = 1'b0;
+      r.late_mode = LATE_FROM_ARM;
+      r.late_off = 1;
+      r.go_mode = GO_FROM_ARM;
+      r.go_off = 2;
+      do_order(r, res);
+      if (res.cause != 0 || res.status != 0) begin
+        fail($sformatf("session %0d replace %0d: cause %0d status %0d", s, k, res.cause,
+                       res.status));
+        return;
+      end
+      sent++;
+    end
+  endtask
+
+  task automatic t_ordtab_mix();
+    localparam int REJECTS  = 6000;
+    localparam int REPLACES = 200;
+    longint t0, t1, events0;
+    int     sent[2], drops = 0;
+    if (PORTS < 2) begin
+      fail("ordtab_mix needs the large build");
+      return;
+    end
+    max_cycles = 3_000_000;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 1, 1'b0);
+    setup_session(0);
+    setup_session(1, 1, 1'b0, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+    gy_env_peer(0, PEER_SET_RTO, 20000, 0, 0);
+    events0 = evt_count;
+
+    t0 = cycle;
+    for (int s = 0; s < 2; s++) begin
+      gy_env_peer(s, PEER_SET_RX_GAP, 5, 5, 500);
+      gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1460, 1460);
+      for (int i = 0; i < REJECTS; i++)
+        gy_env_peer(s, PEER_SEND_REJECT, 64'h5000_0000 + s * REJECTS + i, 1, 0);
+    end
+    fork
+      replace_chain(0, 64'd27000, REPLACES, sent[0]);
+      replace_chain(1, 64'd28000, REPLACES, sent[1]);
+    join
+    t1 = cycle;
+    quiesce(0, 2_000_000);
+    quiesce(1, 2_000_000);
+    for (int s = 0; s < 2; s++) begin
+      logic [31:0] d;
+      csr_write(R_SESSION_SELECT, 32'(s));
+      csr_read(R_CNT_DROP, d);
+      drops += int'(d);
+    end
+    $display("MEASURE %s replaces=%0d,%0d replace_cycles=%0d records=%0d events=%0d cycles=%0d events_per_kilocycle=%0d refused_segments=%0d venue_retransmits=%0d,%0d",
+             run_name, sent[0], sent[1], t1 - t0, 2 * REJECTS, evt_count - events0, cycle - t0,
+             (evt_count - events0) * 1000 / (cycle - t0), drops,
+             gy_env_peer_query(0, PEER_RETRANSMITS), gy_env_peer_query(1, PEER_RETRANSMITS));
+    if (evt_count - events0 < 2 * REJECTS + 2 * REPLACES)
+      fail($sformatf("%0d order events for %0d REJECT records and %0d replaces", evt_count - events0,
+                     2 * REJECTS, 2 * REPLACES));
+    for (int s = 0; s < 2; s++) gy_env_peer(s, PEER_SET_RX_GAP, 5, 16, 500);
+    check_tcp_registers(0);
+    check_tcp_registers(1);
+    finish_test("retransmission,ACKed segment,not captured,Previous segment,out-of-order,Dup");
   endtask

@@ -28,7 +28,7 @@ TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadl
 MODEL_TESTS   += model_reconnect
 TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
                  arm_send_limit
-TOP_LARGE     += reconnect_replay event_worst
+TOP_LARGE     += reconnect_replay event_worst ordtab_mix
 TOP_SV        += dv/top/tb_tests_session.svh
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
