@@ -543,9 +543,6 @@ module tb_top;
     csr_write(R_CAM_CTRL, 32'(s) | (32'(port) << 8) | (32'd1 << 16));
     csr_write(R_SHADOW_PORT, 32'(port));
     csr_write(R_SHADOW_ISS, iss);
-    csr_write(R_SHADOW_MSS, 32'(gy_env_cfg(s, 'h48)));
-    csr_write(R_SHADOW_USER_HI, 32'(gy_env_cfg(s, 'h4C)));
-    csr_write(R_SHADOW_USER_LO, 32'(gy_env_cfg(s, 'h50)));
     // Heartbeat and silence timers at their longest so that no timer fires
     // inside a test unless the test sets it. Template word 10, written
     // above, carries the MSS and scale into this commit.
