@@ -795,7 +795,7 @@
     ord_req_t r;
     ord_res_t res;
     pairs = 0;
-    for (int k = 0; !done && k < 2000; k++) begin
+    for (int k = 0; !done && k < 9000; k++) begin
       r = new_order(s, base + k);
       r.expect_idle = 1'b0;
       r.check_frame = 1'b0;
@@ -808,7 +808,7 @@
         fail($sformatf("session %0d order %0d: cause %0d status %0d", s, k, res.cause, res.status));
         return;
       end
-      r = new_order(s, base + 5000 + k, 1);
+      r = new_order(s, base + 10000 + k, 1);
       r.orig = base + k;
       r.expect_idle = 1'b0;
       r.check_frame = 1'b0;
@@ -856,7 +856,7 @@
     t0 = cycle;
     fork
       order_cancel_loop(0, 64'd26000, done, pairs[0]);
-      order_cancel_loop(1, 64'd36000, done, pairs[1]);
+      order_cancel_loop(1, 64'd46000, done, pairs[1]);
       begin
         int busy;
         do begin
@@ -946,7 +946,10 @@
     setup_session(1, 1, 1'b0, 32'h2000_0000, 32'h7100_0000);
     quiesce(0);
     quiesce(1);
-    gy_env_peer(0, PEER_SET_RTO, 20000, 0, 0);
+    // Refused segments come back by the venue's fast retransmit and its
+    // RTO, which is kept short here. The engine acknowledges every second
+    // full segment at once, so a spurious resend stays rare.
+    gy_env_peer(0, PEER_SET_RTO, 4000, 0, 0);
     events0 = evt_count;
 
     t0 = cycle;
