@@ -112,6 +112,12 @@ one is named.
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
+| Keepalive, FIN-WAIT-2 and TIME-WAIT from SHADOW_KEEPALIVE and SHADOW_CLOSE | T - 1 to T ms plus 2 x SESSIONS + 32 cycles | not run | `top_small_timer_regs` |
+| Reconnect waits F, 2F, up to max(F, M), new ISS per wait | stated in the specification | not run | `top_small_reconnect`, `top_small_reconnect_loss` |
+| Arm refusal at the send limit | exact, no ABORT_SEND_LIMIT without a window change | not run | `top_small_arm_send_limit` |
+| Retransmission payload | at most 198 untagged, 194 tagged, the cap used when enough is outstanding | not run | `top_small_rtx_cut` |
+| Session events at the stated worst rate | no queue overflow | not run | `top_large_event_worst` |
+| Order table at the stated worst mix | no killed frame, every record reaches the table | not run | `top_large_ordtab_mix` |
 
 tshark's TCP analysis of every captured frame found no bad checksum and no
 flag the test did not cause, and every FCS matched zlib's crc32.
@@ -127,9 +133,9 @@ kept in the suite or a weakness found by reasoning.
 | Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
 | Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
 | Commit record keeps `login_user` | SHADOW_USER_HI and SHADOW_USER_LO are removed and their addresses are reserved, but the field stays in `gy_sess_cfg_t`, always zero, because gy_tcprx and gy_txsched name it in their unused-signal lists. |
-| Reconnect at the top level | Automatic reconnect is covered by the unit tests `session_reconnect` and `session_reconnect_cmds` only. No top-level test runs it against the venue peer yet. |
+| Reconnect at the top level | `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_reconnect_inflight`, `top_small_timer_regs` and `top_large_reconnect_replay` run reconnect and the timer registers against the venue peer and the model. They are listed in `dv/known_issues.txt` until they have run on this RTL. Their 1 ms intervals leave a lower bound of 0 ms on a 1 ms wait, so a doubling that is missing only from the first wait could pass. LOGIN_REJECT and a framing error are not run as disarm causes, and the keepalive default of twice the heartbeat interval is not measured. |
 | Replay duplicates | Venue messages are numbered implicitly, so gy_frame cannot tell a replayed message below the requested sequence from a new one. A venue that replays from below the requested number delivers those messages twice. |
-| Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. No top-level test drives the stated worst case yet, and an overflow is caught only by the bound checker. |
+| Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. `top_large_event_worst` drives the stated worst case, and an overflow is caught only by the bound checker's assertion, which fails the test. |
 | Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide, because the reconnect decisions share the close and open logic of the TCP state machine. |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
