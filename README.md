@@ -114,7 +114,7 @@ one is named.
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
 | Keepalive, FIN-WAIT-2 and TIME-WAIT from SHADOW_KEEPALIVE and SHADOW_CLOSE | T - 1 to T ms plus 2 x SESSIONS + 32 cycles | not run | `top_small_timer_regs` |
 | Reconnect waits F, 2F, up to max(F, M), new ISS per wait | stated in the specification | not run | `top_small_reconnect`, `top_small_reconnect_loss` |
-| Arm refusal at the send limit | exact, no ABORT_SEND_LIMIT without a window change | not run | `top_small_arm_send_limit` |
+| Arm refusal at the send limit | exact, no ABORT_SEND_LIMIT without a window change | windows of 123 to 246 bytes: every order that fit was sent and the next was refused SEND_LIMIT, arms 1 to 12 cycles after the previous status | `top_small_arm_send_limit` |
 | Retransmission payload | at most 198 untagged, 194 tagged, the cap used when enough is outstanding | not run | `top_small_rtx_cut` |
 | Session events at the stated worst rate | no queue overflow | not run | `top_large_event_worst` |
 | Order table at the stated worst mix | no killed frame, every record reaches the table | not run | `top_large_ordtab_mix` |
