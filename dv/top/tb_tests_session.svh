@@ -83,12 +83,13 @@
   task automatic expect_reconnect(input int s, input string kind, input int extra_ms = 0,
                                   input bit to_live = 1'b1);
     int          wait_ms;
-    longint      closed_at, syn_at, syns, gap;
+    longint      closed_at, syn_at, syns, gap, in_vseq;
     logic [31:0] state;
     bit          ok, seen_wait = 1'b0;
     longint      t0 = cycle;
 
     gy_env_set_live(s, 0);
+    in_vseq = gy_env_model_query(s, MODEL_IN_VSEQ);
     wait_ms = gy_env_recon_loss(s);
     closed_at = gy_env_peer_query(s, PEER_CLOSED_AT);
     syns = gy_env_peer_query(s, PEER_SYNS);
@@ -131,10 +132,10 @@
     if (!to_live) return;
     await_live(s, 40 * SES_MS / 10, ok);
     if (!ok) return;
-    if (gy_env_peer_query(s, PEER_LOGIN_NEXT_IN) != gy_env_model_query(s, MODEL_IN_VSEQ) + 1)
-      fail($sformatf("%s: login asks for inbound %0d, %0d messages were decoded", kind,
-                     gy_env_peer_query(s, PEER_LOGIN_NEXT_IN),
-                     gy_env_model_query(s, MODEL_IN_VSEQ)));
+    // the replay after the login has moved the count on since the loss
+    if (gy_env_peer_query(s, PEER_LOGIN_NEXT_IN) != in_vseq + 1)
+      fail($sformatf("%s: login asks for inbound %0d, %0d messages were decoded before the loss",
+                     kind, gy_env_peer_query(s, PEER_LOGIN_NEXT_IN), in_vseq));
   endtask
 
   // No SYN may leave until a wait of ms would have ended, and the session
@@ -685,7 +686,7 @@
   task automatic t_rtx_cut();
     bit ok;
     int want[2] = '{198, 194};
-    max_cycles = 3_000_000;
+    max_cycles = 6_000_000;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     note_session(1, 0, 1'b1);
@@ -701,6 +702,14 @@
       if (!ok) fail($sformatf("session %0d: no retransmission within 4 ms", s));
     end
     for (int s = 0; s < 2; s++) gy_env_peer(s, PEER_SET_DEAF, 0, 0, 0);
+
+    // the next RTO resends what the venue lost
+    for (int s = 0; s < 2; s++) begin
+      longint t0 = cycle;
+      while (32'(gy_env_peer_query(s, PEER_RCV_NXT)) != 32'(gy_env_model_query(s, MODEL_SND_NXT))
+             && cycle - t0 < 6 * SES_MS)
+        wait_cycles(100);
+    end
     quiesce(0, 3_000_000);
     quiesce(1, 3_000_000);
     for (int s = 0; s < 2; s++) begin

@@ -113,9 +113,9 @@ one is named.
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_*_reset_access` |
 | Keepalive, FIN-WAIT-2 and TIME-WAIT from SHADOW_KEEPALIVE and SHADOW_CLOSE | T - 1 to T ms plus 2 x SESSIONS + 32 cycles | not run | `top_small_timer_regs` |
-| Reconnect waits F, 2F, up to max(F, M), new ISS per wait | stated in the specification | not run | `top_small_reconnect`, `top_small_reconnect_loss` |
+| Reconnect waits F, 2F, up to max(F, M), new ISS per wait | stated in the specification | first wait of 1 ms: SYN from the next ISS 358,764 cycles after the venue's RST (`top_small_reconnect_inflight`). The backoff sequence was not run | `top_small_reconnect`, `top_small_reconnect_loss` |
 | Arm refusal at the send limit | exact, no ABORT_SEND_LIMIT without a window change | windows of 123 to 246 bytes: every order that fit was sent and the next was refused SEND_LIMIT, arms 1 to 12 cycles after the previous status | `top_small_arm_send_limit` |
-| Retransmission payload | at most 198 untagged, 194 tagged, the cap used when enough is outstanding | not run | `top_small_rtx_cut` |
+| Retransmission payload | at most 198 untagged, 194 tagged, the cap used when enough is outstanding | 198 untagged and 194 tagged, first and largest, but with a bad TCP checksum (known issue) | `top_small_rtx_cut` |
 | Session events at the stated worst rate | no queue overflow | not run | `top_large_event_worst` |
 | Order table at the stated worst mix | no killed frame, every record reaches the table | not run | `top_large_ordtab_mix` |
 
