@@ -138,6 +138,7 @@ kept in the suite or a weakness found by reasoning.
 | Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. `top_large_event_worst` drives the stated worst case, and an overflow is caught only by the bound checker's assertion, which fails the test. |
 | Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide, because the reconnect decisions share the close and open logic of the TCP state machine. |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. |
+| Retransmission checksum | In `top_small_rtx_cut` the retransmitted 198-byte and 194-byte segments leave with a bad TCP checksum, found by the venue peer and by tshark. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` and `make pnr` have not been run. Pre-layout estimates on single units at the slow corner put gy_txspec about 0.6 ns short of 2.56 ns and the other units inside it. |
