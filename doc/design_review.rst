@@ -41,7 +41,8 @@ The findings of the first review are listed in the following table.
        arm check counts the session's own commits and frames in flight.
      - ``tx_send_limit_go``, ``tx_arm_send_limit``, ``top_small_tx_rto_spec``,
        ``top_small_tx_window_armed``, assertion
-       ``a_new_data_window`` in every test that instantiates gy_txspec
+       ``a_new_data_window`` in every test that instantiates gy_txspec,
+       ``top_small_arm_send_limit``
    * - DR-03
      - serious
      - Applying the go-deadline window check to every frame blocks the SYN,
@@ -124,7 +125,7 @@ The findings of the first review are listed in the following table.
      - Entries keep their outbound sequence. Login accept carries the
        venue's expected number, entries at or above it are reported lost
        and numbering resumes from it.
-     - ``ordtab_sweep_large``, ``session_open``
+     - ``ordtab_sweep_large``, ``session_open``, ``top_small_reconnect_inflight``
    * - DR-13
      - minor
      - The SYN-ACK does not match RCV.NXT in SYN-SENT and is dropped.
@@ -185,7 +186,8 @@ cases below. Each was checked against the design as built.
        a set not yet swept and is reported lost and freed while live.
      - Arms for the session are refused from login accept until the sweep
        has visited every set.
-     - ``ordtab_sweep_large``, ``ordtab_sweep_small``, ``session_open``
+     - ``ordtab_sweep_large``, ``ordtab_sweep_small``, ``session_open``,
+       ``top_small_reconnect_inflight`` (arms probed from the login to the end of the sweep)
    * - DR-20
      - serious
      - A staged retransmission that an ACK covers before its grant fails the

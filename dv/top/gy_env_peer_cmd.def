@@ -30,3 +30,10 @@ PEER_CORRUPT_NEXT       = 42,  // the next data segment carries wrong payload un
 PEER_SET_TX_IMPAIR      = 60,  // a loss, b duplicate, c reorder, per million, of the engine's data and pure ACKs
 PEER_DROP_TX_DATA       = 61,  // a data segments of session s lost after b passed
 PEER_DROP_TX_ACKS       = 62,  // a pure ACKs of session s lost
+PEER_SET_REFUSE_SYN     = 80,  // a on, the venue answers every SYN with RST and ACK
+PEER_SET_IGNORE_KA      = 81,  // a on, keepalives get no ACK
+PEER_SET_HOLD_FIN       = 82,  // a on, the venue's FIN waits in CLOSE-WAIT for PEER_SEND_FIN
+PEER_SET_LOGOUT_REPLY   = 83,  // a on, the venue answers a logout with its own
+PEER_SEND_FIN           = 84,  // none, active close or the held FIN
+PEER_RESEND_FIN         = 85,  // none, the last FIN again
+PEER_SET_WSCALE         = 86,  // a window scale offered in the next SYN-ACK

@@ -1244,6 +1244,16 @@
       "tx_abort_ack":  t_tx_abort_ack();
       "tx_window_armed": t_tx_window_armed();
       "tx_wrap_loss":  t_tx_wrap_loss();
+      "timer_regs":    t_timer_regs();
+      "reconnect":     t_reconnect();
+      "reconnect_loss": t_reconnect_loss();
+      "reconnect_disabled": t_reconnect_disabled();
+      "reconnect_inflight": t_reconnect_inflight();
+      "reconnect_replay": t_reconnect_replay();
+      "rtx_cut":       t_rtx_cut();
+      "arm_send_limit": t_arm_send_limit();
+      "event_worst":   t_event_worst();
+      "ordtab_mix":    t_ordtab_mix();
       default:         fail({"unknown test ", name});
     endcase
   endtask

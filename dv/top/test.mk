@@ -35,6 +35,11 @@ TOP_LARGE     += rx_ooo_random
 TOP_SMALL     += tx_rto tx_fast_rtx tx_rtx_loss tx_retry_limit tx_loss_random tx_rto_spec \
                  tx_abort_ack tx_window_armed
 TOP_LARGE     += tx_loss_random tx_wrap_loss
+MODEL_TESTS   += model_reconnect
+TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
+                 arm_send_limit
+TOP_LARGE     += reconnect_replay event_worst ordtab_mix
+TOP_SV        += dv/top/tb_tests_session.svh
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)

@@ -140,6 +140,12 @@ one is named.
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | 22 orders of 41 bytes in a cwnd of 935, 11 in 460 after recovery | `top_small_tx_fast_rtx` |
 | Abort in the last allowed cycle with an ACK queued | ABORT_STRATEGY, no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
 | Orders deciding while the peer window closes | SENT, ABORT_SEND_LIMIT or SEND_LIMIT by the window in force | 24 sent, 12 aborted, 12 refused over a 48-cycle sweep | `top_small_tx_window_armed` |
+| Keepalive, FIN-WAIT-2 and TIME-WAIT from SHADOW_KEEPALIVE and SHADOW_CLOSE | T - 1 to T ms plus 2 x SESSIONS + 32 cycles | not run | `top_small_timer_regs` |
+| Reconnect waits F, 2F, up to max(F, M), new ISS per wait | stated in the specification | first wait of 1 ms: SYN from the next ISS 358,764 cycles after the venue's RST (`top_small_reconnect_inflight`). The backoff sequence was not run | `top_small_reconnect`, `top_small_reconnect_loss` |
+| Arm refusal at the send limit | exact, no ABORT_SEND_LIMIT without a window change | windows of 123 to 246 bytes: every order that fit was sent and the next was refused SEND_LIMIT, arms 1 to 12 cycles after the previous status | `top_small_arm_send_limit` |
+| Retransmission payload | at most 198 untagged, 194 tagged, the cap used when enough is outstanding | 198 untagged and 194 tagged, first and largest, but with a bad TCP checksum (known issue) | `top_small_rtx_cut` |
+| Session events at the stated worst rate | no queue overflow | not run | `top_large_event_worst` |
+| Order table at the stated worst mix | no killed frame, every record reaches the table | not run | `top_large_ordtab_mix` |
 
 tshark's TCP analysis of every captured frame found no bad checksum and no
 flag the test did not cause, and every FCS matched zlib's crc32, except in
@@ -217,15 +223,25 @@ kept in the suite or a weakness found by reasoning.
 | Order-table timing | Synthesis before placement at the slow corner shows the record set address into the key RAM read addresses at -2.9 ns (fanout of 64 or more per net) and the write address into the forwarding compare at -0.6 ns. A register stage ahead of the key read is needed and not built. |
 | Out-of-order store and drain not built | In-window segments above RCV.NXT are dropped and acknowledged, so the venue must retransmit them. `top_small_rx_reorder` and `top_large_rx_reorder` fail and are listed in `dv/known_issues.txt`. DR-05 and DR-06 have no test. |
 | Deframer write-back after the internal commit | RCV.NXT and the ACK state are committed 3 cycles after the terminate, but the deframer state write-back and the release of records come 5 to 6 cycles after it. |
+| MSS and window scale have two sources | The SYN carries header template word 10 while gy_tcprx uses SHADOW_MSS. Software must write the same values to both. SHADOW_USER_HI and SHADOW_USER_LO are stored but unused, because the login user comes from template words 8 and 9. |
+| Reconnect | No automatic reconnect with backoff. A new connection is opened by SESSION_CMD. SESSION_IN_VSEQ and SESSION_OUT_VSEQ are cleared only by reset. |
+| Fixed timers | Keepalive runs at twice the heartbeat interval, and TIME-WAIT and FIN-WAIT-2 last 1 s. No register sets them. |
+| Session event queues | Their depth rests on the event-rate bound of 0.61 events per cycle. An overflow is caught only by the bound checker. |
+| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. |
 | Commit record keeps `login_user` | SHADOW_USER_HI and SHADOW_USER_LO are removed and their addresses are reserved, but the field stays in `gy_sess_cfg_t`, always zero, because gy_tcprx and gy_txsched name it in their unused-signal lists. |
-| Retransmitted segments | Always cut to at most 194 payload bytes, the tagged bound, also for untagged sessions. |
-| Reconnect at the top level | Automatic reconnect is covered by the unit tests `session_reconnect` and `session_reconnect_cmds` only. No top-level test runs it against the venue peer yet. |
+| Reconnect at the top level | `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_reconnect_inflight`, `top_small_timer_regs` and `top_large_reconnect_replay` run reconnect and the timer registers against the venue peer and the model. They are listed in `dv/known_issues.txt` until they have run on this RTL. Their 1 ms intervals leave a lower bound of 0 ms on a 1 ms wait, so a doubling that is missing only from the first wait could pass. LOGIN_REJECT and a framing error are not run as disarm causes, and the keepalive default of twice the heartbeat interval is not measured. |
 | Replay duplicates | Venue messages are numbered implicitly, so gy_frame cannot tell a replayed message below the requested sequence from a new one. A venue that replays from below the requested number delivers those messages twice. |
 | Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. No top-level test drives the stated worst case yet, and an overflow is caught only by the bound checker. |
 | FIN received again in TIME-WAIT | The TIME-WAIT timer is not restarted by a retransmitted venue FIN, because gy_tcprx passes the FIN flag only for a FIN taken in order. `top_small_timer_regs` (written on the verification branch) fails on this check. The SHADOW_CLOSE value itself is applied. |
+| Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. No top-level test drives the stated worst case yet, and an overflow is caught only by the bound checker. |
+| Session event queues | They have no backpressure. Their depth rests on the rate bound of 0.6 events per cycle stated in the specification (section 5.3), which assumes that the out-of-order drain posts at most one commit per 10 cycles per port. `top_large_event_worst` drives the stated worst case, and an overflow is caught only by the bound checker's assertion, which fails the test. |
 | Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide, because the reconnect decisions share the close and open logic of the TCP state machine. |
 | Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
 | Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
+| Arm send-limit check | The arm check reads the hot fields, which lag the session's own commits by about 8 cycles, so an arm can pass and then abort at go with ABORT_SEND_LIMIT instead of being refused. |
+| Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
+| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix the application FIFOs fill and segments are refused for record room until the venue retransmits them (Gauley-TOE Interface Specification, section 3.5). A second update pipeline on RAMs with two write ports would be needed. |
+| Retransmission checksum | In `top_small_rtx_cut` the retransmitted 198-byte and 194-byte segments leave with a bad TCP checksum, found by the venue peer and by tshark. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Timing | `make synth` on the large build fails setup before placement in gy_ordtab (-2,875 ps to the key RAM address and -597 ps in the pipeline, mostly two unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path now selects between two precomputed late-field sums and has not been timed again. The small build was not synthesized and `make pnr` has not been run. |
