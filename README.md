@@ -117,11 +117,11 @@ fix in gy_txspec (see known issues).
 
 | Figure | Large build | Small build | Target |
 |---|---|---|---|
-| Standard cells | 920,952 | not run | `make synth` |
-| Flops | 106,988 | not run | `make synth` |
-| Latches | 0 | not run | `make synth` |
-| Macros | 246 fakeregfile 128x64, 20 fakeregfile 64x64, 32 fakeram7 256x256 | not run | `make synth` |
-| Synthesis wall time, peak memory | 1 h 48 min, 2.4 GB | not run | `make synth` |
+| Standard cells | 920,952 | not finished | `make synth`, `make synth-small` |
+| Flops | 106,988 | not finished | `make synth`, `make synth-small` |
+| Latches | 0 | not finished | `make synth`, `make synth-small` |
+| Macros | 246 fakeregfile 128x64, 20 fakeregfile 64x64, 32 fakeram7 256x256 | not finished | `make synth`, `make synth-small` |
+| Synthesis wall time, peak memory | 1 h 48 min, 2.4 GB | not finished | `make synth`, `make synth-small` |
 
 The worst setup slack of each unit in the large build, in ps at 2,560 ps, is
 listed below. A unit with two ports gives the worse port.
@@ -164,6 +164,6 @@ kept in the suite or a weakness found by reasoning.
 | Order-table record rate | Below one record per cycle in cycles with a replace arm lookup, a commit write, a replace retire or a sweep step. A flood of replace arms starves venue records. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
-| Timing | `make synth` on the large build fails setup before placement in gy_ordtab (-2,875 ps to the key RAM address and -597 ps in the pipeline, mostly two unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path now selects between two precomputed late-field sums and has not been timed again. The small build was not synthesized and `make pnr` has not been run. |
+| Timing | `make synth` on the large build fails setup before placement in gy_ordtab (-2,875 ps to the key RAM address and -597 ps in the pipeline, mostly two unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path now selects between two precomputed late-field sums and has not been timed again. The small build synthesis (`make synth-small`) was started but had not finished, and `make pnr` has not been run. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
 | Mutants not in CI | `make mutants` runs the table's rows of the units listed in `dv/mutants/units.txt` and takes about 40 minutes here, so it is run outside CI for now. Its results are recorded in `dv/mutants/table.tsv`. |
