@@ -285,7 +285,9 @@ delayed-ACK timer, which in-order data arms for two epochs of a shared 20 us
 counter, so the ACK comes 20 to 40 us after the data. It is cleared one cycle
 after the commit broadcast of a sent frame of the session, other than a host
 frame or a SYN, that carried the current RCV.NXT, and a set in the same cycle
-wins. The window field is always 65,535. The in-window test uses 65,535 shifted
+wins. The window field is 65,535 less the bytes the session held in the
+out-of-order store when RCV.NXT last moved, in units of the scale, so every
+ACK of one RCV.NXT carries the same window. The in-window test uses 65,535 shifted
 by the receive window scale, which is taken from a configuration commit in
 CLOSED, held to 14, and applied once the SYN-ACK has carried the window-scale
 option.
@@ -419,8 +421,10 @@ never uses a descriptor.
 
 The acceptance lane reads the session's runs and RCV.NXT at the header and
 registers, for each run, its start and end as 12-bit offsets from SEG.SEQ.
-In each payload beat a byte is new when its offset is at or above RCV.NXT
-and outside every run, a 12-bit compare per lane and run. New bytes go to
+Each offset is formed from the 32-bit distance and clamped to [0, 4095], so a
+run far above or below the segment never aliases into it (a segment is at most
+1,460 bytes). In each payload beat a byte is new when its offset is at or
+above RCV.NXT and outside every run, a 12-bit compare per lane and run. New bytes go to
 the port's writer (gy_tcprx_ooo_wr) in their wire lanes with the sequence
 number of lane 0. The writer rotates them into the 32 lanes of a word,
 merges them into a tail word held in flops, and passes on a word when a beat
@@ -555,11 +559,11 @@ shown on ``session_hot``, which a four-entry table of recent commits tracks. A
 failing candidate gives up its turn, and a granted kind is not granted again
 for the session until its request drops or changes kind. A staged
 retransmission is checked over three cycles (capture, offsets from SND.UNA,
-compare) against the span SND.NXT - SND.UNA. A segment inside [SND.UNA,
-SND.NXT] with a nonzero length is granted (``txsched_rtx_grant``) and any other
-is discarded (``txsched_rtx_discard``). This check covers the range only. The
-window bound of a retransmission comes from the range that gy_session computes
-when it issues the command (section 5.4).
+compare) against the span SND.NXT - SND.UNA and the room below the send limit.
+A segment inside [SND.UNA, SND.NXT] with a nonzero length that ends at or below
+the send limit is granted (``txsched_rtx_grant``) and any other is discarded
+(``txsched_rtx_discard``). The result is used only while SND.UNA and the send
+limit of the session are still the values it was computed from.
 
 4.2 Arm pipeline
 ----------------
@@ -1213,12 +1217,13 @@ port means one per port.
    gy_csr     Session counters   1R1W  128  64, 2 x RF 64x64      8, flops              1
    gy_csr     Host receive store 1R1W  64   256, 2 x RF 128x64    256, 2 x RF 128x64    port
    gy_csr     Host transmit      1R1W  64   128, 1 x RF 128x64    128, 1 x RF 128x64    port
+   gy_tcprx   Out-of-order store 1R1W  256  512, 16 x RF 128x64   128, 4 x RF 128x64    1
    gy_rxcam   CAM entries        flops 98   64, flops             8, flops              1
    ========== ================== ===== ==== ===================== ===================== ======
 
-The large build uses 267 fakeregfile tiles and 32 fakeram macros, 192 of the
+The large build uses 283 fakeregfile tiles and 32 fakeram macros, 192 of the
 tiles in the order table. The context word of 573 bits is split at bit 512,
-so that the small build keeps it in flops. The small build uses 40 fakeregfile tiles and 4
+so that the small build keeps it in flops. The small build uses 44 fakeregfile tiles and 4
 fakeram macros. RCV.NXT, the throttle state, the reservations, the template
 word 10 copies in gy_csr and the small queues are flops.
 

@@ -243,3 +243,115 @@ cases below. Each was checked against the design as built.
        minimum gap, a drain in its first legal cycle, a frame of another
        session right behind the first drained transfer), frame checker
        ``a_no_forward``
+
+The third review read the requirements and the plan for the out-of-order
+store, automatic reconnect and the exact arm send-limit check, before any of
+them had run at the top level. Findings that the plan stated wrongly but the
+RTL already handled were corrected in the documents. The others are open and
+stand in the README's known issues.
+
+.. list-table:: Third review
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - NR-01
+     - serious
+     - The architecture described the grant check of a staged
+       retransmission as a range check on [SND.UNA, SND.NXT] only, so a
+       window closed after staging would let 198 bytes leave outside it.
+     - Document fault. The grant stage also compares the segment end with
+       the send limit (DR-23). The architecture text now says so.
+     - ``tx_rtx``, ``top_small_tx_rto_spec``
+   * - NR-02
+     - serious
+     - Drained runs are not spaced, so short runs of many sessions can post
+       delivered-segment commits in consecutive cycles, and a run cut by a
+       live header puts two commits of one port 2 cycles apart. The session
+       event rate bound assumes one per 10 cycles per port.
+     - Open. A drain should start only 10 cycles after the port's last
+       delivered-segment commit.
+     - None yet. ``top_large_event_worst`` does not drive drains.
+   * - NR-03
+     - serious
+     - Run offsets taken as 12 bits from SEG.SEQ would alias for a run more
+       than 4 KiB away, so bytes could be taken as held and never written.
+     - Document fault. The lane clamps the 32-bit distance to [0, 4095]
+       before the compare. The architecture text now says so.
+     - ``rx_pair_ooo_wrap``. No test places a run more than 4 KiB away.
+   * - NR-04
+     - serious
+     - A refused replace arm still looks up the order table in its cycle 1
+       and takes that cycle from records, retires and the sweep. A strategy
+       that retries every cycle during SWEEP stops the sweep, and the
+       session never reaches LIVE.
+     - Open.
+     - None.
+   * - NR-05
+     - serious
+     - A drain runs on the session's configured port, while live frames are
+       deframed on the CAM receiving port. If the two differ, drained bytes
+       meet the wrong deframer state.
+     - Open in RTL. The specification requires the CAM receiving port to
+       equal SHADOW_PORT.
+     - None.
+   * - NR-06
+     - minor
+     - The architecture gave a constant window of 65,535 while the
+       specification subtracts the bytes held.
+     - The window is 65,535 less the bytes held when RCV.NXT last moved.
+       Both documents say so. The right edge can still move left.
+     - ``top_small_rx_ooo_random``, ``tcprx_*`` window checks
+   * - NR-07
+     - minor
+     - The plan does not say which RCV.NXT a header in the last cycle of a
+       drain reads.
+     - Open.
+     - None.
+   * - NR-08
+     - minor
+     - The timer bound of 2 x SESSIONS + 32 cycles is used up in the stated
+       worst case of 0.6 fast events per cycle with every session's timer
+       expiring.
+     - Open.
+     - None.
+   * - NR-09
+     - minor
+     - A message half-delivered when a connection closes is replayed in
+       full after the reconnect, and nothing marks the partial start.
+     - Open.
+     - None.
+   * - NR-10
+     - minor
+     - The retransmission cut uses the VLAN tag at the cut. A tag written to
+       template word 3 before the grant makes a 260-byte frame.
+     - Open.
+     - None.
+   * - NR-11
+     - minor
+     - Fast-recovery deflation also lowers the send limit after an arm, so
+       ABORT_SEND_LIMIT has a third cause that the specification does not
+       list, and no ACK-to-arm latency is stated.
+     - Open.
+     - None.
+   * - NR-12
+     - minor
+     - The RAM table left out the out-of-order store.
+     - Added. 283 fakeregfile tiles in the large build and 44 in the small.
+     - ``make synth`` (macro count)
+   * - NR-13
+     - minor
+     - A drained run joining two stored segments can hold five session
+       records, each segment valid alone, which is a framing error.
+     - Open.
+     - None.
+   * - NR-14
+     - minor
+     - SESSION_CMD open during a reconnect wait while the old RST is still
+       pending sends that RST with the new ISS.
+     - Open.
+     - None.

@@ -915,7 +915,9 @@ A write to TPL_DATA writes header template word TPL_ADDR[11:8] of session
 TPL_ADDR[5:0] into every port's copy. A write to MTPL_DATA writes word
 MTPL_ADDR[13:8] of message template MTPL_ADDR[3:0]. A write to CAM_CTRL
 writes the CAM entry of the session named in it from CAM_REMOTE_IP,
-CAM_LOCAL_IP and CAM_PORTS. The word layout of header templates is given in
+CAM_LOCAL_IP and CAM_PORTS. The receiving port of a session's CAM entry
+must equal its SHADOW_PORT, because the out-of-order store drains a session
+through the deframer of SHADOW_PORT (section 4.9.2). The word layout of header templates is given in
 the architecture document, section "Configuration writes".
 Word 10 holds the MSS in [15:0] and the receive window scale in [19:16],
 and words 8 and 9 hold the login user, bits [63:32] and [31:0]. Word 10 is

@@ -960,6 +960,7 @@ typedef struct {
   uint32_t csum_err;
   uint32_t stored;
   uint32_t drain_due;
+  uint32_t held_snap;
 } rx_sess_t;
 
 static rx_sess_t rx[GYM_SESSIONS];
@@ -1021,6 +1022,13 @@ void gym_rx_open(int s, uint32_t base, int wscale) {
   rx[s].csum_err = csum;
   rx[s].stored = stored;
   rx[s].drain_due = due;
+}
+
+static uint32_t rx_held_bytes(const rx_sess_t *r) {
+  uint32_t h = 0;
+  int i;
+  for (i = 0; i < r->runs; i++) h += r->run_end[i] - r->run_start[i];
+  return h;
 }
 
 // Runs that start at or below RCV.NXT are drained, or discarded when they
@@ -1091,6 +1099,7 @@ int gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_ba
   } else if (!seq_gt(off, r->nxt)) {
     r->nxt = end;
     rx_drain(r);
+    r->held_snap = rx_held_bytes(r);
     return GYM_RX_DELIVERED;
   } else if (off - r->nxt >= window) {
     out = GYM_RX_DROP_WINDOW;
@@ -1111,17 +1120,13 @@ uint32_t gym_rx_stored(int s) { return rx[s].stored; }
 uint32_t gym_rx_drain_due(int s) { return rx[s].drain_due; }
 int gym_rx_runs(int s) { return rx[s].runs; }
 
-uint32_t gym_rx_held(int s) {
-  uint32_t h = 0;
-  int i;
-  for (i = 0; i < rx[s].runs; i++) h += rx[s].run_end[i] - rx[s].run_start[i];
-  return h;
-}
+uint32_t gym_rx_held(int s) { return rx_held_bytes(&rx[s]); }
 
-// Window field of the engine's ACKs while the session holds its runs
+// Window field of the engine's ACKs, from the bytes held when RCV.NXT last
+// moved
 uint32_t gym_rx_window(int s) {
   uint32_t unit = 1u << rx[s].wscale;
-  return 0xFFFFu - (gym_rx_held(s) + unit - 1) / unit;
+  return 0xFFFFu - (rx[s].held_snap + unit - 1) / unit;
 }
 
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
@@ -1308,7 +1313,7 @@ int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int 
   t->retransmits++;
   if (seq_gt(end, t->max))
     return ERR("session %d: retransmission [%u,%u) runs past SND.NXT %u", si, seq, end, t->max);
-  if (len > GYM_RTX_SEG_MAX)
+  if (len > (m.s[si].vlan ? GYM_RTX_SEG_TAGGED : GYM_RTX_SEG_MAX))
     return ERR("session %d: retransmission of %u bytes", si, len);
   if (t->fast_rtx_due && seq == t->una) {
     t->fast_rtx_due = 0;

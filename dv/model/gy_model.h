@@ -226,7 +226,8 @@ int      gym_rx_blocks_used(void);
 
 #define GYM_CYCLES_PER_MS  390625ull
 #define GYM_SMSS_CAP       230
-#define GYM_RTX_SEG_MAX    194
+#define GYM_RTX_SEG_MAX    198
+#define GYM_RTX_SEG_TAGGED 194
 #define GYM_RTO_MAX_US     60000000ull
 
 enum {

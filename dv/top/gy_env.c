@@ -584,12 +584,14 @@ static void drain_start_check(int port, uint64_t cycle, int session) {
 }
 
 // Drained transfers hold one 8-byte group of sequence space, each byte in
-// lane SEQ mod 8, and close on a data transfer.
+// lane SEQ mod 8, and close on a data transfer unless a session reset kills
+// the run, whose mark then comes on a null transfer.
 static void drained_transfer_check(int port, int session, int first, int last, int keep,
-                                   sv_long ts_sec, int ts_ns, int ts_frac) {
+                                   int kill, sv_long ts_sec, int ts_ns, int ts_frac) {
   int lo, hi;
   if (ts_sec || ts_ns || ts_frac)
     env_errf("port %d session %d: drained transfer with a timestamp", port, session);
+  if (!keep && last && kill) return;
   if (!keep) {
     env_errf("port %d session %d: drained transfer with no byte%s", port, session,
              last ? " closes the run" : "");
@@ -651,7 +653,7 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     env_errf("port %d session %d: drained flag %d inside a segment that began with %d", port,
              session, drained, g->drained);
   if (drained) {
-    drained_transfer_check(port, session, seg_first, last, keep, ts_sec, ts_ns, ts_frac);
+    drained_transfer_check(port, session, seg_first, last, keep, kill, ts_sec, ts_ns, ts_frac);
     for (lane = 0; lane < 8; lane++) g->bytes += (keep >> lane) & 1;
     if (last && g->bytes > DRAIN_RUN_MAX)
       env_errf("port %d session %d: drained run of %d bytes", port, session, g->bytes);

@@ -4,7 +4,7 @@
 
 TOP_DIR       := $(BUILD_DIR)/dv_top
 TOP_SEED      ?= 1
-TOP_TIME      ?= 900
+TOP_TIME      ?= 2400
 TOP_INC       := $(abspath dv/model) $(abspath dv/peer) $(abspath dv/pcs)
 TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
 TOP_MODEL_C   := dv/model/gy_model.c
@@ -77,11 +77,15 @@ $(TOP_LIB): $(TOP_ENV_C) $(TOP_HEADERS)
 	  || echo "FAIL: dv/top environment build, see $(TOP_DIR)/lib.log"
 
 # A failed build leaves no simulator, so every test of that build fails.
+# Verilator inlines every test task into one coroutine of some 350,000 lines,
+# which gcc takes over 30 minutes to compile at -Os and under 3 at -O0. The
+# tests run about 1.3 times slower at -O0, so the model is compiled at -O0.
 $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_DIR)/pcap
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique --build-jobs 2 \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  --top-module tb_top -GSMALL=$(small_$*) -Idv/top -Mdir $(TOP_DIR)/obj_$* \
 	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
 	  $(WAIVERS) -f $(MACRO_F) -f $(flist_$*) dv/top/tb_top.sv \
