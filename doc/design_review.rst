@@ -66,10 +66,10 @@ The findings of the first review are listed in the following table.
      - ``rx_pair_ooo_overlap``, ``rx_pair_ooo_bridge``, ``rx_pair_ooo_drain``,
        ``rx_pair_ooo_fifth``, ``rx_pair_ooo_wrap``, ``rx_pair_room`` (venue
        returning to RCV.NXT over held runs), bound checker
-       ``a_runs_sorted``. Top level, not run here:
-       ``top_small_rx_ooo_overlap_delivered``,
-       ``top_small_rx_ooo_overlap_held``, ``top_small_rx_reorder``,
-       ``top_large_rx_reorder``
+       ``a_runs_sorted``, ``top_small_rx_ooo_overlap_delivered``,
+       ``top_small_rx_ooo_overlap_held``, ``top_small_rx_ooo_fifth``,
+       ``top_small_rx_reorder``. ``top_large_rx_reorder`` has not run on
+       the merged tree
    * - DR-06
      - serious
      - A drain delivered between a live frame's last beat and its kill has
@@ -77,9 +77,10 @@ The findings of the first review are listed in the following table.
      - A drain runs only while no live segment is open on the port, and its
        records commit at its own close.
      - ``rx_pair_ooo_writeback`` (a frame of another session stops a run),
-       ``rx_pair_ooo_reset``, bound checker ``a_drain_not_live``. Top
-       level, not run here: ``top_small_rx_ooo_reset_drain``,
-       ``top_large_rx_ooo_random``
+       ``rx_pair_ooo_reset``, bound checker ``a_drain_not_live``,
+       ``top_small_rx_ooo_drain_kill`` (fill records of a drain survive the
+       kill of a bad-FCS frame of another session),
+       ``top_small_rx_ooo_reset_drain``
    * - DR-07
      - serious
      - Three message ends in one beat, each depending on the one before,
