@@ -125,11 +125,11 @@ sequence number.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Arm to wire, idle port | exactly 4 cycles | 4 cycles on every order | `top_small_order_idle`, `top_small_seq_wrap` |
+| Arm to wire, idle port | exactly 4 cycles | 4 cycles on every order | `top_small_order_idle`, `top_large_order_idle`, `top_large_seq_wrap` |
 | Arm to wire, busy port | at most 40 cycles | 32 cycles at most | `top_small_busy_port` |
 | Arm to wire, waiting order behind a 292-byte order | at most 40 cycles | 40 cycles | `tx_order_busy` |
-| Receive latency, last byte to record | exactly 5 cycles | 5 cycles on every byte | every `top_small_rx_*` test |
-| Receive at the minimum gap on both ports | line rate | 1,280,000 bytes per port in 187,502 cycles, every frame length from 64 to 1,518 bytes, 5-byte gaps (before the out-of-order store was merged) | `top_large_rx_line_rate` |
+| Receive latency, last byte to record | exactly 5 cycles | 5 cycles on every byte | every `top_*_rx_*` test |
+| Receive at the minimum gap on both ports | line rate | 1,280,000 bytes per port in 187,502 cycles, every frame length from 64 to 1,518 bytes on both ports, 5-byte gaps, 5-cycle latency on all 2,560,014 bytes | `top_large_rx_line_rate` |
 | Stream commit or kill mark after the terminate on `xgmii_rx` | at most 8 cycles (3 after the terminate beat reaches the stream) | 4 to 5 cycles | every `top_small_rx_*` test |
 | First drained transfer after the terminate of the frame that fills the gap | t + 16 on an idle port (specification) | t + 16 | `rx_pair_ooo_writeback` |
 | Late fields accepted | at least arm + 7 | start + 3, which is arm + 7 on an idle port, every tag and lane | `tx_late_deadline` |
@@ -141,7 +141,8 @@ sequence number.
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
-| Reset release to first accepted transfer | stated in the specification | 132 cycles small | `top_small_reset_access` |
+| Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
+| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
@@ -202,7 +203,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 |---|---|
 | CI time on 2 cores | Not measured to its end (see Running). The top-level tests alone need about 3,200 s of simulation on the small build and more on the large one, so a 2-core run is not shown to fit the 120 minutes allowed. |
 | Tests not run to their end | The tests marked so in `dv/known_issues.txt` (most new transmit-loss, reconnect and large-build tests) were written against the specification but had not finished a run on the integrated tree when this release was made. |
-| Large build after the merge | Of the large-build top-level tests, only those not listed in `dv/known_issues.txt` are expected to pass. Both ports draining and allocating store blocks in one cycle have no test. |
+| Two-port store race | Both ports taking the last free store block in one cycle has no directed test. |
 | Random store test | `top_small_rx_ooo_random` trips the frame checker assertion `a_room_rule` on the first beat of a segment. Whether the room rule or the checker (which takes the room only at live headers, not for drained runs) is wrong has not been found. |
 | TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
