@@ -201,7 +201,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time on 2 cores | Not measured to its end (see Running). The top-level tests alone need about 3,200 s of simulation on the small build and more on the large one, so a 2-core run is not shown to fit the 120 minutes allowed. |
+| CI time on 2 cores | Missed target, not measured to its end (see Running). The 42 top-level tests that finished on the integrated tree took 5,094 s of CPU (Verilator's own figure per test, `make test`), and the builds, unit tests and `make mutants` add about 4,800 s more, so the 2-core run needs at least about 83 minutes before the 18 unmeasured top-level tests, which include the longest loss and reconnect runs. It is therefore not shown to fit the 120 minutes allowed. The long tests are timer-bound (`top_small_heartbeat` 839 s, `top_small_tx_retry_limit` 647 s) and would need shorter configured intervals. |
 | Tests not run to their end | The tests marked so in `dv/known_issues.txt` (most new transmit-loss, reconnect and large-build tests) were written against the specification but had not finished a run on the integrated tree when this release was made. |
 | Two-port store race | Both ports taking the last free store block in one cycle has no directed test. |
 | Random store test | `top_small_rx_ooo_random` trips the frame checker assertion `a_room_rule` on the first beat of a segment. Whether the room rule or the checker (which takes the room only at live headers, not for drained runs) is wrong has not been found. |
