@@ -2,7 +2,9 @@
 // gy_fifo.sv : synchronous FIFO with optional commit and rollback
 // =============================================================================
 
-module gy_fifo #(
+module gy_fifo
+  import gy_pkg::*;
+#(
     parameter  int WIDTH     = 32,
     parameter  int DEPTH     = 16,
     parameter  bit COMMIT    = 1'b0,
@@ -28,8 +30,7 @@ module gy_fifo #(
   // Rollback and commit must not meet in one cycle.
 
   localparam int IndexWidth = PTR_WIDTH - 1;
-  localparam longint FlopMaxBits = 4096;
-  localparam bit UseRam = (longint'(WIDTH) * longint'(DEPTH) > FlopMaxBits);
+  localparam bit UseRam = (longint'(WIDTH) * longint'(DEPTH) > GY_RAM_FLOP_BITS);
 
   // ---- Parameter checks ------------------------------------------------------
   if (WIDTH < 1 || DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_size

@@ -2,7 +2,9 @@
 // gy_fifo_chk.sv : bound assertions for gy_fifo
 // =============================================================================
 
-module gy_fifo_chk #(
+module gy_fifo_chk
+  import gy_pkg::*;
+#(
     parameter  int WIDTH     = 32,
     parameter  int DEPTH     = 16,
     parameter  bit COMMIT    = 1'b0,
@@ -27,8 +29,7 @@ module gy_fifo_chk #(
 );
 
   localparam logic [PTR_WIDTH-1:0] Depth = PTR_WIDTH'(DEPTH);
-  localparam longint FlopMaxBits = 4096;
-  localparam bit UseRam = (longint'(WIDTH) * longint'(DEPTH) > FlopMaxBits);
+  localparam bit UseRam = (longint'(WIDTH) * longint'(DEPTH) > GY_RAM_FLOP_BITS);
 
   // ---- Handshake -------------------------------------------------------------
   a_push_not_full :

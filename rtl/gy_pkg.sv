@@ -649,4 +649,58 @@ package gy_pkg;
     gy_ts_t   ts;
   } gy_host_rx_user_t;
 
+  // ---- RAM tiling ----------------------------------------------------------------
+  // gy_ram_1p and gy_ram_1r1w keep arrays up to GY_RAM_FLOP_BITS in flops and
+  // tile larger ones from the macro kind of least footprint. A macro is costed
+  // by its LEF outline in nm plus the placement halo on every side.
+
+  localparam longint GY_RAM_FLOP_BITS = 4096;
+  localparam longint GY_RAM_MAX_TILES = 128;
+  localparam longint GY_RAM_MIN_FILL  = 50;
+  localparam longint GY_RAM_HALO_NM   = 4000;
+  localparam int     GY_RAM_KINDS     = 9;
+
+  typedef struct packed {
+    longint depth;
+    longint width;
+    longint x_nm;
+    longint y_nm;
+  } gy_ram_macro_t;
+
+  typedef gy_ram_macro_t gy_ram_macros_t[GY_RAM_KINDS];
+
+  function automatic longint gy_ram_tiles(input longint tile_depth, input longint tile_width,
+                                          input longint depth, input longint width);
+    return ((depth + tile_depth - 1) / tile_depth) * ((width + tile_width - 1) / tile_width);
+  endfunction
+
+  // A tiling that needs too many macros or leaves over half of their bits
+  // unused is refused, so that the array is reshaped instead. Of the rest the
+  // least total footprint wins, then the fewest macros.
+  function automatic int gy_ram_pick(input gy_ram_macros_t macros, input int kinds,
+                                     input longint depth, input longint width);
+    int     best;
+    longint best_cost;
+    longint best_tiles;
+    longint tiles;
+    longint cost;
+    bit     fits;
+    best       = -1;
+    best_cost  = 0;
+    best_tiles = 0;
+    for (int kind = 0; kind < kinds; kind++) begin
+      tiles = gy_ram_tiles(macros[kind].depth, macros[kind].width, depth, width);
+      cost  = tiles * (macros[kind].x_nm + GY_RAM_HALO_NM) * (macros[kind].y_nm + GY_RAM_HALO_NM);
+      fits  = (tiles <= GY_RAM_MAX_TILES)
+          && (depth * width * 100 >= tiles * macros[kind].depth * macros[kind].width * GY_RAM_MIN_FILL);
+      if (fits && ((best < 0) || (cost < best_cost) || ((cost == best_cost) && (tiles < best_tiles))))
+      begin
+        best       = kind;
+        best_cost  = cost;
+        best_tiles = tiles;
+      end
+    end
+    return best;
+  endfunction
+
 endpackage

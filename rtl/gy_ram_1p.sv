@@ -2,7 +2,9 @@
 // gy_ram_1p.sv : single-port RAM wrapper, flops or fakeram tiles
 // =============================================================================
 
-module gy_ram_1p #(
+module gy_ram_1p
+  import gy_pkg::*;
+#(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 64,
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -16,15 +18,9 @@ module gy_ram_1p #(
 );
 
   // ---- Macro table -----------------------------------------------------------
-  // Words, bits and LEF outline in nm of the platform fakeram7 macros. A tile
-  // is costed by its outline plus the placement halo on every side.
-  localparam longint FlopMaxBits = 4096;
-  localparam int MacroKinds = 9;
-  localparam int MaxMacros = 128;
-  localparam int MinFillPct = 50;
-  localparam longint Halo = 4000;
+  // Words, bits and LEF outline in nm of the platform fakeram7 macros
   localparam longint Bits = longint'(WIDTH) * longint'(DEPTH);
-  localparam bit UseMacro = (Bits > FlopMaxBits);
+  localparam bit UseMacro = (Bits > GY_RAM_FLOP_BITS);
 
   localparam int Fakeram256x256 = 0;
   localparam int Fakeram64x256 = 1;
@@ -36,86 +32,20 @@ module gy_ram_1p #(
   localparam int Fakeram64x25 = 7;
   localparam int Fakeram64x28 = 8;
 
-  function automatic int macro_depth(input int kind);
-    case (kind)
-      Fakeram256x256: return 256;
-      Fakeram64x256:  return 64;
-      Fakeram256x32:  return 256;
-      Fakeram256x34:  return 256;
-      Fakeram2048x39: return 2048;
-      Fakeram128x64:  return 128;
-      Fakeram64x21:   return 64;
-      Fakeram64x25:   return 64;
-      Fakeram64x28:   return 64;
-      default:        return 1;
-    endcase
-  endfunction
+  localparam gy_ram_macros_t Macros = '{
+      Fakeram256x256: '{depth: 256, width: 256, x_nm: 33250, y_nm: 84000},
+      Fakeram64x256: '{depth: 64, width: 256, x_nm: 33250, y_nm: 46800},
+      Fakeram256x32: '{depth: 256, width: 32, x_nm: 8360, y_nm: 42000},
+      Fakeram256x34: '{depth: 256, width: 34, x_nm: 8930, y_nm: 42000},
+      Fakeram2048x39: '{depth: 2048, width: 39, x_nm: 20330, y_nm: 166600},
+      Fakeram128x64: '{depth: 128, width: 64, x_nm: 16720, y_nm: 21600},
+      Fakeram64x21: '{depth: 64, width: 21, x_nm: 5510, y_nm: 11200},
+      Fakeram64x25: '{depth: 64, width: 25, x_nm: 13110, y_nm: 6000},
+      Fakeram64x28: '{depth: 64, width: 28, x_nm: 14630, y_nm: 6000},
+      default: '0
+  };
 
-  function automatic int macro_width(input int kind);
-    case (kind)
-      Fakeram256x256: return 256;
-      Fakeram64x256:  return 256;
-      Fakeram256x32:  return 32;
-      Fakeram256x34:  return 34;
-      Fakeram2048x39: return 39;
-      Fakeram128x64:  return 64;
-      Fakeram64x21:   return 21;
-      Fakeram64x25:   return 25;
-      Fakeram64x28:   return 28;
-      default:        return 1;
-    endcase
-  endfunction
-
-  function automatic longint macro_footprint(input int kind);
-    case (kind)
-      Fakeram256x256: return (64'd33250 + Halo) * (64'd84000 + Halo);
-      Fakeram64x256:  return (64'd33250 + Halo) * (64'd46800 + Halo);
-      Fakeram256x32:  return (64'd8360 + Halo) * (64'd42000 + Halo);
-      Fakeram256x34:  return (64'd8930 + Halo) * (64'd42000 + Halo);
-      Fakeram2048x39: return (64'd20330 + Halo) * (64'd166600 + Halo);
-      Fakeram128x64:  return (64'd16720 + Halo) * (64'd21600 + Halo);
-      Fakeram64x21:   return (64'd5510 + Halo) * (64'd11200 + Halo);
-      Fakeram64x25:   return (64'd13110 + Halo) * (64'd6000 + Halo);
-      Fakeram64x28:   return (64'd14630 + Halo) * (64'd6000 + Halo);
-      default:        return 64'd0;
-    endcase
-  endfunction
-
-  function automatic int tile_count(input int kind);
-    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
-  endfunction
-
-  // A tiling that needs too many macros or leaves over half of their bits
-  // unused is refused, so that the array is reshaped instead.
-  function automatic bit macro_fits(input int kind);
-    longint macro_bits;
-    macro_bits = longint'(tile_count(kind)) * longint'(macro_depth(kind) * macro_width(kind));
-    return (tile_count(kind) <= MaxMacros) && (Bits * 100 >= macro_bits * MinFillPct);
-  endfunction
-
-  // Least total footprint, then fewest macros
-  function automatic int pick_macro();
-    int     best;
-    longint best_cost;
-    longint cost;
-    bit     cheaper;
-    bit     fewer;
-    best      = -1;
-    best_cost = 0;
-    for (int kind = 0; kind < MacroKinds; kind++) begin
-      cost    = longint'(tile_count(kind)) * macro_footprint(kind);
-      cheaper = (best < 0) || (cost < best_cost);
-      fewer   = (best >= 0) && (cost == best_cost) && (tile_count(kind) < tile_count(best));
-      if (macro_fits(kind) && (cheaper || fewer)) begin
-        best      = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int Kind = UseMacro ? pick_macro() : 0;
+  localparam int Kind = UseMacro ? gy_ram_pick(Macros, 9, longint'(DEPTH), longint'(WIDTH)) : 0;
 
   // ---- Parameter checks ------------------------------------------------------
   if (WIDTH < 1 || DEPTH < 2) begin : g_bad_size
@@ -145,8 +75,8 @@ module gy_ram_1p #(
     $fatal(1, "gy_ram_1p: %0d x %0d has no fakeram7 tiling", DEPTH, WIDTH);
   end else begin : g_macro
     // Macro tiles
-    localparam int MacroDepth = macro_depth(Kind);
-    localparam int MacroWidth = macro_width(Kind);
+    localparam int MacroDepth = int'(Macros[Kind].depth);
+    localparam int MacroWidth = int'(Macros[Kind].width);
     localparam int MacroAddrWidth = $clog2(MacroDepth);
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int Cols = (WIDTH + MacroWidth - 1) / MacroWidth;

@@ -2,7 +2,9 @@
 // gy_ram_1r1w.sv : 1R1W RAM wrapper, flops or fakeregfile tiles
 // =============================================================================
 
-module gy_ram_1r1w #(
+module gy_ram_1r1w
+  import gy_pkg::*;
+#(
     parameter  int WIDTH           = 64,
     parameter  int DEPTH           = 64,
     parameter  bit ALLOW_COLLISION = 1'b0,
@@ -22,82 +24,22 @@ module gy_ram_1r1w #(
   // new word itself where it needs it, otherwise the checker fails.
 
   // ---- Macro table -----------------------------------------------------------
-  // Words, bits and LEF outline in nm of the platform fakeregfile macros. A
-  // tile is costed by its outline plus the placement halo on every side.
-  localparam longint FlopMaxBits = 4096;
-  localparam int MacroKinds = 3;
-  localparam int MaxMacros = 128;
-  localparam int MinFillPct = 50;
-  localparam longint Halo = 4000;
+  // Words, bits and LEF outline in nm of the platform fakeregfile macros
   localparam longint Bits = longint'(WIDTH) * longint'(DEPTH);
-  localparam bit UseMacro = (Bits > FlopMaxBits);
+  localparam bit UseMacro = (Bits > GY_RAM_FLOP_BITS);
 
   localparam int Regfile64x64 = 0;
   localparam int Regfile128x64 = 1;
   localparam int Regfile32x46 = 2;
 
-  function automatic int macro_depth(input int kind);
-    case (kind)
-      Regfile64x64:  return 64;
-      Regfile128x64: return 128;
-      Regfile32x46:  return 32;
-      default:       return 1;
-    endcase
-  endfunction
+  localparam gy_ram_macros_t Macros = '{
+      Regfile64x64: '{depth: 64, width: 64, x_nm: 8360, y_nm: 28000},
+      Regfile128x64: '{depth: 128, width: 64, x_nm: 8360, y_nm: 33600},
+      Regfile32x46: '{depth: 32, width: 46, x_nm: 6080, y_nm: 16800},
+      default: '0
+  };
 
-  function automatic int macro_width(input int kind);
-    case (kind)
-      Regfile64x64:  return 64;
-      Regfile128x64: return 64;
-      Regfile32x46:  return 46;
-      default:       return 1;
-    endcase
-  endfunction
-
-  function automatic longint macro_footprint(input int kind);
-    case (kind)
-      Regfile64x64:  return (64'd8360 + Halo) * (64'd28000 + Halo);
-      Regfile128x64: return (64'd8360 + Halo) * (64'd33600 + Halo);
-      Regfile32x46:  return (64'd6080 + Halo) * (64'd16800 + Halo);
-      default:       return 64'd0;
-    endcase
-  endfunction
-
-  function automatic int tile_count(input int kind);
-    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
-  endfunction
-
-  // A tiling that needs too many macros or leaves over half of their bits
-  // unused is refused, so that the array is reshaped instead.
-  function automatic bit macro_fits(input int kind);
-    longint macro_bits;
-    macro_bits = longint'(tile_count(kind)) * longint'(macro_depth(kind) * macro_width(kind));
-    return (tile_count(kind) <= MaxMacros) && (Bits * 100 >= macro_bits * MinFillPct);
-  endfunction
-
-  // Least total footprint, then fewest macros
-  function automatic int pick_macro();
-    int     best;
-    longint best_cost;
-    longint cost;
-    bit     cheaper;
-    bit     fewer;
-    best      = -1;
-    best_cost = 0;
-    for (int kind = 0; kind < MacroKinds; kind++) begin
-      cost    = longint'(tile_count(kind)) * macro_footprint(kind);
-      cheaper = (best < 0) || (cost < best_cost);
-      fewer   = (best >= 0) && (cost == best_cost) && (tile_count(kind) < tile_count(best));
-      if (macro_fits(kind) && (cheaper || fewer)) begin
-        best      = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int Kind = UseMacro ? pick_macro() : 0;
+  localparam int Kind = UseMacro ? gy_ram_pick(Macros, 3, longint'(DEPTH), longint'(WIDTH)) : 0;
 
   // ---- Parameter checks ------------------------------------------------------
   if (WIDTH < 1 || DEPTH < 2) begin : g_bad_size
@@ -126,8 +68,8 @@ module gy_ram_1r1w #(
     $fatal(1, "gy_ram_1r1w: %0d x %0d has no fakeregfile tiling", DEPTH, WIDTH);
   end else begin : g_macro
     // Macro tiles
-    localparam int MacroDepth = macro_depth(Kind);
-    localparam int MacroWidth = macro_width(Kind);
+    localparam int MacroDepth = int'(Macros[Kind].depth);
+    localparam int MacroWidth = int'(Macros[Kind].width);
     localparam int MacroAddrWidth = $clog2(MacroDepth);
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
