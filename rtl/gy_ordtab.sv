@@ -17,6 +17,11 @@ module gy_ordtab
     input logic clk,
     input logic rst_n,
 
+    // ---- Arm handshake ---------------------------------------------------------
+    input logic    ord_arm_valid,
+    input logic    ord_arm_ready,
+    input gy_arm_t ord_arm,
+
     // ---- Arm lookup ------------------------------------------------------------
     input  gy_ot_arm_req_t txsched_ordtab_arm_req,
     output gy_ot_arm_rsp_t ordtab_txsched_arm_rsp,
@@ -48,20 +53,20 @@ module gy_ordtab
   end
 
   // ---- Arm lookup, reservations and commit buffer ------------------------------
-  logic                       arm_new_re;
-  logic       [    SET_W-1:0] arm_new_set;
-  logic                       arm_orig_re;
-  logic       [    SET_W-1:0] arm_orig_set;
-  ot_key_t    [  OT_WAYS-1:0] key_a_rdata;
-  ot_key_t    [  OT_WAYS-1:0] key_b_rdata;
-  ot_data_t   [  OT_WAYS-1:0] data_rdata;
-  logic                       cb_pending;
-  ot_commit_t                 cb_head;
-  logic                       cb_issue;
-  logic                       cb_release;
-  logic       [ SESSIONS-1:0] res_valid;
-  logic       [OT_CB_PTR_W:0] cb_count;
-  logic       [          1:0] cb_push_count;
+  logic       [  OT_WAYS-1:0]            arm_key_re;
+  logic       [  OT_WAYS-1:0][SET_W-1:0] arm_new_raddr;
+  logic       [  OT_WAYS-1:0][SET_W-1:0] arm_orig_raddr;
+  ot_key_t    [  OT_WAYS-1:0]            key_a_rdata;
+  ot_key_t    [  OT_WAYS-1:0]            key_b_rdata;
+  ot_key_t    [  OT_WAYS-1:0]            key_c_rdata;
+  ot_data_t   [  OT_WAYS-1:0]            data_rdata;
+  logic                                  cb_pending;
+  ot_commit_t                            cb_head;
+  logic                                  cb_issue;
+  logic                                  cb_release;
+  logic       [ SESSIONS-1:0]            res_valid;
+  logic       [OT_CB_PTR_W:0]            cb_count;
+  logic       [          1:0]            cb_push_count;
 
   gy_ordtab_arm #(
       .PORTS   (PORTS),
@@ -70,13 +75,15 @@ module gy_ordtab
   ) u_arm (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .ord_arm_valid          (ord_arm_valid),
+      .ord_arm_ready          (ord_arm_ready),
+      .ord_arm                (ord_arm),
       .txsched_ordtab_arm_req (txsched_ordtab_arm_req),
       .ordtab_txsched_arm_rsp (ordtab_txsched_arm_rsp),
       .txsched_ordtab_arm_take(txsched_ordtab_arm_take),
-      .arm_new_re             (arm_new_re),
-      .arm_new_set            (arm_new_set),
-      .arm_orig_re            (arm_orig_re),
-      .arm_orig_set           (arm_orig_set),
+      .arm_key_re             (arm_key_re),
+      .arm_new_raddr          (arm_new_raddr),
+      .arm_orig_raddr         (arm_orig_raddr),
       .key_new_rdata          (key_a_rdata),
       .key_orig_rdata         (key_b_rdata),
       .txspec_commit          (txspec_commit),
@@ -90,16 +97,18 @@ module gy_ordtab
   );
 
   // ---- Update pipeline -----------------------------------------------------------
-  logic                   pipe_key_re;
-  logic                   pipe_key_sel;
-  logic     [  SET_W-1:0] pipe_raddr;
-  logic     [OT_WAYS-1:0] pipe_we;
-  logic     [  SET_W-1:0] pipe_waddr;
-  ot_key_t  [OT_WAYS-1:0] pipe_wkey;
-  ot_data_t [OT_WAYS-1:0] pipe_wdata;
-  logic     [OT_WAYS-1:0] pipe_hit_ways;
-  logic                   pipe_hit_check;
-  logic     [        1:0] retire_count;
+  logic     [OT_WAYS-1:0]            pipe_re;
+  logic     [OT_WAYS-1:0][SET_W-1:0] pipe_raddr;
+  logic     [OT_WAYS-1:0]            pipe_we;
+  logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_a;
+  logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_b;
+  logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_c;
+  logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_data;
+  ot_key_t  [OT_WAYS-1:0]            pipe_wkey;
+  ot_data_t [OT_WAYS-1:0]            pipe_wdata;
+  logic     [OT_WAYS-1:0]            pipe_hit_ways;
+  logic                              pipe_hit_check;
+  logic     [        2:0]            retire_count;
 
   gy_ordtab_pipe #(
       .PORTS   (PORTS),
@@ -118,16 +127,15 @@ module gy_ordtab
       .cb_head                          (cb_head),
       .cb_issue                         (cb_issue),
       .cb_release                       (cb_release),
-      .arm_new_re                       (arm_new_re),
-      .arm_orig_re                      (arm_orig_re),
-      .pipe_key_re                      (pipe_key_re),
-      .pipe_key_sel                     (pipe_key_sel),
+      .pipe_re                          (pipe_re),
       .pipe_raddr                       (pipe_raddr),
-      .key_a_rdata                      (key_a_rdata),
-      .key_b_rdata                      (key_b_rdata),
+      .key_c_rdata                      (key_c_rdata),
       .data_rdata                       (data_rdata),
       .pipe_we                          (pipe_we),
-      .pipe_waddr                       (pipe_waddr),
+      .pipe_waddr_key_a                 (pipe_waddr_key_a),
+      .pipe_waddr_key_b                 (pipe_waddr_key_b),
+      .pipe_waddr_key_c                 (pipe_waddr_key_c),
+      .pipe_waddr_data                  (pipe_waddr_data),
       .pipe_wkey                        (pipe_wkey),
       .pipe_wdata                       (pipe_wdata),
       .ord_evt_valid                    (ord_evt_valid),
@@ -138,22 +146,12 @@ module gy_ordtab
       .ordtab_init_done                 (ordtab_init_done)
   );
 
-  // ---- Table RAMs, one set of three per way ------------------------------------------
-  // Key copy A serves new-ID lookups, key copy B original lookups, and the
-  // pipeline reads whichever copy the arm leaves free. Every write goes to all
-  // three. A read in the cycle of a write to the same set returns the old word:
-  // the pipeline forwards its own writes and the arm lookup sees committed
-  // orders in the commit buffer until the write is readable.
-  logic             key_a_re;
-  logic [SET_W-1:0] key_a_raddr;
-  logic             key_b_re;
-  logic [SET_W-1:0] key_b_raddr;
-
-  assign key_a_re    = arm_new_re || (pipe_key_re && !pipe_key_sel);
-  assign key_a_raddr = arm_new_re ? arm_new_set : pipe_raddr;
-  assign key_b_re    = arm_orig_re || (pipe_key_re && pipe_key_sel);
-  assign key_b_raddr = arm_orig_re ? arm_orig_set : pipe_raddr;
-
+  // ---- Table RAMs, four per way ------------------------------------------------------
+  // Key copy A serves new-ID lookups, key copy B original lookups and key copy C
+  // the pipeline, which also reads the data. Every write goes to all four. A
+  // read in the cycle of a write to the same set returns the old word, so the
+  // pipeline forwards its own writes and the arm lookup sees committed orders
+  // in the commit buffer until the write is readable.
   for (genvar w = 0; w < OT_WAYS; w++) begin : g_way
 
     gy_ram_1r1w #(
@@ -162,11 +160,11 @@ module gy_ordtab
         .ALLOW_COLLISION(1'b1)
     ) u_key_a (
         .clk  (clk),
-        .re   (key_a_re),
-        .raddr(key_a_raddr),
+        .re   (arm_key_re[w]),
+        .raddr(arm_new_raddr[w]),
         .rdata(key_a_rdata[w]),
         .we   (pipe_we[w]),
-        .waddr(pipe_waddr),
+        .waddr(pipe_waddr_key_a[w]),
         .wdata(pipe_wkey[w])
     );
 
@@ -176,11 +174,25 @@ module gy_ordtab
         .ALLOW_COLLISION(1'b1)
     ) u_key_b (
         .clk  (clk),
-        .re   (key_b_re),
-        .raddr(key_b_raddr),
+        .re   (arm_key_re[w]),
+        .raddr(arm_orig_raddr[w]),
         .rdata(key_b_rdata[w]),
         .we   (pipe_we[w]),
-        .waddr(pipe_waddr),
+        .waddr(pipe_waddr_key_b[w]),
+        .wdata(pipe_wkey[w])
+    );
+
+    gy_ram_1r1w #(
+        .WIDTH          (KEY_W),
+        .DEPTH          (SETS),
+        .ALLOW_COLLISION(1'b1)
+    ) u_key_c (
+        .clk  (clk),
+        .re   (pipe_re[w]),
+        .raddr(pipe_raddr[w]),
+        .rdata(key_c_rdata[w]),
+        .we   (pipe_we[w]),
+        .waddr(pipe_waddr_key_c[w]),
         .wdata(pipe_wkey[w])
     );
 
@@ -190,11 +202,11 @@ module gy_ordtab
         .ALLOW_COLLISION(1'b1)
     ) u_data (
         .clk  (clk),
-        .re   (pipe_key_re),
-        .raddr(pipe_raddr),
+        .re   (pipe_re[w]),
+        .raddr(pipe_raddr[w]),
         .rdata(data_rdata[w]),
         .we   (pipe_we[w]),
-        .waddr(pipe_waddr),
+        .waddr(pipe_waddr_data[w]),
         .wdata(pipe_wdata[w])
     );
 

@@ -16,18 +16,22 @@ module gy_ordtab_arm
     input logic clk,
     input logic rst_n,
 
+    // ---- Arm handshake of cycle 0 ----------------------------------------------
+    input logic    ord_arm_valid,
+    input logic    ord_arm_ready,
+    input gy_arm_t ord_arm,
+
     // ---- Arm lookup ------------------------------------------------------------
     input  gy_ot_arm_req_t txsched_ordtab_arm_req,
     output gy_ot_arm_rsp_t ordtab_txsched_arm_rsp,
     input  logic           txsched_ordtab_arm_take,
 
     // ---- Key reads, address in cycle 1 and data in cycle 2 -----------------------
-    output logic                  arm_new_re,
-    output logic    [  SET_W-1:0] arm_new_set,
-    output logic                  arm_orig_re,
-    output logic    [  SET_W-1:0] arm_orig_set,
-    input  ot_key_t [OT_WAYS-1:0] key_new_rdata,
-    input  ot_key_t [OT_WAYS-1:0] key_orig_rdata,
+    output logic    [OT_WAYS-1:0]            arm_key_re,
+    output logic    [OT_WAYS-1:0][SET_W-1:0] arm_new_raddr,
+    output logic    [OT_WAYS-1:0][SET_W-1:0] arm_orig_raddr,
+    input  ot_key_t [OT_WAYS-1:0]            key_new_rdata,
+    input  ot_key_t [OT_WAYS-1:0]            key_orig_rdata,
 
     // ---- Commits -----------------------------------------------------------------
     input gy_tx_commit_t [PORTS-1:0] txspec_commit,
@@ -44,7 +48,42 @@ module gy_ordtab_arm
     output logic [          1:0] cb_push_count
 );
 
-  // ---- Cycle 1: key reads ------------------------------------------------------
+  // ---- Cycle 0: key read addresses ----------------------------------------------
+  // Both sets are hashed from the arm port and registered once per way, so that
+  // in cycle 1 every way's key tiles have their own address flops. The template
+  // kind is not known yet, so both copies are read for every accepted arm.
+  logic             arm_fire;
+  logic [SET_W-1:0] early_new_set;
+  logic [SET_W-1:0] early_orig_set;
+
+  assign arm_fire       = ord_arm_valid && ord_arm_ready;
+  assign early_new_set  = SET_W'(ot_hash(ord_arm.clid, SET_W));
+  assign early_orig_set = SET_W'(ot_hash(ord_arm.orig_clid, SET_W));
+
+  logic unused_early;
+  assign unused_early = ^{ord_arm.session, ord_arm.tpl};
+
+  for (genvar w = 0; w < OT_WAYS; w++) begin : g_way_addr
+    // keep stops synthesis from merging the per-way copies into one flop
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arm_key_re[w] <= 1'b0;
+      end else begin
+        arm_key_re[w] <= arm_fire;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (arm_fire) begin
+        arm_new_raddr[w]  <= early_new_set;
+        arm_orig_raddr[w] <= early_orig_set;
+      end
+    end
+  end : g_way_addr
+
+  // ---- Cycle 1: arm request ------------------------------------------------------
   typedef struct packed {
     logic      valid;
     gy_okind_e kind;
@@ -66,10 +105,6 @@ module gy_ordtab_arm
   assign arm_d.new_set   = ot_hash(txsched_ordtab_arm_req.clid, SET_W);
   assign arm_d.orig_set  = ot_hash(txsched_ordtab_arm_req.orig_clid, SET_W);
 
-  assign arm_new_re      = arm_d.valid && (arm_d.kind != GY_OKIND_CANCEL);
-  assign arm_orig_re     = arm_d.valid && (arm_d.kind != GY_OKIND_NEW);
-  assign arm_new_set     = arm_d.new_set[SET_W-1:0];
-  assign arm_orig_set    = arm_d.orig_set[SET_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

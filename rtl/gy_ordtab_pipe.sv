@@ -32,23 +32,20 @@ module gy_ordtab_pipe
     output logic       cb_issue,
     output logic       cb_release,
 
-    // ---- Key ports held by arm lookups in this cycle ---------------------------------
-    input logic arm_new_re,
-    input logic arm_orig_re,
-
     // ---- Table reads, data one cycle after the address ------------------------------
-    output logic                   pipe_key_re,
-    output logic                   pipe_key_sel,
-    output logic     [  SET_W-1:0] pipe_raddr,
-    input  ot_key_t  [OT_WAYS-1:0] key_a_rdata,
-    input  ot_key_t  [OT_WAYS-1:0] key_b_rdata,
-    input  ot_data_t [OT_WAYS-1:0] data_rdata,
+    output logic     [OT_WAYS-1:0]            pipe_re,
+    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_raddr,
+    input  ot_key_t  [OT_WAYS-1:0]            key_c_rdata,
+    input  ot_data_t [OT_WAYS-1:0]            data_rdata,
 
-    // ---- Table writes ------------------------------------------------------------------
-    output logic     [OT_WAYS-1:0] pipe_we,
-    output logic     [  SET_W-1:0] pipe_waddr,
-    output ot_key_t  [OT_WAYS-1:0] pipe_wkey,
-    output ot_data_t [OT_WAYS-1:0] pipe_wdata,
+    // ---- Table writes, one address copy per way and RAM -----------------------------
+    output logic     [OT_WAYS-1:0]            pipe_we,
+    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_a,
+    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_b,
+    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_c,
+    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_data,
+    output ot_key_t  [OT_WAYS-1:0]            pipe_wkey,
+    output ot_data_t [OT_WAYS-1:0]            pipe_wdata,
 
     // ---- Events ------------------------------------------------------------------------
     output logic        ord_evt_valid,
@@ -57,7 +54,7 @@ module gy_ordtab_pipe
     // ---- Status ------------------------------------------------------------------------
     output logic [OT_WAYS-1:0] pipe_hit_ways,
     output logic               pipe_hit_check,
-    output logic [        1:0] retire_count,
+    output logic [        2:0] retire_count,
     output logic               ordtab_init_done
 );
 
@@ -96,31 +93,42 @@ module gy_ordtab_pipe
   end
 
   // ---- Retire queue ------------------------------------------------------------
-  retire_t       retire_q       [2];
-  logic    [1:0] retire_count_q;
+  // Records stop issuing once a retire is queued, but the ACKs issued in the
+  // two cycles before the first push shows can still push, so up to three
+  // retires wait. The ring holds four.
+  localparam int unsigned RetireDepth = 4;
+
+  retire_t       retire_q       [RetireDepth];
+  logic    [1:0] retire_wr_q;
+  logic    [1:0] retire_rd_q;
+  logic    [2:0] retire_count_q;
   logic          retire_push;
   retire_t       retire_entry;
   logic          retire_pop;
+  retire_t       retire_head;
 
   assign retire_count = retire_count_q;
+  assign retire_head  = retire_q[retire_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_count_q <= '0;
+      retire_wr_q    <= '0;
+      retire_rd_q    <= '0;
     end else begin
-      retire_count_q <= retire_count_q + 2'(retire_push) - 2'(retire_pop);
+      retire_count_q <= retire_count_q + 3'(retire_push) - 3'(retire_pop);
+      if (retire_push) begin
+        retire_wr_q <= retire_wr_q + 1'b1;
+      end
+      if (retire_pop) begin
+        retire_rd_q <= retire_rd_q + 1'b1;
+      end
     end
   end
 
-  // Slot 0 is the head. A pop shifts slot 1 down.
   always_ff @(posedge clk) begin
-    if (retire_pop) begin
-      retire_q[0] <= (retire_push && (retire_count_q == 2'd1)) ? retire_entry : retire_q[1];
-      if (retire_push && (retire_count_q == 2'd2)) begin
-        retire_q[1] <= retire_entry;
-      end
-    end else if (retire_push) begin
-      retire_q[retire_count_q[0]] <= retire_entry;
+    if (retire_push) begin
+      retire_q[retire_wr_q] <= retire_entry;
     end
   end
 
@@ -219,17 +227,16 @@ module gy_ordtab_pipe
   end
 
   // ---- Issue -------------------------------------------------------------------
-  // One operation per cycle. Arm lookups own the key ports they need; any
-  // operation that reads takes a key copy left free. Commits write blind.
-  logic                           key_free;
+  // One operation per cycle. Arm lookups read their own key copies, so the
+  // pipeline never waits for them. Commits write blind.
   op_e                            issue_op;
   logic     [          PORTS-1:0] rec_grant;
   logic                           rec_any;
   logic     [$clog2(PORTS+1)-1:0] rec_rr_q;
   ot_set_t                        issue_set;
   gy_vrec_t                       issue_rec;
-
-  assign key_free = !arm_new_re || !arm_orig_re;
+  logic                           issue_valid;
+  logic                           issue_read;
 
   always_comb begin
     rec_grant = '0;
@@ -254,11 +261,11 @@ module gy_ordtab_pipe
       issue_op = OP_INIT;
     end else if (cb_pending) begin
       issue_op = OP_COMMIT;
-    end else if ((retire_count_q != '0) && key_free) begin
+    end else if (retire_count_q != '0) begin
       issue_op = OP_RETIRE;
-    end else if (sweep_req && key_free) begin
+    end else if (sweep_req) begin
       issue_op = OP_SWEEP;
-    end else if (rec_any && key_free && (retire_count_q == '0)) begin
+    end else if (rec_any) begin
       issue_op = OP_RECORD;
     end
   end
@@ -276,16 +283,19 @@ module gy_ordtab_pipe
     case (issue_op)
       OP_INIT:   issue_set = ot_set_t'(init_ptr_q);
       OP_COMMIT: issue_set = cb_head.set;
-      OP_RETIRE: issue_set = retire_q[0].set;
+      OP_RETIRE: issue_set = retire_head.set;
       OP_SWEEP:  issue_set = ot_set_t'(sweep_set_q);
       default:   issue_set = ot_hash(issue_rec.clid, SET_W);
     endcase
   end
 
+  assign issue_valid = (issue_op != OP_NONE);
+  assign issue_read = (issue_op == OP_RETIRE) || (issue_op == OP_SWEEP) || (issue_op == OP_RECORD);
+
   assign ordtab_frame_rec_ready = (issue_op == OP_RECORD) ? rec_grant : '0;
-  assign cb_issue               = (issue_op == OP_COMMIT);
-  assign retire_pop             = (issue_op == OP_RETIRE);
-  assign sweep_issue            = (issue_op == OP_SWEEP);
+  assign cb_issue = (issue_op == OP_COMMIT);
+  assign retire_pop = (issue_op == OP_RETIRE);
+  assign sweep_issue = (issue_op == OP_SWEEP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,73 +309,127 @@ module gy_ordtab_pipe
     end
   end
 
-  assign pipe_key_re = (issue_op == OP_RETIRE) || (issue_op == OP_SWEEP) || (issue_op == OP_RECORD);
-  assign pipe_key_sel = arm_new_re;
-  assign pipe_raddr = issue_set[SET_W-1:0];
+  // ---- Stage 0: registered set address ---------------------------------------------
+  // The set is registered ahead of the RAM read because the record hash and
+  // the issue select are too slow to drive the tiles in the same cycle.
+  op_e        p0_op_q;
+  ot_set_t    p0_set_q;
+  gy_vrec_t   p0_rec_q;
+  ot_commit_t p0_commit_q;
+  retire_t    p0_retire_q;
+  gy_sess_t   p0_sweep_session_q;
+  gy_vseq_t   p0_sweep_vseq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p0_op_q <= OP_NONE;
+    end else begin
+      p0_op_q <= issue_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      p0_set_q           <= issue_set;
+      p0_rec_q           <= issue_rec;
+      p0_commit_q        <= cb_head;
+      p0_retire_q        <= retire_head;
+      p0_sweep_session_q <= gy_sess_t'(sweep_session_q);
+      p0_sweep_vseq_q    <= sweep_vseq_q;
+    end
+  end
+
+  for (genvar w = 0; w < OT_WAYS; w++) begin : g_way_raddr
+    // keep stops synthesis from merging the per-way copies into one flop
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pipe_re[w] <= 1'b0;
+      end else begin
+        pipe_re[w] <= issue_read;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (issue_valid) begin
+        pipe_raddr[w] <= issue_set[SET_W-1:0];
+      end
+    end
+  end : g_way_raddr
 
   // ---- Stage 1: read data, forwarding and update --------------------------------
   op_e        p1_op_q;
   ot_set_t    p1_set_q;
-  logic       p1_key_sel_q;
   gy_vrec_t   p1_rec_q;
   ot_commit_t p1_commit_q;
   retire_t    p1_retire_q;
   gy_sess_t   p1_sweep_session_q;
   gy_vseq_t   p1_sweep_vseq_q;
+  logic       p1_fwd2_q;
+  logic       p1_fwd3_q;
+  logic       p1_init_last_q;
+
+  // Stage 0 compares its set with the writes that will sit in P2 and P3 when
+  // it reaches P1, so that P1 only selects.
+  logic       p2_valid_q;
+  ot_set_t    p2_set_q;
+  logic       fwd2_next;
+  logic       fwd3_next;
+
+  assign fwd2_next = (p1_op_q != OP_NONE) && (p1_set_q == p0_set_q);
+  assign fwd3_next = p2_valid_q && (p2_set_q == p0_set_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_op_q <= OP_NONE;
+      p1_op_q        <= OP_NONE;
+      p1_fwd2_q      <= 1'b0;
+      p1_fwd3_q      <= 1'b0;
+      p1_init_last_q <= 1'b0;
     end else begin
-      p1_op_q <= issue_op;
+      p1_op_q        <= p0_op_q;
+      p1_fwd2_q      <= fwd2_next;
+      p1_fwd3_q      <= fwd3_next;
+      p1_init_last_q <= (p0_op_q == OP_INIT) && (p0_set_q == ot_set_t'(SETS - 1));
     end
   end
 
   always_ff @(posedge clk) begin
-    p1_set_q           <= issue_set;
-    p1_key_sel_q       <= pipe_key_sel;
-    p1_rec_q           <= issue_rec;
-    p1_commit_q        <= cb_head;
-    p1_retire_q        <= retire_q[0];
-    p1_sweep_session_q <= gy_sess_t'(sweep_session_q);
-    p1_sweep_vseq_q    <= sweep_vseq_q;
+    if (p0_op_q != OP_NONE) begin
+      p1_set_q           <= p0_set_q;
+      p1_rec_q           <= p0_rec_q;
+      p1_commit_q        <= p0_commit_q;
+      p1_retire_q        <= p0_retire_q;
+      p1_sweep_session_q <= p0_sweep_session_q;
+      p1_sweep_vseq_q    <= p0_sweep_vseq_q;
+    end
   end
 
   // ---- Stage 2 and 3 write records ----------------------------------------------
-  logic                   p2_valid_q;
-  logic                   p2_commit_q;
-  logic                   p2_init_last_q;
-  ot_set_t                p2_set_q;
   logic     [OT_WAYS-1:0] p2_wmask_q;
   ot_key_t  [OT_WAYS-1:0] p2_key_q;
   ot_data_t [OT_WAYS-1:0] p2_data_q;
-  logic                   p3_valid_q;
-  logic                   p3_commit_q;
-  ot_set_t                p3_set_q;
+  logic                   p2_commit_q;
   logic     [OT_WAYS-1:0] p3_wmask_q;
   ot_key_t  [OT_WAYS-1:0] p3_key_q;
   ot_data_t [OT_WAYS-1:0] p3_data_q;
+  logic                   p3_commit_q;
 
   // Newest copy of each way: the write in progress, then the one just
   // finished, then the RAM word
   ot_key_t  [OT_WAYS-1:0] view_key;
   ot_data_t [OT_WAYS-1:0] view_data;
-  logic                   fwd2;
-  logic                   fwd3;
-
-  assign fwd2 = p2_valid_q && (p2_set_q == p1_set_q);
-  assign fwd3 = p3_valid_q && (p3_set_q == p1_set_q);
 
   always_comb begin
     for (int w = 0; w < OT_WAYS; w++) begin
-      if (fwd2 && p2_wmask_q[w]) begin
+      if (p1_fwd2_q && p2_wmask_q[w]) begin
         view_key[w]  = p2_key_q[w];
         view_data[w] = p2_data_q[w];
-      end else if (fwd3 && p3_wmask_q[w]) begin
+      end else if (p1_fwd3_q && p3_wmask_q[w]) begin
         view_key[w]  = p3_key_q[w];
         view_data[w] = p3_data_q[w];
       end else begin
-        view_key[w]  = p1_key_sel_q ? key_b_rdata[w] : key_a_rdata[w];
+        view_key[w]  = key_c_rdata[w];
         view_data[w] = data_rdata[w];
       end
     end
@@ -553,49 +617,63 @@ module gy_ordtab_pipe
   // ---- Stage 2: table write and event --------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_valid_q     <= 1'b0;
-      p2_commit_q    <= 1'b0;
-      p2_init_last_q <= 1'b0;
-      p2_wmask_q     <= '0;
-      ord_evt_valid  <= 1'b0;
+      p2_valid_q    <= 1'b0;
+      p2_commit_q   <= 1'b0;
+      p2_wmask_q    <= '0;
+      ord_evt_valid <= 1'b0;
     end else begin
-      p2_valid_q     <= up_valid;
-      p2_commit_q    <= (p1_op_q == OP_COMMIT);
-      p2_init_last_q <= (p1_op_q == OP_INIT) && (p1_set_q == ot_set_t'(SETS - 1));
-      p2_wmask_q     <= up_wmask;
-      ord_evt_valid  <= evt_valid;
+      p2_valid_q    <= up_valid;
+      p2_commit_q   <= (p1_op_q == OP_COMMIT);
+      p2_wmask_q    <= up_wmask;
+      ord_evt_valid <= evt_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    p2_set_q  <= p1_set_q;
-    p2_key_q  <= up_key;
-    p2_data_q <= up_data;
-    ord_evt   <= evt;
+    if (up_valid) begin
+      p2_set_q  <= p1_set_q;
+      p2_key_q  <= up_key;
+      p2_data_q <= up_data;
+    end
+    if (evt_valid) begin
+      ord_evt <= evt;
+    end
   end
 
-  assign pipe_we    = p2_valid_q ? p2_wmask_q : '0;
-  assign pipe_waddr = p2_set_q[SET_W-1:0];
+  // The set is copied once per way and RAM. A single register drove every
+  // tile and the forwarding compare, and its load alone used most of the cycle.
+  for (genvar w = 0; w < OT_WAYS; w++) begin : g_way_waddr
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (up_valid) begin
+        pipe_waddr_key_a[w] <= p1_set_q[SET_W-1:0];
+        pipe_waddr_key_b[w] <= p1_set_q[SET_W-1:0];
+        pipe_waddr_key_c[w] <= p1_set_q[SET_W-1:0];
+        pipe_waddr_data[w]  <= p1_set_q[SET_W-1:0];
+      end
+    end
+  end : g_way_waddr
+
+  assign pipe_we    = p2_wmask_q;
   assign pipe_wkey  = p2_key_q;
   assign pipe_wdata = p2_data_q;
 
   // ---- Stage 3: last write, kept for forwarding ------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p3_valid_q  <= 1'b0;
       p3_commit_q <= 1'b0;
       p3_wmask_q  <= '0;
     end else begin
-      p3_valid_q  <= p2_valid_q;
       p3_commit_q <= p2_commit_q;
       p3_wmask_q  <= p2_wmask_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    p3_set_q  <= p2_set_q;
-    p3_key_q  <= p2_key_q;
-    p3_data_q <= p2_data_q;
+    if (p2_valid_q) begin
+      p3_key_q  <= p2_key_q;
+      p3_data_q <= p2_data_q;
+    end
   end
 
   assign cb_release = p3_commit_q;
@@ -604,10 +682,13 @@ module gy_ordtab_pipe
   assign unused_pipe = ^{p1_rec_q.vseq, p1_rec_q.reason[6:0], p1_commit_q.set, p1_retire_q.set,
                          hit_data.live, retire_data};
 
+  // Done is raised from stage 1 of the last clear, a cycle ahead of its write.
+  // An arm cannot read before ready has been seen, and a record that meets the
+  // clear in the pipeline is forwarded.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ordtab_init_done <= 1'b0;
-    end else if (p2_init_last_q) begin
+    end else if (p1_init_last_q) begin
       ordtab_init_done <= 1'b1;
     end
   end

@@ -481,6 +481,9 @@ module gy_toe
   ) u_ordtab (
     .clk                               (clk),
     .rst_n                             (rst_sync_n),
+    .ord_arm_valid                     (ord_arm_valid),
+    .ord_arm_ready                     (ord_arm_ready),
+    .ord_arm                           (ord_arm),
     .txsched_ordtab_arm_req            (txsched_ordtab_arm_req),
     .ordtab_txsched_arm_rsp            (ordtab_txsched_arm_rsp),
     .txsched_ordtab_arm_take           (txsched_ordtab_arm_take),

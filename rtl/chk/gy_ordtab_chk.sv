@@ -9,29 +9,36 @@ module gy_ordtab_chk
     parameter  int unsigned PORTS      = GY_LARGE_PORTS,
     parameter  int unsigned SESSIONS   = GY_LARGE_SESSIONS,
     parameter  int unsigned ORDERS     = GY_LARGE_ORDERS,
-    localparam int unsigned SESS_IDX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1
+    localparam int unsigned SESS_IDX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1,
+    localparam int unsigned SET_W      = $clog2(ORDERS / OT_WAYS)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input gy_ot_arm_req_t                 txsched_ordtab_arm_req,
-    input gy_ot_arm_rsp_t                 ordtab_txsched_arm_rsp,
-    input logic                           txsched_ordtab_arm_take,
-    input gy_tx_commit_t  [    PORTS-1:0] txspec_commit,
-    input logic           [    PORTS-1:0] frame_ordtab_rec_valid,
-    input gy_vrec_t       [    PORTS-1:0] frame_ordtab_rec,
-    input logic           [    PORTS-1:0] ordtab_frame_rec_ready,
-    input gy_ot_sweep_t                   session_ordtab_sweep,
-    input logic                           ordtab_session_sweep_done_valid,
-    input gy_sess_t                       ordtab_session_sweep_done_session,
-    input logic                           ord_evt_valid,
-    input gy_ord_evt_t                    ord_evt,
-    input logic                           ordtab_init_done,
-    input logic           [ SESSIONS-1:0] res_valid,
-    input logic           [OT_CB_PTR_W:0] cb_count,
-    input logic           [          1:0] cb_push_count,
-    input logic           [  OT_WAYS-1:0] pipe_hit_ways,
-    input logic                           pipe_hit_check,
-    input logic           [          1:0] retire_count
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      ord_arm_valid,
+    input logic                                      ord_arm_ready,
+    input gy_arm_t                                   ord_arm,
+    input logic           [  OT_WAYS-1:0]            arm_key_re,
+    input logic           [  OT_WAYS-1:0][SET_W-1:0] arm_new_raddr,
+    input logic           [  OT_WAYS-1:0][SET_W-1:0] arm_orig_raddr,
+    input gy_ot_arm_req_t                            txsched_ordtab_arm_req,
+    input gy_ot_arm_rsp_t                            ordtab_txsched_arm_rsp,
+    input logic                                      txsched_ordtab_arm_take,
+    input gy_tx_commit_t  [    PORTS-1:0]            txspec_commit,
+    input logic           [    PORTS-1:0]            frame_ordtab_rec_valid,
+    input gy_vrec_t       [    PORTS-1:0]            frame_ordtab_rec,
+    input logic           [    PORTS-1:0]            ordtab_frame_rec_ready,
+    input gy_ot_sweep_t                              session_ordtab_sweep,
+    input logic                                      ordtab_session_sweep_done_valid,
+    input gy_sess_t                                  ordtab_session_sweep_done_session,
+    input logic                                      ord_evt_valid,
+    input gy_ord_evt_t                               ord_evt,
+    input logic                                      ordtab_init_done,
+    input logic           [ SESSIONS-1:0]            res_valid,
+    input logic           [OT_CB_PTR_W:0]            cb_count,
+    input logic           [          1:0]            cb_push_count,
+    input logic           [  OT_WAYS-1:0]            pipe_hit_ways,
+    input logic                                      pipe_hit_check,
+    input logic           [          2:0]            retire_count
 );
 
   gy_ot_arm_req_t                arm_q;
@@ -71,6 +78,19 @@ module gy_ordtab_chk
     (txsched_ordtab_arm_take && (arm_q.kind != GY_OKIND_CANCEL)) |->
       !res_valid[arm_q.session[SESS_IDX_W-1:0]]);
 
+  // The key reads of cycle 1 were addressed from the arm port in cycle 0
+  for (genvar w = 0; w < OT_WAYS; w++) begin : g_way
+    a_early_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      txsched_ordtab_arm_req.valid |->
+        (arm_key_re[w]
+         && (arm_new_raddr[w] == SET_W'(ot_hash(
+        txsched_ordtab_arm_req.clid, SET_W
+    ))) && (arm_orig_raddr[w] == SET_W'(ot_hash(
+        txsched_ordtab_arm_req.orig_clid, SET_W
+    )))));
+  end : g_way
+
   a_cause_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     ordtab_txsched_arm_rsp.valid |->
@@ -85,7 +105,7 @@ module gy_ordtab_chk
     (32'(cb_count) + 32'(cb_push_count)) <= OT_CB_DEPTH);
 
   a_retire_room :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) retire_count <= 3'd3);
 
   // ---- Table -----------------------------------------------------------------------
   // A client order ID is held by at most one way of its set
@@ -138,7 +158,7 @@ module gy_ordtab_chk
   localparam int unsigned Sets = ORDERS / OT_WAYS;
 
   logic unused_chk;
-  assign unused_chk = ^{txspec_commit, ord_evt_valid, ord_evt, session_ordtab_sweep.vseq, arm_q,
+  assign unused_chk = ^{ord_arm_valid, ord_arm_ready, ord_arm, txspec_commit, ord_evt_valid, ord_evt, session_ordtab_sweep.vseq, arm_q,
                         ordtab_session_sweep_done_session, 32'(Sets)};
 
 endmodule

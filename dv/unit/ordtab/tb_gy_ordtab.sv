@@ -17,6 +17,8 @@ module tb_gy_ordtab;
   // ---- DUT -------------------------------------------------------------------
   logic                       clk;
   logic                       rst_n;
+  logic                       arm0_valid;
+  gy_arm_t                    arm0;
   gy_ot_arm_req_t             arm_req;
   gy_ot_arm_rsp_t             arm_rsp;
   logic                       arm_take;
@@ -38,6 +40,9 @@ module tb_gy_ordtab;
   ) dut (
       .clk                              (clk),
       .rst_n                            (rst_n),
+      .ord_arm_valid                    (arm0_valid),
+      .ord_arm_ready                    (init_done),
+      .ord_arm                          (arm0),
       .txsched_ordtab_arm_req           (arm_req),
       .ordtab_txsched_arm_rsp           (arm_rsp),
       .txsched_ordtab_arm_take          (arm_take),
@@ -345,12 +350,24 @@ module tb_gy_ordtab;
     end
   endtask
 
+  // Arm handshake in cycle 0, as on the engine's arm port
+  task automatic arm_port(int s, gy_clid_t id, gy_clid_t orig);
+    arm0_valid     = 1'b1;
+    arm0           = '0;
+    arm0.session   = gy_sess_t'(s);
+    arm0.clid      = id;
+    arm0.orig_clid = orig;
+  endtask
+
   // Arm lookup in cycle 1, response and take in cycle 2. The take follows the
   // response, as the scheduler would, unless the test declines the order.
   task automatic arm(gy_okind_e kind, int s, gy_clid_t id, gy_clid_t orig, bit want,
                      output gy_refuse_e got);
     gy_refuse_e now_cause;
     gy_refuse_e stale_cause;
+    arm_port(s, id, orig);
+    tick();
+    arm0_valid        = 1'b0;
     arm_req.valid     = 1'b1;
     arm_req.kind      = kind;
     arm_req.session   = gy_sess_t'(s);
@@ -392,12 +409,16 @@ module tb_gy_ordtab;
   // Two lookups back to back: the second reads its set while the first takes
   task automatic arm_pair(int s1, gy_clid_t id1, gy_refuse_e c1, int s2, gy_clid_t id2,
                           gy_refuse_e c2);
+    arm_port(s1, id1, '0);
+    tick();
+    arm_port(s2, id2, '0);
     arm_req         = '0;
     arm_req.valid   = 1'b1;
     arm_req.kind    = GY_OKIND_NEW;
     arm_req.session = gy_sess_t'(s1);
     arm_req.clid    = id1;
     tick();
+    arm0_valid = 1'b0;
     if ((arm_rsp.cause != c1) || (m.cause(GY_OKIND_NEW, s1, id1, '0, 1'b0) != c1)) begin
       fail($sformatf("first of pair: %s, expected %s", arm_rsp.cause.name(), c1.name()));
     end
@@ -544,13 +565,15 @@ module tb_gy_ordtab;
   endfunction
 
   task automatic reset_dut();
-    rst_n     = 1'b0;
-    arm_req   = '0;
-    arm_take  = 1'b0;
-    commit    = '0;
-    rec_valid = '0;
-    rec       = '0;
-    sweep     = '0;
+    rst_n      = 1'b0;
+    arm0_valid = 1'b0;
+    arm0       = '0;
+    arm_req    = '0;
+    arm_take   = 1'b0;
+    commit     = '0;
+    rec_valid  = '0;
+    rec        = '0;
+    sweep      = '0;
     for (int s = 0; s < SESSIONS; s++) begin
       m.res_m[s] = '{valid: 1'b0, clid: '0, has_orig: 1'b0, orig: '0};
       vseq_m[s]  = 32'd1;
@@ -803,7 +826,7 @@ module tb_gy_ordtab;
     end
     settle();
 
-    // New and cancel lookups every cycle leave one key copy to the records
+    // Arm lookups read their own key copies
     rate_accepted = 0;
     t0            = cycle;
     fork
@@ -820,30 +843,43 @@ module tb_gy_ordtab;
     end
     settle();
 
-    // Replace lookups hold both key copies, so records wait
     rate_accepted = 0;
     t0            = cycle;
     fork
-      arm_flood(20, 1'b1);
-      rate_port(0, 8);
+      arm_flood(n + 4, 1'b1);
+      rate_port(0, n);
+      if (PORTS > 1) begin
+        rate_port(PORTS - 1, n);
+      end
     join
     $display("INFO %s: %0d records in %0d cycles beside a replace arm every cycle", test_name,
              rate_accepted, cycle - t0);
+    if ((cycle - t0) > longint'(rate_accepted + 6)) begin
+      fail("records not taken one per cycle beside replace arms");
+    end
     settle();
   endtask
 
   // Lookups that are never taken, one per cycle
   task automatic arm_flood(int n, bit replace);
-    for (int i = 0; i < n; i++) begin
+    for (int i = 0; i <= n; i++) begin
+      arm0_valid = 1'b0;
+      if (i < n) begin
+        arm_port(i % SESSIONS, 64'h7700_0000 + 64'(i), 64'h9000 + 64'(i % 40));
+      end
       arm_req = '0;
-      arm_req.valid = 1'b1;
-      arm_req.kind = replace ? GY_OKIND_REPLACE : ((i % 2 == 0) ? GY_OKIND_NEW : GY_OKIND_CANCEL);
-      arm_req.session = gy_sess_t'(i % SESSIONS);
-      arm_req.clid = 64'h7700_0000 + 64'(i);
-      arm_req.orig_clid = 64'h9000 + 64'(i % 40);
+      if (i > 0) begin
+        arm_req.valid = 1'b1;
+        arm_req.kind = replace ? GY_OKIND_REPLACE
+                     : (((i - 1) % 2 == 0) ? GY_OKIND_NEW : GY_OKIND_CANCEL);
+        arm_req.session = gy_sess_t'((i - 1) % SESSIONS);
+        arm_req.clid = 64'h7700_0000 + 64'(i - 1);
+        arm_req.orig_clid = 64'h9000 + 64'((i - 1) % 40);
+      end
       tick();
     end
-    arm_req = '0;
+    arm0_valid = 1'b0;
+    arm_req    = '0;
   endtask
 
   // ---- Random test -------------------------------------------------------------
