@@ -576,7 +576,8 @@ An arm passes the stages below. Cycle 0 is the cycle of the handshake, and
    ====== ====================================================================
    Cycle  Work
    ====== ====================================================================
-   0      Handshake, port of the session looked up and reserved
+   0      Handshake, port of the session looked up and reserved, order-table
+          set addresses hashed and registered
    1      Arm registered, template checks, order-table key reads issued,
           throttle state read, session_hot and own commits read, both
           send-limit fits formed
@@ -1000,12 +1001,15 @@ gy_ordtab is four-way set associative with ORDERS / 4 sets, 1,024 in the large
 build and 128 in the small build, indexed by the XOR fold of the 64-bit client
 order ID. An entry has a key (valid, session, client order ID) and data (live
 flag, leaves, outbound venue sequence and a link to the original of a replace).
-Each way has three 1R1W RAMs: key copy A for new-ID lookups, key copy B for
-original-ID lookups and the data. Every write goes to all three, and the update
-pipeline reads the key copy the arm leaves free.
+Each way has four 1R1W RAMs: key copy A for new-ID lookups, key copy B for
+original-ID lookups, key copy C for the update pipeline and the data. Every
+write goes to all four. Arm lookups and the pipeline never share a read port,
+so an arm takes no table cycle.
 
-In cycle 1 of an arm the key reads of the new ID's set (new order, replace) and
-the original's set (cancel, replace) are issued. In cycle 2 the four ways of
+The sets of the new ID and of the original are hashed from ``ord_arm`` in the
+handshake cycle and registered once per way, and both key copies are read in
+cycle 1 for every accepted arm. The template kind is known only in cycle 1, so
+the reads are made before it is. In cycle 2 the four ways of
 each set are combined with the reservations, the reservation being taken and a
 four-entry commit buffer. A present new ID is DUP_ID, a set with no free way is
 SET_FULL, and an original not found for the same session is UNKNOWN_ORIG. An
@@ -1025,12 +1029,28 @@ records of both ports taken round robin. Its stages are listed below.
    ====== ====================================================================
    Stage  Work
    ====== ====================================================================
-   Issue  Operation chosen, set address to the free key copy and data
+   Issue  Operation chosen, set computed (the ID hash for a record)
+   P0     Set registered once per way, key copy C and data read, set
+          compared with the writes that will be in P2 and P3 a cycle later
    P1     RAM data with the writes of P2 and P3 forwarded per way, hit,
           overfill and lost tests, new way contents
-   P2     Changed ways written to all three copies, ord_evt registered
+   P2     Changed ways written to all four RAMs from one address register per
+          way and RAM, ord_evt registered
    P3     Write kept for forwarding, commit buffer entry released
    ====== ====================================================================
+
+P0 is there for timing. The record hash and the issue select cannot also
+drive the address pins of every tile of a RAM kind in the same cycle, and a
+single write-address register cannot load every tile and the forwarding
+compare. The per-way address registers carry the keep attribute, because
+synthesis would otherwise merge them. A read in
+P0 misses the writes of the operations one and two ahead of it, which are in
+P2 and P3 when it reaches P1, so the forwarding distance is unchanged.
+
+The clear writes every set from reset, and ``ordtab_init_done`` is raised from
+P1 of the last clear, one cycle before its write, so that the start-up figures
+below hold. An arm reads later than that write, and a record that meets the
+clear is forwarded.
 
 The venue records change the table as listed below.
 
@@ -1049,8 +1069,10 @@ The venue records change the table as listed below.
 
 An overfill is a fill above the leaves of a live entry. A retire makes a second
 pass and frees the linked way, with a REPLACED event, only if it still holds an
-older order of the same session. Records wait while a retire is queued. A
-lost-order sweep visits every set for one session, one set every two cycles,
+older order of the same session. Records wait while a retire is queued, and
+up to three retires can be queued because the ACKs issued in the two cycles
+before the first one reaches P1 are already on their way. A
+lost-order sweep visits every set for one session, one set every three cycles,
 and frees with a LOST event each entry of the session whose outbound sequence
 is at or above the venue's figure. A new request for the session under way
 restarts the sweep.
@@ -1063,11 +1085,10 @@ cycle. ACK records give 91.3 per frame (0.477 per cycle) and FILL records
 41.7 (0.218). A replace order frame is at least 54 + 31 + 4 = 89 bytes, and
 with the preamble and the 12-byte average gap it takes 109 bytes or 13.6
 cycles, so one port sends at most 0.073 replace orders per cycle. Each
-costs the records up to three cycles, the arm lookup that reads both key
-copies, the commit insert and the retire that follows the venue's ACK, which
-is 0.22 cycles per cycle per port. Two ports then need 1.27 + 0.44 = 1.71
-operations per cycle with REJECT records and 0.95 + 0.44 = 1.39 with ACK
-records, against one. The application FIFO of a port holds 128 records, and
+costs the records two cycles, the commit insert and the retire that follows
+the venue's ACK, which is 0.147 cycles per cycle per port. Two ports then need
+1.27 + 0.29 = 1.56 operations per cycle with REJECT records and
+0.95 + 0.29 = 1.25 with ACK records, against one. The application FIFO of a port holds 128 records, and
 a 1,460-byte segment is accepted only with 122 of them free at its header,
 so any backlog above six records on a port refuses its next segment.
 
@@ -1212,7 +1233,7 @@ port means one per port.
    gy_txspec  Append buffer      1R1W  64   64, flops             64, flops             port
    gy_rtx     Ring               1P    256  8192, 32 x SP 256x256 1024, 4 x SP 256x256  1
    gy_rtx     Staging buffer     flops 64   25, flops             25, flops             port
-   gy_ordtab  Key copies A, B    1R1W  71   1024, 16 x RF 128x64  128, 2 x RF 128x64    8
+   gy_ordtab  Key copies A, B, C 1R1W  71   1024, 16 x RF 128x64  128, 2 x RF 128x64    12
    gy_ordtab  Entry data         1R1W  78   1024, 16 x RF 128x64  128, 2 x RF 128x64    4
    gy_csr     Session counters   1R1W  128  64, 2 x RF 64x64      8, flops              1
    gy_csr     Host receive store 1R1W  64   256, 2 x RF 128x64    256, 2 x RF 128x64    port
@@ -1221,9 +1242,9 @@ port means one per port.
    gy_rxcam   CAM entries        flops 98   64, flops             8, flops              1
    ========== ================== ===== ==== ===================== ===================== ======
 
-The large build uses 283 fakeregfile tiles and 32 fakeram macros, 192 of the
+The large build uses 347 fakeregfile tiles and 32 fakeram macros, 256 of the
 tiles in the order table. The context word of 573 bits is split at bit 512,
-so that the small build keeps it in flops. The small build uses 44 fakeregfile tiles and 4
+so that the small build keeps it in flops. The small build uses 52 fakeregfile tiles and 4
 fakeram macros. RCV.NXT, the throttle state, the reservations, the template
 word 10 copies in gy_csr and the small queues are flops.
 

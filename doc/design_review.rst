@@ -103,7 +103,7 @@ The findings of the first review are listed in the following table.
        retire one event per cycle.
      - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``. Not closed
        for the order table at two ports of 12-byte or 16-byte records with
-       back-to-back replace orders, which need 1.71 or 1.39 operations per
+       back-to-back replace orders, which need 1.56 or 1.25 operations per
        cycle (Gauley-TOE Interface Specification, section 3.5).
    * - DR-10
      - serious
@@ -290,8 +290,10 @@ stand in the README's known issues.
        and takes that cycle from records, retires and the sweep. A strategy
        that retries every cycle during SWEEP stops the sweep, and the
        session never reaches LIVE.
-     - Open.
-     - None.
+     - Closed. Arm lookups read their own key copies (A and B) and the
+       update pipeline reads key copy C, so an arm takes no table cycle.
+     - ``ordtab_rate_large``, ``ordtab_rate_small`` (records one per cycle
+       beside a refused replace arm in every cycle)
    * - NR-05
      - serious
      - A drain runs on the session's configured port, while live frames are

@@ -252,12 +252,11 @@ segment is cut.
 
 The order table takes one operation per cycle. An operation is a venue
 record, the insert of a committed order, the retire of the original of an
-acknowledged replace or one set of a lost-order sweep. A replace arm looks
-up two IDs in its cycle 1, and no record, retire or sweep step is taken in
-that cycle. A replace order therefore takes up to three cycles from the
-venue records (arm lookup, insert and retire). The lookup is made for every
-arm with a usable template, refused or not, so the load below holds only
-while the strategy arms no more often than it sends orders.
+acknowledged replace or one set of a lost-order sweep. Arm lookups read
+their own copies of the keys and take no table cycle, refused or not, so the
+strategy can arm in every cycle without delaying records, retires or the
+sweep. A replace order takes two cycles from the venue records (insert and
+retire).
 
 The wire allows at most the rates below. Records are counted for
 1,460-byte segments of one message type at the minimum receive gap, and
@@ -272,16 +271,16 @@ orders for back-to-back replace orders, one per order frame per port.
    ACK records (16 bytes)         0.477 per cycle  0.95 per cycle
    FILL records (35 bytes)        0.218 per cycle  0.44 per cycle
    Replace orders                 0.073 per cycle  0.147 per cycle
-   Table cycles of replace orders 0.22 per cycle   0.44 per cycle
+   Table cycles of replace orders 0.147 per cycle  0.29 per cycle
    ============================== ================ ================
 
-With both ports at that mix the table needs 1.71 operations per cycle with
-REJECT records and 1.39 with ACK records, and takes one. The application
+With both ports at that mix the table needs 1.56 operations per cycle with
+REJECT records and 1.25 with ACK records, and takes one. The application
 FIFOs then fill. Because a 1,460-byte segment needs room for 122 of the 128
 records at its header (section 4.3), it is refused whenever more than six
 records of its port still wait, and its bytes are delivered on the venue's
-retransmission, so no record is lost. One port at the same mix needs 0.86
-operations per cycle with REJECT records and 0.70 with ACK records.
+retransmission, so no record is lost. One port at the same mix needs 0.78
+operations per cycle with REJECT records and 0.62 with ACK records.
 
 4 Receive path
 ==============

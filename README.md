@@ -185,6 +185,20 @@ listed below. A unit with two ports gives the worse port.
 | gy_rxparse | 1,280 | gy_mac |
 | gy_tcprx | 1,356 | gy_rxparse |
 
+The gy_ordtab row above is from the tree before the order table registered
+its set addresses one cycle ahead of the key RAM read. The unit was then
+synthesized alone at the large size by
+`make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"`,
+with the port delays of `syn/constraints.sdc` on its own ports, before and
+after that change. The results are listed below.
+
+| Figure | Before | After |
+|---|---|---|
+| Worst setup slack | -3,371 ps, record FIFO input to the key RAM address | +648 ps, record valid input to record ready output |
+| Standard cells | 78,769 | 85,765 |
+| Flops | 10,694 | 11,477 |
+| fakeregfile 128x64 tiles | 192 | 256 |
+
 `make pnr` has not been run. The large build has 920,952 cells, far past the
 40,000 at which the requirements allow a reduced size or unit-by-unit
 layout, so `make pnr` is set to lay out the small build. The small build's
@@ -206,8 +220,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Two-port store race | Both ports taking the last free store block in one cycle has no directed test. |
 | Random store test | `top_small_rx_ooo_random` trips the frame checker assertion `a_room_rule` on the first beat of a segment. Whether the room rule or the checker (which takes the room only at live headers, not for drained runs) is wrong has not been found. |
 | TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
-| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
-| Refused replace arms | Every arm with a usable template looks up the order table in its cycle 1, refused or not. A strategy that retries a refused replace every cycle keeps records, retires and the lost-order sweep out of the table, which can stop a session in SWEEP (NR-04). |
+| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.29 more (insert and retire), so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
 | Drain spacing | Drained runs are not spaced, so delivered-segment commits can come closer than the one per 10 cycles per port on which the session event rate bound rests (NR-02). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
 | Drain port | A session drains through the deframer of its SHADOW_PORT. The specification requires the CAM receiving port to be the same, and nothing checks it (NR-05). |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
@@ -218,9 +231,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). An open during a wait while the old RST is pending sends that RST with the new ISS (NR-14). |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). The 1 ms waits used by the reconnect tests cannot show a missing first doubling. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
-| Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
+| Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. gy_ordtab now meets timing when synthesized alone (+648 ps), and the whole design has not been synthesized since. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
 | Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide. `gy_sess_cfg_t` still carries an unused `login_user` field, always zero. |
-| Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
+| Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port, not at 64 sessions. |
