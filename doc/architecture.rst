@@ -1008,9 +1008,8 @@ so an arm takes no table cycle.
 
 The sets of the new ID and of the original are hashed from ``ord_arm`` in the
 handshake cycle and registered once per way, and both key copies are read in
-cycle 1 for every accepted arm. The template kind is known only in cycle 1, so
-the reads are made before it is. In cycle 2 the four ways of
-each set are combined with the reservations, the reservation being taken and a
+cycle 1 for every accepted arm, because the template kind is not known before
+cycle 1. In cycle 2 the four ways of each set are combined with the reservations, the reservation being taken and a
 four-entry commit buffer. A present new ID is DUP_ID, a set with no free way is
 SET_FULL, and an original not found for the same session is UNKNOWN_ORIG. An
 accepted new order or replace reserves the lowest free way, a replace also
