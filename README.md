@@ -220,7 +220,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Two-port store race | Both ports taking the last free store block in one cycle has no directed test. |
 | Random store test | `top_small_rx_ooo_random` trips the frame checker assertion `a_room_rule` on the first beat of a segment. Whether the room rule or the checker (which takes the room only at live headers, not for drained runs) is wrong has not been found. |
 | TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
-| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.29 more (insert and retire), so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
+| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.29 more (insert and retire), so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). Two update pipelines, each owning half of the sets, and a second order-event port would be needed, because one event per cycle cannot carry 1.56 records per cycle either. |
 | Drain spacing | Drained runs are not spaced, so delivered-segment commits can come closer than the one per 10 cycles per port on which the session event rate bound rests (NR-02). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
 | Drain port | A session drains through the deframer of its SHADOW_PORT. The specification requires the CAM receiving port to be the same, and nothing checks it (NR-05). |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
