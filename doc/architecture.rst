@@ -249,6 +249,8 @@ difference and hold across wraparound. The classes are given below.
                                                      ACK
    FIN        FIN with SEG.SEQ <= RCV.NXT <= segment RCV.NXT past the FIN,
               end in a data state                    immediate ACK
+   FIN again  FIN at RCV.NXT - 1 in TIME-WAIT, no    Passed to gy_session as a
+              SYN or RST                             FIN, immediate ACK
    Stored     Data above RCV.NXT in the window, or   Written to the out-of-order
               any data of a session whose drain is   store, immediate ACK
               under way
@@ -880,7 +882,10 @@ ESTABLISHED or CLOSE-WAIT, the retransmission timer runs as a persist timer
 that requests zero-window probes and backs off.
 
 Close follows RFC 793, with TIME-WAIT and FIN-WAIT-2 held for the configured
-times (1 s after reset), and an RST inside the window closes the session. Any close requests an RST where one is
+times (1 s after reset), and an RST inside the window closes the session.
+The venue's FIN sent again in TIME-WAIT fails the window check, so gy_tcprx
+acknowledges it and passes it on with the FIN bit set, and stage 2 restarts
+the state timer. Any close requests an RST where one is
 due, sets SND.UNA to SND.NXT, frees the ring, resets the receive state and
 leaves the order-table entries. The CSR reset command closes with an RST. A
 frame granted before the close still commits and its sequence space is passed
@@ -916,7 +921,10 @@ connection with a nonzero first wait adds 0x0100_0000 to the ISS, sets the
 wait length to the first wait or to twice the last one capped at the larger
 of the first and the maximum, and arms the state timer with it. The expiry
 opens the session as the open command does, or rearms the timer for 1 ms
-while the RST of the old connection is still requested. The wait length
+while the RST of the old connection is still requested. An open command or
+a configuration commit that finds a pending RST in CLOSED is retried from
+stage 7, so the RST leaves with the old SND.NXT before the open loads the
+new ISS. The wait length
 returns to zero at the open command and on entry to LIVE. The inbound and
 outbound venue sequences are hot fields that no close or open touches, so
 the login of the new connection asks for replay from the inbound count

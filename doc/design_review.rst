@@ -354,5 +354,9 @@ stand in the README's known issues.
      - minor
      - SESSION_CMD open during a reconnect wait while the old RST is still
        pending sends that RST with the new ISS.
-     - Open.
-     - None.
+     - Document fault. The RTL already retries an open command or
+       configuration commit that finds the RST pending in CLOSED until the
+       RST has committed, so the RST leaves with the old SND.NXT. The
+       specification (section 5.2) now states that the open is held.
+     - ``session_reconnect_cmds`` (open after the retry limit with the RST
+       still requested)

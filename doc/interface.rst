@@ -636,6 +636,10 @@ interval are zero. Keepalives are counted from the last received segment,
 and an expiry that finds the count equal to the retry limit
 (SHADOW_RTO[19:16]) resets the connection with RST. A FIN-WAIT-2 or
 TIME-WAIT interval of zero closes the session at the first expiry check.
+In TIME-WAIT the venue's FIN sent again, a segment whose FIN is at
+RCV.NXT - 1, is acknowledged at once and restarts the TIME-WAIT timer with
+the full interval (RFC 9293, section 3.10.7.4). Any other segment in
+TIME-WAIT is dropped and acknowledged and leaves the timer running.
 Until its first configuration commit a session uses the reset values of
 SHADOW_KEEPALIVE, SHADOW_CLOSE and SHADOW_RECONNECT (section 6.2), which
 give a keepalive at twice the heartbeat interval, 1,000 ms in FIN-WAIT-2
@@ -732,7 +736,12 @@ during a wait.
    Request                Effect
    ====================== =========================================================
    SESSION_CMD open       Ends the wait and opens at once with the current ISS.
-                          The session stays armed, and its next wait is F
+                          The session stays armed, and its next wait is F.
+                          While the RST of the lost connection is still
+                          pending, the open is held until that RST has been
+                          sent, so the RST carries the sequence numbers of the
+                          connection it closes. A later command replaces the
+                          held open
    SESSION_CMD close      Ends the wait. The session stays CLOSED and is disarmed
    SESSION_CMD reset      As close. No RST is sent
    Configuration commit   Applies as to any CLOSED session (port, ISS, timers).

@@ -364,7 +364,8 @@ package gy_pkg;
   } gy_acc_beat_t;
 
   // gy_tcprx segment descriptor to gy_session, one per committed frame. fin
-  // is set only for a FIN taken in order, with RCV.NXT advanced over it.
+  // is set for a FIN taken in order, with RCV.NXT advanced over it, and in
+  // TIME-WAIT for a FIN sent again at RCV.NXT - 1.
   typedef struct packed {
     logic        valid;
     gy_port_t    port;

@@ -292,7 +292,7 @@ module gy_session_ctl
               endcase
             end
 
-            // Peer FIN, taken in order by gy_tcprx
+            // Peer FIN, in order or sent again in TIME-WAIT
             if (seg.fin) begin
               unique case (state_step)
                 GY_TCP_ESTABLISHED: begin

@@ -220,6 +220,7 @@ module gy_tcprx_lane
   logic new_data;
   logic fin_ok;
   logic fin_accept;
+  logic fin_again;
   logic acceptable;
   logic ahead;
   logic takes_data;
@@ -266,6 +267,12 @@ module gy_tcprx_lane
   assign refused = takes_data && !room_ok;
   assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && fin_ok && !refused
                    && !hdr_q.drain_busy;
+
+  // A FIN sent again in TIME-WAIT sits at RCV.NXT - 1. It fails the window
+  // check and is acknowledged like any old segment, and it is also passed on
+  // as a FIN so that the session restarts its TIME-WAIT timer.
+  assign fin_again = (hdr_q.state == GY_TCP_TIME_WAIT) && hdr_q.fin && !hdr_q.syn && !hdr_q.rst
+                  && (hdr_q.end_dist == '1);
 
   assign ack_now    = synack || store
                    || (synced && !hdr_q.rst
@@ -536,7 +543,7 @@ module gy_tcprx_lane
       seg_q.session      <= hdr_q.session;
       seg_q.syn          <= hdr_q.syn;
       seg_q.ack          <= hdr_q.ack;
-      seg_q.fin          <= fin_accept && !hdr_cancel_q;
+      seg_q.fin          <= (fin_accept || fin_again) && !hdr_cancel_q;
       seg_q.rst          <= hdr_q.rst;
       seg_q.seq          <= hdr_q.seq;
       seg_q.ack_num      <= hdr_q.ack_num;

@@ -1660,6 +1660,7 @@ module tb_gy_session;
     RefSession   r = new();
     int          s = 3 % SESSIONS;
     int          waited;
+    int unsigned old_nxt;
     int unsigned iss = 32'h0030_0000;
     bring_up(s, 0, iss, r, 0, 0, 1, 1000, 3, 50, 100);
 
@@ -1730,6 +1731,25 @@ module tb_gy_session;
     check(!session_csr_wait[s], "no wait after LOGIN_REJECT");
     tick(10 * MsCycles + TimerSlack);
     check(!session_txsched_req_valid[s], "no SYN after LOGIN_REJECT");
+
+    // OPEN while the RST of the lost connection waits for the port
+    configure(s, 0, iss, 0, 0, 1, 0, 50, 100);
+    command(s, GY_SCMD_OPEN);
+    wait_req(s, GY_TXK_SYN, 40, waited);
+    connect(s, iss, 4);
+    old_nxt = session_hot[s].snd_nxt + GY_VLEN_NEW_ORDER;
+    commit(0, s, GY_TXK_ORDER, session_hot[s].snd_nxt, GY_VLEN_NEW_ORDER, 1'b1);
+    wait_req(s, GY_TXK_RST, 3 * RtoFloorUs, waited);
+    check(session_csr_wait[s], "waiting after the retry limit");
+    command(s, GY_SCMD_OPEN);
+    tick(4 * TimerSlack);
+    check(req_is(s, GY_TXK_RST), "RST still requested after OPEN");
+    check(session_hot[s].tcp_state == GY_TCP_CLOSED, "OPEN held while the RST waits");
+    check_eq(session_hot[s].snd_nxt, old_nxt, "SND.NXT of the lost connection kept for the RST");
+    commit(0, s, GY_TXK_RST, old_nxt, 0);
+    wait_req(s, GY_TXK_SYN, 40, waited);
+    check(!session_csr_wait[s], "held OPEN ends the wait");
+    check_eq(session_hot[s].snd_nxt, iss + IssStep, "ISS of the held OPEN");
   endtask
 
   // Keepalive, FIN-WAIT-2 and TIME-WAIT from the configuration
@@ -1785,10 +1805,19 @@ module tb_gy_session;
     start = cycle;
     settle();
     check(session_hot[s].tcp_state == GY_TCP_TIME_WAIT, "TIME-WAIT after FIN and ACK");
+
+    // FIN sent again after 8 ms restarts TIME-WAIT
+    tick(8 * MsCycles);
+    check(session_hot[s].tcp_state == GY_TCP_TIME_WAIT, "TIME-WAIT before the FIN again");
+    @(negedge clk);
+    set_seg(0, s, 1'b0, 1'b1, 1'b1, 1'b0, peer_seq[s], fin_seq + 1, 1000);
+    tcprx_session_seg[0].in_window = 1'b0;
+    end_pulse();
+    start = cycle;
     while ((session_hot[s].tcp_state != GY_TCP_CLOSED) && (cycle - start < 100 * MsCycles)) tick();
     gap = cycle - start;
     check((gap >= 14 * MsCycles) && (gap <= 15 * MsCycles + TimerSlack), $sformatf(
-          "TIME-WAIT held %0d cycles, expected %0d", gap, 15 * MsCycles));
+          "TIME-WAIT held %0d cycles after the FIN again, expected %0d", gap, 15 * MsCycles));
   endtask
 
   // ---- Run ----------------------------------------------------------------------------

@@ -901,6 +901,12 @@ module tb_gy_tcprx;
       session_hot[3].tcp_state = GY_TCP_CLOSE_WAIT;
       segment(1, 3, model_rcv[3] - 1, 0, .fin(1));
       check_ack(3, 1, "retransmitted FIN");
+      if (out_segs[1][out_segs[1].size()-1].seg.fin) fail("old FIN passed on in CLOSE-WAIT");
+      tx_ack(1, 3, model_rcv[3]);
+      session_hot[3].tcp_state = GY_TCP_TIME_WAIT;
+      segment(1, 3, model_rcv[3] - 1, 0, .fin(1));
+      check_ack(3, 1, "FIN sent again in TIME-WAIT");
+      if (!out_segs[1][out_segs[1].size()-1].seg.fin) fail("FIN sent again in TIME-WAIT not passed on");
       tx_ack(1, 3, model_rcv[3]);
       end_test();
     end

@@ -215,7 +215,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before the hot fields show an earlier order of the session can replace that order's end with a lower one, so the next new-data frame could reuse sequence space. Found by reading, no test. |
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port). Fast-recovery deflation is a further cause of ABORT_SEND_LIMIT after an accepted arm (NR-11). |
 | Retransmission cut and tag | The cut uses the VLAN tag at the time of the cut. A tag written to template word 3 before the grant makes a 260-byte frame (NR-10). |
-| Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). An open during a wait while the old RST is pending sends that RST with the new ISS (NR-14). |
+| Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). The 1 ms waits used by the reconnect tests cannot show a missing first doubling. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
 | Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
