@@ -850,6 +850,12 @@ from the stage ahead in the group's home stage, and while events advance, a
 group not yet final takes the copy of an older event of the session that has
 just passed its home stage. The pipeline never stalls.
 
+Stage 2 is combinational and is built as two modules. gy_session_ctl decodes
+the event against the control group and produces the state step and a record
+of actions (``gy_ss_act_t``). gy_session_apply carries out the open, logout
+and close actions, derives the retransmission and state timer operations and
+advances the timer epochs.
+
 5.4 TCP layer
 -------------
 
@@ -1114,9 +1120,7 @@ gy_session only. gy_csr keeps the last header template word 10 of every
 session in flops and sends its MSS and window scale with the commit, and
 gy_tcprx takes them from a commit to a CLOSED session. The SYN carries the
 same word, so the template is the only source of both. The login user comes
-from template words 8 and 9, and the shadow set holds no copy. The
-``login_user`` field of the commit record stays zero, because gy_tcprx and
-gy_txsched still name it. Template and
+from template words 8 and 9, and the shadow set holds no copy. Template and
 CAM writes are forwarded as single pulses, and a header template write reaches
 the template RAMs of every port.
 

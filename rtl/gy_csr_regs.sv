@@ -318,7 +318,6 @@ module gy_csr_regs
         csr_session_cfg.cfg.iss            <= shadow_q.iss;
         csr_session_cfg.cfg.mss            <= mss_q[wr_merged[SESS_IDX_W-1:0]];
         csr_session_cfg.cfg.rcv_wscale     <= wscale_q[wr_merged[SESS_IDX_W-1:0]];
-        csr_session_cfg.cfg.login_user     <= '0;
         csr_session_cfg.cfg.hb_interval_ms <= shadow_q.hb_interval_ms;
         csr_session_cfg.cfg.silence_ms     <= shadow_q.silence_ms;
         csr_session_cfg.cfg.throttle_n     <= shadow_q.throttle_n;

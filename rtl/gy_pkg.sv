@@ -576,7 +576,6 @@ package gy_pkg;
     gy_seq_t               iss;
     logic [15:0]           mss;
     logic [GY_WSCALE_W-1:0] rcv_wscale;
-    logic [63:0]           login_user;
     logic [15:0]           hb_interval_ms;
     logic [15:0]           silence_ms;
     logic [4:0]            throttle_n;

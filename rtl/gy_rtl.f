@@ -38,6 +38,7 @@ rtl/gy_session.sv
 rtl/gy_session_calc.sv
 rtl/gy_session_cmp.sv
 rtl/gy_session_ctl.sv
+rtl/gy_session_apply.sv
 rtl/gy_session_flag.sv
 rtl/gy_session_in.sv
 rtl/gy_session_timer.sv

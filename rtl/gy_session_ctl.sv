@@ -16,12 +16,6 @@ module gy_session_ctl
     output gy_ss_dec_t dec_s2
 );
 
-  typedef enum logic [1:0] {
-    ModeOff,
-    ModeRto,
-    ModePersist
-  } rto_mode_e;
-
   gy_ss_ctl_t  ctl_s2;
   gy_rx_seg_t  seg;
   gy_ss_txc_t  txc;
@@ -43,7 +37,8 @@ module gy_session_ctl
                            hot.out_vseq, cold.hb_ms, cold.sil_ms, cold.rto_min_us, cold.smss,
                            cold.wl1, cold.wl2, cold.recover, cold.rtt_seq, cold.rtt_start,
                            cmp_s2.ack_una_diff[GY_SEQ_W-1:16], cold.fw2_ms, cold.tw_ms, cold.ka_ms,
-                           cold.rc_first_ms, cold.rc_max_ms, cold.rc_armed};
+                           cold.rc_first_ms, cold.rc_max_ms, cold.rc_armed, cold.iss,
+                           cold.rc_wait_ms};
 
   // ---- Sequence compares -----------------------------------------------------
 
@@ -107,44 +102,27 @@ module gy_session_ctl
     return (state == GY_VEN_LOGIN_SENT) || (state == GY_VEN_SWEEP) || (state == GY_VEN_LIVE);
   endfunction
 
-  function automatic logic may_send(input gy_tcp_state_e state);
-    return (state == GY_TCP_ESTABLISHED) || (state == GY_TCP_CLOSE_WAIT);
-  endfunction
-
-  function automatic rto_mode_e rto_mode(input gy_tcp_state_e state, input logic busy,
-                                         input logic wnd_zero);
-    if (busy && (state != GY_TCP_CLOSED)) begin
-      return ModeRto;
-    end else if (wnd_zero && may_send(state)) begin
-      return ModePersist;
-    end
-    return ModeOff;
-  endfunction
-
   // ---- Transition ------------------------------------------------------------
 
-  gy_ss_ctl_t           next;
-  gy_ss_dec_t           dec;
-  gy_tcp_state_e        state_step;
-  logic                 go_close;
-  logic                 send_rst;
-  logic                 do_logout;
-  gy_ss_after_e         logout_after;
-  logic                 rto_restart;
-  logic                 rto_explicit;
-  logic                 st_rearm;
-  logic                 busy_next;
-  logic                 wnd_zero_next;
-  logic                 fin_acked;
-  rto_mode_e            mode_old;
-  rto_mode_e            mode_new;
-  logic                 do_open;
-  logic                 lost;
-  logic                 rc_disarm;
-  logic                 rc_start;
-  logic                 rc_extend;
-  logic                 rc_cancel;
-  logic          [16:0] rc_double;
+  gy_ss_ctl_t    next;
+  gy_ss_dec_t    dec;
+  gy_tcp_state_e state_step;
+  logic          go_close;
+  logic          send_rst;
+  logic          do_logout;
+  gy_ss_after_e  logout_after;
+  logic          rto_restart;
+  logic          rto_explicit;
+  logic          st_rearm;
+  logic          busy_next;
+  logic          wnd_zero_next;
+  logic          fin_acked;
+  gy_ss_mode_e   mode_old;
+  logic          do_open;
+  logic          lost;
+  logic          rc_disarm;
+  logic          rc_extend;
+  logic          rc_cancel;
 
   always_comb begin
     next          = ctl_s2;
@@ -160,15 +138,12 @@ module gy_session_ctl
     busy_next     = outstanding;
     wnd_zero_next = (cold.wnd == '0);
     fin_acked     = 1'b0;
-    mode_old      = rto_mode(hot.tcp_state, outstanding, cold.wnd == '0);
-    mode_new      = ModeOff;
+    mode_old      = gy_ss_rto_mode(hot.tcp_state, outstanding, cold.wnd == '0);
     do_open       = 1'b0;
     lost          = 1'b0;
     rc_disarm     = 1'b0;
-    rc_start      = 1'b0;
     rc_extend     = 1'b0;
     rc_cancel     = 1'b0;
-    rc_double     = {cold.rc_wait_ms, 1'b0};
     dec.fin_out   = is_fin_sent(hot.tcp_state);
 
     unique case (ev_s2.kind)
@@ -362,7 +337,7 @@ module gy_session_ctl
               if (cold.after == GY_SS_AFTER_RST) begin
                 go_close = 1'b1;
                 send_rst = 1'b1;
-              end else if ((cold.after == GY_SS_AFTER_FIN) && may_send(hot.tcp_state)) begin
+              end else if ((cold.after == GY_SS_AFTER_FIN) && gy_ss_may_send(hot.tcp_state)) begin
                 next.hot.req[GY_SS_REQ_FIN] = 1'b1;
               end
             end
@@ -518,7 +493,7 @@ module gy_session_ctl
           unique case (ev_s2.timer)
             GY_SS_TMR_RTO: begin
               rto_explicit = 1'b1;
-              if (mode_old == ModeRto) begin
+              if (mode_old == GY_SS_MODE_RTO) begin
                 if (cold.retries == cold.retry_limit) begin
                   go_close = 1'b1;
                   lost     = 1'b1;
@@ -543,12 +518,12 @@ module gy_session_ctl
                     end
                     // A closed window would discard the retransmission at
                     // grant, so a probe goes as well
-                    if ((cold.wnd == '0) && may_send(hot.tcp_state)) begin
+                    if ((cold.wnd == '0) && gy_ss_may_send(hot.tcp_state)) begin
                       next.hot.req[GY_SS_REQ_ZWP] = 1'b1;
                     end
                   end
                 end
-              end else if (mode_old == ModePersist) begin
+              end else if (mode_old == GY_SS_MODE_PERSIST) begin
                 next.hot.req[GY_SS_REQ_ZWP] = 1'b1;
                 dec.rto_backoff             = 1'b1;
                 dec.tmr_op[GY_SS_TMR_RTO]   = GY_SS_TOP_ARM;
@@ -579,7 +554,7 @@ module gy_session_ctl
                   if (cold.after == GY_SS_AFTER_RST) begin
                     go_close = 1'b1;
                     send_rst = 1'b1;
-                  end else if (may_send(hot.tcp_state)) begin
+                  end else if (gy_ss_may_send(hot.tcp_state)) begin
                     next.hot.req[GY_SS_REQ_FIN] = 1'b1;
                   end
                 end
@@ -636,158 +611,39 @@ module gy_session_ctl
       end
     endcase
 
-    // ---- Open ------------------------------------------------------------------
-    if (do_open) begin
-      state_step                  = GY_TCP_SYN_SENT;
-      next.hot.ven_state          = GY_VEN_IDLE;
-      next.hot.una                = cold.iss;
-      next.hot.nxt                = cold.iss;
-      next.hot.req                = '0;
-      next.hot.req[GY_SS_REQ_SYN] = 1'b1;
-      next.cold.wnd               = '0;
-      next.cold.wl1               = cold.iss;
-      next.cold.wl2               = cold.iss;
-      next.cold.peer_wscale       = '0;
-      next.cold.smss              = GY_SS_SMSS_MAX;
-      next.cold.dupacks           = '0;
-      next.cold.fast_rec          = 1'b0;
-      next.cold.rto_rec           = 1'b0;
-      next.cold.recover           = cold.iss;
-      next.cold.rtt_active        = 1'b0;
-      next.cold.have_sample       = 1'b0;
-      next.cold.retries           = '0;
-      next.cold.ka_count          = '0;
-      next.cold.after             = GY_SS_AFTER_NONE;
-      busy_next                   = 1'b0;
-      wnd_zero_next               = 1'b1;
-      dec.cc_reset                = 1'b1;
-      dec.rto_init                = 1'b1;
-      dec.free                    = 1'b1;
-      next.cold.rc_wait           = 1'b0;
-      next.cold.rc_lost           = 1'b0;
-    end
-
-    if (rc_disarm) begin
-      next.cold.rc_armed = 1'b0;
-    end
-
-    next.hot.tcp_state = state_step;
-
-    // ---- Logout ---------------------------------------------------------------
-    if (do_logout) begin
-      next.hot.ven_state                = GY_VEN_LOGOUT_SENT;
-      next.hot.req[GY_SS_REQ_LOGIN]     = 1'b0;
-      next.hot.req[GY_SS_REQ_HEARTBEAT] = 1'b0;
-      next.hot.req[GY_SS_REQ_LOGOUT]    = 1'b1;
-      next.cold.after                   = logout_after;
-      dec.tmr_op[GY_SS_TMR_HB]          = GY_SS_TOP_DISARM;
-      dec.tmr_op[GY_SS_TMR_SIL]         = GY_SS_TOP_ARM;
-    end
-
-    // ---- Close ----------------------------------------------------------------
-    if (go_close) begin
-      next.hot.tcp_state          = GY_TCP_CLOSED;
-      next.hot.ven_state          = GY_VEN_IDLE;
-      next.hot.una                = next.hot.nxt;
-      next.hot.req                = '0;
-      next.hot.req[GY_SS_REQ_RST] = send_rst;
-      next.cold.fast_rec          = 1'b0;
-      next.cold.rto_rec           = 1'b0;
-      next.cold.dupacks           = '0;
-      next.cold.rtt_active        = 1'b0;
-      next.cold.retries           = '0;
-      next.cold.ka_count          = '0;
-      next.cold.after             = GY_SS_AFTER_NONE;
-      dec.free                    = 1'b1;
-      dec.tcprx_reset             = 1'b1;
-      dec.cc_reset                = 1'b1;
-      dec.sample                  = 1'b0;
-      dec.rtx_eval                = 1'b0;
-      dec.rto_backoff             = 1'b0;
-      dec.rto_restore             = 1'b0;
-      dec.sweep                   = 1'b0;
-      for (int t = 0; t < GY_SS_TIMERS; t++) begin
-        dec.tmr_op[t] = GY_SS_TOP_DISARM;
-      end
-
-      // Reconnect wait
-      rc_start = next.cold.rc_armed && (next.cold.rc_lost || lost) && (next.cold.rc_first_ms != '0);
-      next.cold.rc_lost = 1'b0;
-      if (rc_start) begin
-        next.cold.rc_wait = 1'b1;
-        next.cold.iss = cold.iss + GY_SS_ISS_STEP;
-        next.cold.rc_wait_ms     = (cold.rc_wait_ms == '0) ? next.cold.rc_first_ms
-                                 : (rc_double > 17'(next.cold.rc_max_ms)) ? next.cold.rc_max_ms
-                                 : rc_double[15:0];
-        dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_ARM;
-        dec.st_mode = GY_SS_ST_RECONNECT;
-      end
-    end else begin
-      // Retransmission or persist timer follows what is outstanding
-      mode_new = rto_mode(next.hot.tcp_state, busy_next, wnd_zero_next);
-      if (!rto_explicit) begin
-        if (mode_new == ModeOff) begin
-          if (mode_old != ModeOff) begin
-            dec.tmr_op[GY_SS_TMR_RTO] = GY_SS_TOP_DISARM;
-          end
-        end else if ((mode_new != mode_old) || rto_restart) begin
-          dec.tmr_op[GY_SS_TMR_RTO] = GY_SS_TOP_ARM;
-        end
-      end
-
-      // State timer follows the TCP state
-      if ((next.hot.tcp_state != hot.tcp_state) || st_rearm) begin
-        unique case (next.hot.tcp_state)
-          GY_TCP_TIME_WAIT: begin
-            dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_ARM;
-            dec.st_mode              = GY_SS_ST_TIME_WAIT;
-          end
-          GY_TCP_FIN_WAIT_2: begin
-            dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_ARM;
-            dec.st_mode              = GY_SS_ST_FIN_WAIT_2;
-          end
-          GY_TCP_ESTABLISHED: begin
-            dec.tmr_op[GY_SS_TMR_ST] = ((next.cold.hb_ms != '0) || (next.cold.ka_ms != '0))
-                                     ? GY_SS_TOP_ARM : GY_SS_TOP_DISARM;
-            dec.st_mode = GY_SS_ST_KEEPALIVE;
-          end
-          default: dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_DISARM;
-        endcase
-      end
-
-      // Reconnect wait extended or ended
-      if (rc_extend) begin
-        dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_ARM;
-        dec.st_mode              = GY_SS_ST_EXTEND;
-      end
-      if (rc_cancel) begin
-        next.cold.rc_wait        = 1'b0;
-        dec.tmr_op[GY_SS_TMR_ST] = GY_SS_TOP_DISARM;
-      end
-
-      // A zero interval disables the venue timers
-      if ((dec.tmr_op[GY_SS_TMR_HB] == GY_SS_TOP_ARM) && (next.cold.hb_ms == '0)) begin
-        dec.tmr_op[GY_SS_TMR_HB] = GY_SS_TOP_DISARM;
-      end
-      if ((dec.tmr_op[GY_SS_TMR_SIL] == GY_SS_TOP_ARM) && (next.cold.sil_ms == '0)) begin
-        dec.tmr_op[GY_SS_TMR_SIL] = GY_SS_TOP_DISARM;
-      end
-    end
-
-    // ---- Timer epochs ----------------------------------------------------------
-    for (int t = 0; t < GY_SS_TIMERS; t++) begin
-      if (dec.tmr_op[t] != GY_SS_TOP_KEEP) begin
-        next.cold.epoch[t] = cold.epoch[t] + 1'b1;
-      end
-    end
-
     dec.rtt = cmp_s2.rtt_value;
-    dec.csr_event = (next.hot.tcp_state != hot.tcp_state) || (next.hot.ven_state != hot.ven_state)
-                 || (gy_ss_arm_ok(next) != gy_ss_arm_ok(ctl_s2)) ||
-        (next.cold.rc_wait != cold.rc_wait);
   end
 
-  assign ctl_next_s2 = next;
-  assign dec_s2      = dec;
+  // ---- Apply ------------------------------------------------------------------
+
+  gy_ss_act_t act;
+
+  always_comb begin
+    act.state_step    = state_step;
+    act.mode_old      = mode_old;
+    act.logout_after  = logout_after;
+    act.go_close      = go_close;
+    act.send_rst      = send_rst;
+    act.do_logout     = do_logout;
+    act.do_open       = do_open;
+    act.lost          = lost;
+    act.rto_restart   = rto_restart;
+    act.rto_explicit  = rto_explicit;
+    act.st_rearm      = st_rearm;
+    act.busy_next     = busy_next;
+    act.wnd_zero_next = wnd_zero_next;
+    act.rc_disarm     = rc_disarm;
+    act.rc_extend     = rc_extend;
+    act.rc_cancel     = rc_cancel;
+  end
+
+  gy_session_apply u_apply (
+      .ctl_s2     (ctl_s2),
+      .ctl_step_s2(next),
+      .dec_step_s2(dec),
+      .act_s2     (act),
+      .ctl_next_s2(ctl_next_s2),
+      .dec_s2     (dec_s2)
+  );
 
 endmodule

@@ -85,6 +85,13 @@ package gy_session_pkg;
     GY_SS_ST_EXTEND
   } gy_ss_st_e;
 
+  // Retransmission timer use
+  typedef enum logic [1:0] {
+    GY_SS_MODE_OFF,
+    GY_SS_MODE_RTO,
+    GY_SS_MODE_PERSIST
+  } gy_ss_mode_e;
+
   // What follows a committed logout
   typedef enum logic [1:0] {
     GY_SS_AFTER_NONE,
@@ -274,6 +281,26 @@ package gy_session_pkg;
     gy_scmd_e                      cmd;
   } gy_ss_dec_t;
 
+  // Stage 2 actions from the event decode to the apply step
+  typedef struct packed {
+    gy_tcp_state_e state_step;
+    gy_ss_mode_e   mode_old;
+    gy_ss_after_e  logout_after;
+    logic          go_close;
+    logic          send_rst;
+    logic          do_logout;
+    logic          do_open;
+    logic          lost;
+    logic          rto_restart;
+    logic          rto_explicit;
+    logic          st_rearm;
+    logic          busy_next;
+    logic          wnd_zero_next;
+    logic          rc_disarm;
+    logic          rc_extend;
+    logic          rc_cancel;
+  } gy_ss_act_t;
+
   // ---- Values computed in stages 3 to 6 --------------------------------------
 
   typedef struct packed {
@@ -364,6 +391,20 @@ package gy_session_pkg;
       end
     end
     return kind;
+  endfunction
+
+  function automatic logic gy_ss_may_send(input gy_tcp_state_e state);
+    return (state == GY_TCP_ESTABLISHED) || (state == GY_TCP_CLOSE_WAIT);
+  endfunction
+
+  function automatic gy_ss_mode_e gy_ss_rto_mode(input gy_tcp_state_e state, input logic busy,
+                                                 input logic wnd_zero);
+    if (busy && (state != GY_TCP_CLOSED)) begin
+      return GY_SS_MODE_RTO;
+    end else if (wnd_zero && gy_ss_may_send(state)) begin
+      return GY_SS_MODE_PERSIST;
+    end
+    return GY_SS_MODE_OFF;
   endfunction
 
   function automatic logic gy_ss_arm_ok(input gy_ss_ctl_t ctl);

@@ -71,7 +71,7 @@ module gy_tcprx
   // Configuration fields other than the MSS and the scale belong to gy_session
   logic                                        unused_cfg;
   assign unused_cfg = ^{csr_session_cfg.cfg.port, csr_session_cfg.cfg.iss,
-                        csr_session_cfg.cfg.login_user, csr_session_cfg.cfg.hb_interval_ms,
+                        csr_session_cfg.cfg.hb_interval_ms,
                         csr_session_cfg.cfg.silence_ms, csr_session_cfg.cfg.throttle_n,
                         csr_session_cfg.cfg.throttle_w, csr_session_cfg.cfg.rto_min_ms,
                         csr_session_cfg.cfg.retry_limit};

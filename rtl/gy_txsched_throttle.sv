@@ -272,7 +272,7 @@ module gy_txsched_throttle
   logic unused_cfg;
   assign unused_cfg = ^{csr_session_cfg.cfg.port, csr_session_cfg.cfg.iss,
                         csr_session_cfg.cfg.mss, csr_session_cfg.cfg.rcv_wscale,
-                        csr_session_cfg.cfg.login_user, csr_session_cfg.cfg.hb_interval_ms,
+                        csr_session_cfg.cfg.hb_interval_ms,
                         csr_session_cfg.cfg.silence_ms, csr_session_cfg.cfg.rto_min_ms,
                         csr_session_cfg.cfg.retry_limit, arm_throttle_check_session,
                         arm_throttle_admit_session};

@@ -12,7 +12,7 @@ SESSION_CASES   := session_open session_ack_window session_dupack session_rto \
 SESSION_DIR     := $(BUILD_DIR)/dv_session
 SESSION_SOURCES := rtl/gy_pkg.sv rtl/gy_session_pkg.sv rtl/gy_ram_1r1w.sv \
                    rtl/gy_ram_1r1w_chk.sv rtl/gy_fifo.sv rtl/gy_fifo_chk.sv \
-                   rtl/gy_session_cmp.sv rtl/gy_session_ctl.sv rtl/gy_session_calc.sv \
+                   rtl/gy_session_cmp.sv rtl/gy_session_ctl.sv rtl/gy_session_apply.sv rtl/gy_session_calc.sv \
                    rtl/gy_session_timer.sv rtl/gy_session_flag.sv rtl/gy_session_in.sv \
                    rtl/gy_session.sv rtl/chk/gy_session_chk.sv dv/unit/session/tb_gy_session.sv
 

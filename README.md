@@ -219,7 +219,6 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). The 1 ms waits used by the reconnect tests cannot show a missing first doubling. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
 | Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
-| Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide. `gy_sess_cfg_t` still carries an unused `login_user` field, always zero. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
