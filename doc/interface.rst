@@ -638,8 +638,8 @@ and an expiry that finds the count equal to the retry limit
 TIME-WAIT interval of zero closes the session at the first expiry check.
 In TIME-WAIT the venue's FIN sent again, a segment whose FIN is at
 RCV.NXT - 1, is acknowledged at once and restarts the TIME-WAIT timer with
-the full interval (RFC 9293, section 3.10.7.4). Any other segment in
-TIME-WAIT is dropped and acknowledged and leaves the timer running.
+the full interval (RFC 9293, section 3.10.7.4). Other segments in
+TIME-WAIT leave the timer running.
 Until its first configuration commit a session uses the reset values of
 SHADOW_KEEPALIVE, SHADOW_CLOSE and SHADOW_RECONNECT (section 6.2), which
 give a keepalive at twice the heartbeat interval, 1,000 ms in FIN-WAIT-2
