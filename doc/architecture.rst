@@ -249,6 +249,8 @@ difference and hold across wraparound. The classes are given below.
                                                      ACK
    FIN        FIN with SEG.SEQ <= RCV.NXT <= segment RCV.NXT past the FIN,
               end in a data state                    immediate ACK
+   FIN again  FIN at RCV.NXT - 1 in TIME-WAIT, no    Passed to gy_session as a
+              SYN or RST                             FIN, immediate ACK
    Stored     Data above RCV.NXT in the window, or   Written to the out-of-order
               any data of a session whose drain is   store, immediate ACK
               under way
@@ -849,6 +851,12 @@ from the stage ahead in the group's home stage, and while events advance, a
 group not yet final takes the copy of an older event of the session that has
 just passed its home stage. The pipeline never stalls.
 
+Stage 2 is combinational and is built as two modules. gy_session_ctl decodes
+the event against the control group and produces the state step and a record
+of actions (``gy_ss_act_t``). gy_session_apply carries out the open, logout
+and close actions, derives the retransmission and state timer operations and
+advances the timer epochs.
+
 5.4 TCP layer
 -------------
 
@@ -881,7 +889,10 @@ ESTABLISHED or CLOSE-WAIT, the retransmission timer runs as a persist timer
 that requests zero-window probes and backs off.
 
 Close follows RFC 793, with TIME-WAIT and FIN-WAIT-2 held for the configured
-times (1 s after reset), and an RST inside the window closes the session. Any close requests an RST where one is
+times (1 s after reset), and an RST inside the window closes the session.
+The venue's FIN sent again in TIME-WAIT fails the window check, so gy_tcprx
+acknowledges it and passes it on with the FIN bit set, and stage 2 restarts
+the state timer. Any close requests an RST where one is
 due, sets SND.UNA to SND.NXT, frees the ring, resets the receive state and
 leaves the order-table entries. The CSR reset command closes with an RST. A
 frame granted before the close still commits and its sequence space is passed
@@ -917,7 +928,10 @@ connection with a nonzero first wait adds 0x0100_0000 to the ISS, sets the
 wait length to the first wait or to twice the last one capped at the larger
 of the first and the maximum, and arms the state timer with it. The expiry
 opens the session as the open command does, or rearms the timer for 1 ms
-while the RST of the old connection is still requested. The wait length
+while the RST of the old connection is still requested. An open command or
+a configuration commit that finds a pending RST in CLOSED is retried from
+stage 7, so the RST leaves with the old SND.NXT before the open loads the
+new ISS. The wait length
 returns to zero at the open command and on entry to LIVE. The inbound and
 outbound venue sequences are hot fields that no close or open touches, so
 the login of the new connection asks for replay from the inbound count
@@ -1126,9 +1140,7 @@ gy_session only. gy_csr keeps the last header template word 10 of every
 session in flops and sends its MSS and window scale with the commit, and
 gy_tcprx takes them from a commit to a CLOSED session. The SYN carries the
 same word, so the template is the only source of both. The login user comes
-from template words 8 and 9, and the shadow set holds no copy. The
-``login_user`` field of the commit record stays zero, because gy_tcprx and
-gy_txsched still name it. Template and
+from template words 8 and 9, and the shadow set holds no copy. Template and
 CAM writes are forwarded as single pulses, and a header template write reaches
 the template RAMs of every port.
 

@@ -364,7 +364,8 @@ package gy_pkg;
   } gy_acc_beat_t;
 
   // gy_tcprx segment descriptor to gy_session, one per committed frame. fin
-  // is set only for a FIN taken in order, with RCV.NXT advanced over it.
+  // is set for a FIN taken in order, with RCV.NXT advanced over it, and in
+  // TIME-WAIT for a FIN sent again at RCV.NXT - 1.
   typedef struct packed {
     logic        valid;
     gy_port_t    port;
@@ -575,7 +576,6 @@ package gy_pkg;
     gy_seq_t               iss;
     logic [15:0]           mss;
     logic [GY_WSCALE_W-1:0] rcv_wscale;
-    logic [63:0]           login_user;
     logic [15:0]           hb_interval_ms;
     logic [15:0]           silence_ms;
     logic [4:0]            throttle_n;
