@@ -318,13 +318,16 @@
     check_tcp_registers(0);
   endtask
 
-  // F = 1 ms and M = 2 ms give waits of 1, 2 and 2 ms while the venue
-  // refuses, and 1 ms again after a connection that reached LIVE.
+  // F = 2 ms and M = 4 ms give waits of 2, 4 and 4 ms while the venue
+  // refuses, and 2 ms again after a connection that reached LIVE. A wait of
+  // T ms ends between T - 1 and T ms after the close, so the windows of 2,
+  // 4 and 8 ms do not overlap and a wait that failed to double, or passed
+  // the cap, is caught.
   task automatic t_reconnect();
     bit     ok;
     longint closes;
-    max_cycles = 5_000_000;
-    reconnect_setup(1, 2);
+    max_cycles = 8_000_000;
+    reconnect_setup(2, 4);
 
     // RST from the venue, then two refused SYNs
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 1, 0, 0);
