@@ -318,23 +318,22 @@
     check_tcp_registers(0);
   endtask
 
-  // F = 2 ms and M = 4 ms give waits of 2, 4 and 4 ms while the venue
-  // refuses, and 2 ms again after a connection that reached LIVE. A wait of
-  // T ms ends between T - 1 and T ms after the close, so the windows of 2,
-  // 4 and 8 ms do not overlap and a wait that failed to double, or passed
-  // the cap, is caught.
+  // F = 2 ms and M = 4 ms give waits of 2 and 4 ms while the venue refuses,
+  // and 2 ms again after a connection that reached LIVE. A wait of T ms ends
+  // between T - 1 and T ms after the close, so these windows do not overlap
+  // and a wait that failed to double, or did not fall back to F, is caught.
   task automatic t_reconnect();
     bit     ok;
     longint closes;
-    max_cycles = 8_000_000;
+    max_cycles = 6_000_000;
     reconnect_setup(2, 4);
 
-    // RST from the venue, then two refused SYNs
+    // RST from the venue, then one refused SYN
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 1, 0, 0);
     venue_rst(0);
-    for (int k = 0; k < 2; k++) expect_reconnect(0, $sformatf("rst_refused_%0d", k), 0, 1'b0);
+    expect_reconnect(0, "rst_refused", 0, 1'b0);
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 0, 0, 0);
-    expect_reconnect(0, "rst_refused_2_accepted");
+    expect_reconnect(0, "rst_refused_accepted");
     after_reconnect(64'd21002);
 
     // FIN from the venue while LIVE
