@@ -913,15 +913,20 @@
   // the minimum gap on both ports. Refusals for record room are allowed and
   // counted, but no delivered segment may be killed and every record must
   // give its order event.
+  // The venue's ACKs queue behind its own flood, so the chain soon reaches
+  // the send limit. A SEND_LIMIT refusal is retried every 64 cycles, which
+  // keeps refused replace lookups well away from the table's record cycles.
   task automatic replace_chain(input int s, input longint unsigned base, input int count,
-                               output int sent);
+                               output int sent, output int limited);
     ord_req_t r;
     ord_res_t res;
     sent = 0;
+    limited = 0;
     r = new_order(s, base);
     r.expect_idle = 1'b0;
     do_order(r, res);
     for (int k = 1; k <= count; k++) begin
+      int tries = 0;
       r = new_order(s, base + k, 2);
       r.orig = base + k - 1;
       r.expect_idle = 1'b0;
@@ -930,7 +935,13 @@
       r.late_off = 1;
       r.go_mode = GO_FROM_ARM;
       r.go_off = 2;
-      do_order(r, res);
+      do begin
+        do_order(r, res);
+        if (res.cause == int'(GY_REFUSE_SEND_LIMIT)) begin
+          limited++;
+          wait_cycles(64);
+        end
+      end while (res.cause == int'(GY_REFUSE_SEND_LIMIT) && ++tries < 5000);
       if (res.cause != 0 || res.status != 0) begin
         fail($sformatf("session %0d replace %0d: cause %0d status %0d", s, k, res.cause,
                        res.status));
@@ -944,7 +955,7 @@
     localparam int REJECTS  = 6000;
     localparam int REPLACES = 200;
     longint t0, t1, events0;
-    int     sent[2], drops = 0;
+    int     sent[2], limited[2], drops = 0;
     if (PORTS < 2) begin
       fail("ordtab_mix needs the large build");
       return;
@@ -971,8 +982,8 @@
         gy_env_peer(s, PEER_SEND_REJECT, 64'h5000_0000 + s * REJECTS + i, 1, 0);
     end
     fork
-      replace_chain(0, 64'd27000, REPLACES, sent[0]);
-      replace_chain(1, 64'd28000, REPLACES, sent[1]);
+      replace_chain(0, 64'd27000, REPLACES, sent[0], limited[0]);
+      replace_chain(1, 64'd28000, REPLACES, sent[1], limited[1]);
     join
     t1 = cycle;
     quiesce(0, 2_000_000);
@@ -983,6 +994,7 @@
       csr_read(R_CNT_DROP, d);
       drops += int'(d);
     end
+    $display("MEASURE %s send_limit_refusals=%0d,%0d", run_name, limited[0], limited[1]);
     $display("MEASURE %s replaces=%0d,%0d replace_cycles=%0d records=%0d events=%0d cycles=%0d events_per_kilocycle=%0d refused_segments=%0d venue_retransmits=%0d,%0d",
              run_name, sent[0], sent[1], t1 - t0, 2 * REJECTS, evt_count - events0, cycle - t0,
              (evt_count - events0) * 1000 / (cycle - t0), drops,
