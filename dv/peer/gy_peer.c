@@ -698,10 +698,12 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
     } else if (f.ack == s->snd_una && f.pay_len == 0 && !fin && s->snd_una != s->snd_max &&
                (uint32_t)f.window << s->eng_ws == s->last_wnd) {
       if (++s->dupacks == 3 && !s->no_fast_rtx) {
-        uint32_t n = s->snd_max - s->snd_una;
+        uint32_t n = (s->fin_sent ? s->fin_seq : s->snd_max) - s->snd_una;
         if (n > s->cfg.mss) n = s->cfg.mss;
-        emit_data(s, s->snd_una, (int)n, 0, 0, 0);
-        s->retransmits++;
+        if (n > 0) {
+          emit_data(s, s->snd_una, (int)n, 0, 0, 0);
+          s->retransmits++;
+        }
       }
     }
     if (gy_seq_ge(f.ack, s->snd_una)) {
@@ -764,6 +766,7 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
     send_tcp(s, s->snd_max, GY_TCP_FIN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
     s->snd_max++;
     s->snd_nxt = s->snd_max;
+    s->last_progress = cycle;
     s->state = GYP_LAST_ACK;
   }
 }
@@ -800,11 +803,12 @@ void gyp_tick(uint64_t cycle) {
   p.now = cycle;
   for (i = 0; i < GYP_SESSIONS; i++) {
     gyp_sess_t *s = &p.s[i];
-    uint32_t stream_end;
+    uint32_t stream_end, data_end;
     if (!s->configured) continue;
     if (s->state != GYP_ESTABLISHED && s->state != GYP_CLOSE_WAIT && s->state != GYP_LAST_ACK)
       continue;
     stream_end = stream_base(s) + s->out_len;
+    data_end = s->fin_sent ? s->fin_seq : s->snd_max;
 
     // retransmission timeout goes back to SND.UNA
     if (s->snd_una != s->snd_max && cycle - s->last_progress > p.rto) {
@@ -812,12 +816,19 @@ void gyp_tick(uint64_t cycle) {
       s->last_progress = cycle;
       s->retransmits++;
     }
-    while (gy_seq_lt(s->snd_nxt, s->snd_max)) {
-      n = clip(s, s->snd_nxt, next_size(s), s->snd_max);
+    while (gy_seq_lt(s->snd_nxt, data_end)) {
+      n = clip(s, s->snd_nxt, next_size(s), data_end);
       if (n <= 0) break;
       size_used(s);
       emit_data(s, s->snd_nxt, n, 0, 0, 0);
       s->snd_nxt += n;
+    }
+
+    // The FIN's sequence number carries no byte, so it is resent as a FIN
+    // once the data before it has gone again.
+    if (s->fin_sent && s->snd_nxt == s->fin_seq && gy_seq_lt(s->snd_una, s->snd_max)) {
+      send_tcp(s, s->fin_seq, GY_TCP_FIN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
+      s->snd_nxt = s->snd_max;
     }
     if (!s->seg_auto || s->fin_sent) continue;
     while (gy_seq_lt(s->snd_max, stream_end) && s->snd_nxt == s->snd_max) {
@@ -902,6 +913,7 @@ void gyp_send_fin(int si) {
   send_tcp(s, s->snd_max, GY_TCP_FIN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
   s->snd_max++;
   s->snd_nxt = s->snd_max;
+  s->last_progress = p.now;
   s->state = s->state == GYP_ESTABLISHED ? GYP_FIN_WAIT : GYP_LAST_ACK;
 }
 

@@ -291,7 +291,7 @@
       fail("TIME-WAIT was not restarted by the FIN received in it");
     gy_env_peer(0, PEER_SET_HOLD_FIN, 0, 0, 0);
     wait_cycles(500);
-    finish_test("same ports,ACKed segment,not captured,Keep-Alive,retransmission");
+    finish_test("same ports,ACKed segment,not captured,Keep-Alive,retransmission,Dup");
   endtask
 
   // ---- Reconnect after each kind of loss ------------------------------------------------

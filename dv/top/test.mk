@@ -36,6 +36,7 @@ TOP_SMALL     += tx_rto tx_fast_rtx tx_rtx_loss tx_retry_limit tx_loss_random tx
                  tx_abort_ack tx_window_armed
 TOP_LARGE     += tx_loss_random tx_wrap_loss
 MODEL_TESTS   += model_reconnect
+PEER_TESTS    += peer_fin_resend
 TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
                  arm_send_limit
 TOP_LARGE     += reconnect_replay event_worst ordtab_mix

@@ -40,6 +40,8 @@ static struct {
   int       syn_ack_ok;
   uint64_t  now;
   uint16_t  ip_id;
+  int       fins;
+  int       fin_bytes;
 } e;
 
 static void on_error(const char *text) {
@@ -92,6 +94,9 @@ static void on_wire_frame(int port, const gypcs_tx_frame_t *w) {
     e.csum_bad++;
     return;
   }
+  if (p.flags & GY_TCP_FIN) e.fins++;
+  if (gyp_sess(0)->fin_sent && p.pay_len > 0 && gy_seq_ge(p.seq + p.pay_len, gyp_sess(0)->fin_seq + 1))
+    e.fin_bytes++;
   if (p.flags & GY_TCP_SYN) {
     e.syn_ack_ok = (p.flags & GY_TCP_ACK) && p.mss == e.cfg.mss && p.wscale == e.cfg.wscale &&
                    p.ack == e.iss + 1;
@@ -268,6 +273,28 @@ static void test_engine_loss(void) {
         gyp_sess(0)->rcv_nxt, first + 12);
 }
 
+// The venue's FIN, sent long after its last data was acknowledged, is
+// resent as a FIN after the venue's timeout and never as a data byte.
+static void test_fin_resend(void) {
+  setup(6, 700, 9000);
+  login();
+  run(60000);
+  engine_send(GY_TCP_FIN | GY_TCP_ACK, NULL, 0, 0);
+  run(1000);
+  CHECK(gyp_sess(0)->state == GYP_LAST_ACK, "peer state %d after the engine's FIN",
+        gyp_sess(0)->state);
+  CHECK(e.fins == 1 && e.fin_bytes == 0, "%d FINs and %d data segments over the FIN", e.fins,
+        e.fin_bytes);
+  run(60000);
+  CHECK(e.fins == 2 && e.fin_bytes == 0, "%d FINs and %d data segments after the timeout",
+        e.fins, e.fin_bytes);
+  e.rcv_nxt = gyp_sess(0)->fin_seq + 1;
+  engine_send(GY_TCP_ACK, NULL, 0, 0);
+  run(200);
+  CHECK(gyp_sess(0)->state == GYP_CLOSED, "peer state %d after the ACK of its FIN",
+        gyp_sess(0)->state);
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
@@ -276,7 +303,8 @@ int main(int argc, char **argv) {
                {"peer_order_reply", test_order_reply},
                {"peer_split_and_impair", test_split_and_impair},
                {"peer_bad_fcs", test_bad_fcs},
-               {"peer_engine_loss", test_engine_loss}};
+               {"peer_engine_loss", test_engine_loss},
+               {"peer_fin_resend", test_fin_resend}};
   int i, failed = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
