@@ -208,7 +208,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Random store test | `top_small_rx_ooo_random` trips the frame checker assertion `a_room_rule` on the first beat of a segment. Whether the room rule or the checker (which takes the room only at live headers, not for drained runs) is wrong has not been found. |
 | Timer and reconnect tests | `top_small_timer_regs` measured the TIME-WAIT restart within its window on the session branch, and its tshark allow list now takes the duplicate ACK that the FIN sent again causes. The venue peer model sent its FIN's sequence number again as one data byte, which tshark flagged as a keep-alive in `top_small_reconnect_loss`. The peer now starts its timer when the FIN leaves and resends the FIN itself (`peer_fin_resend`). Neither top-level test has been run to its end since. |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
-| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0, after replaces from 29 on had been refused SEND_LIMIT, retried and sent, was not refused in cycle 3 and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Whether its frame started was not recorded, and the cause has not been found. |
+| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0, after replaces from 29 on had been refused SEND_LIMIT, retried and sent, was not refused in cycle 3 and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started 4 cycles after the arm, one cycle after a replace of session 1 on port 1, so the status of the two ports may have met in one cycle. The cause has not been found. |
 | Refused replace arms | Every arm with a usable template looks up the order table in its cycle 1, refused or not. A strategy that retries a refused replace every cycle keeps records, retires and the lost-order sweep out of the table, which can stop a session in SWEEP (NR-04). |
 | Drain spacing | Drained runs are not spaced, so delivered-segment commits can come closer than the one per 10 cycles per port on which the session event rate bound rests (NR-02). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
 | Drain port | A session drains through the deframer of its SHADOW_PORT. The specification requires the CAM receiving port to be the same, and nothing checks it (NR-05). |
