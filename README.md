@@ -141,6 +141,7 @@ sequence number.
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
+| Reconnect backoff | waits of F, 2F and F again after LIVE (F = 2 ms, M = 4 ms), each between T - 1 and T ms | 765,434, 1,562,496 and 765,331 cycles from the close to the SYN, as the model gave | `top_small_reconnect` |
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
@@ -220,7 +221,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
 | Reconnect wait checks | `top_small_reconnect` uses waits of 2 and 4 ms, whose windows do not overlap, so a missing first doubling or a missing return to the first wait after LIVE fails it. The cap of the wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
-| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU, so every millisecond of a session timer costs about 250 s of CPU in the small build. Tests that check millisecond timers (`top_small_timer_regs`, `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_config_live`, `top_small_heartbeat`) cannot stay under 300 s of CPU each. |
+| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU, and `top_small_reconnect` about 8.5 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build. Tests that check millisecond timers (`top_small_timer_regs`, `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_config_live`, `top_small_heartbeat`) cannot stay under 300 s of CPU each. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
 | Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
