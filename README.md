@@ -221,7 +221,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
 | Reconnect wait checks | `top_small_reconnect` uses waits of 2 and 4 ms, whose windows do not overlap, so a missing first doubling or a missing return to the first wait after LIVE fails it. The cap of the wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
-| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU, and `top_small_reconnect` about 8.5 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build. Tests that check millisecond timers (`top_small_timer_regs`, `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_config_live`, `top_small_heartbeat`) cannot stay under 300 s of CPU each. |
+| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU, and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build. Tests that check millisecond timers (`top_small_timer_regs`, `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_config_live`, `top_small_heartbeat`) cannot stay under 300 s of CPU each. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
 | Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
