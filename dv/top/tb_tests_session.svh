@@ -291,7 +291,7 @@
       fail("TIME-WAIT was not restarted by the FIN received in it");
     gy_env_peer(0, PEER_SET_HOLD_FIN, 0, 0, 0);
     wait_cycles(500);
-    finish_test("same ports,ACKed segment,not captured,Keep-Alive,retransmission");
+    finish_test("same ports,ACKed segment,not captured,Keep-Alive,retransmission,Dup");
   endtask
 
   // ---- Reconnect after each kind of loss ------------------------------------------------
@@ -318,20 +318,22 @@
     check_tcp_registers(0);
   endtask
 
-  // F = 1 ms and M = 2 ms give waits of 1, 2 and 2 ms while the venue
-  // refuses, and 1 ms again after a connection that reached LIVE.
+  // F = 2 ms and M = 4 ms give waits of 2 and 4 ms while the venue refuses,
+  // and 2 ms again after a connection that reached LIVE. A wait of T ms ends
+  // between T - 1 and T ms after the close, so these windows do not overlap
+  // and a wait that failed to double, or did not fall back to F, is caught.
   task automatic t_reconnect();
     bit     ok;
     longint closes;
-    max_cycles = 5_000_000;
-    reconnect_setup(1, 2);
+    max_cycles = 6_000_000;
+    reconnect_setup(2, 4);
 
-    // RST from the venue, then two refused SYNs
+    // RST from the venue, then one refused SYN
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 1, 0, 0);
     venue_rst(0);
-    for (int k = 0; k < 2; k++) expect_reconnect(0, $sformatf("rst_refused_%0d", k), 0, 1'b0);
+    expect_reconnect(0, "rst_refused", 0, 1'b0);
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 0, 0, 0);
-    expect_reconnect(0, "rst_refused_2_accepted");
+    expect_reconnect(0, "rst_refused_accepted");
     after_reconnect(64'd21002);
 
     // FIN from the venue while LIVE
@@ -911,15 +913,20 @@
   // the minimum gap on both ports. Refusals for record room are allowed and
   // counted, but no delivered segment may be killed and every record must
   // give its order event.
+  // The venue's ACKs queue behind its own flood, so the chain soon reaches
+  // the send limit. A SEND_LIMIT refusal is retried every 64 cycles, which
+  // keeps refused replace lookups well away from the table's record cycles.
   task automatic replace_chain(input int s, input longint unsigned base, input int count,
-                               output int sent);
+                               output int sent, output int limited);
     ord_req_t r;
     ord_res_t res;
     sent = 0;
+    limited = 0;
     r = new_order(s, base);
     r.expect_idle = 1'b0;
     do_order(r, res);
     for (int k = 1; k <= count; k++) begin
+      int tries = 0;
       r = new_order(s, base + k, 2);
       r.orig = base + k - 1;
       r.expect_idle = 1'b0;
@@ -928,7 +935,13 @@
       r.late_off = 1;
       r.go_mode = GO_FROM_ARM;
       r.go_off = 2;
-      do_order(r, res);
+      do begin
+        do_order(r, res);
+        if (res.cause == int'(GY_REFUSE_SEND_LIMIT)) begin
+          limited++;
+          wait_cycles(64);
+        end
+      end while (res.cause == int'(GY_REFUSE_SEND_LIMIT) && ++tries < 5000);
       if (res.cause != 0 || res.status != 0) begin
         fail($sformatf("session %0d replace %0d: cause %0d status %0d", s, k, res.cause,
                        res.status));
@@ -942,7 +955,7 @@
     localparam int REJECTS  = 6000;
     localparam int REPLACES = 200;
     longint t0, t1, events0;
-    int     sent[2], drops = 0;
+    int     sent[2], limited[2], drops = 0;
     if (PORTS < 2) begin
       fail("ordtab_mix needs the large build");
       return;
@@ -969,8 +982,8 @@
         gy_env_peer(s, PEER_SEND_REJECT, 64'h5000_0000 + s * REJECTS + i, 1, 0);
     end
     fork
-      replace_chain(0, 64'd27000, REPLACES, sent[0]);
-      replace_chain(1, 64'd28000, REPLACES, sent[1]);
+      replace_chain(0, 64'd27000, REPLACES, sent[0], limited[0]);
+      replace_chain(1, 64'd28000, REPLACES, sent[1], limited[1]);
     join
     t1 = cycle;
     quiesce(0, 2_000_000);
@@ -981,6 +994,7 @@
       csr_read(R_CNT_DROP, d);
       drops += int'(d);
     end
+    $display("MEASURE %s send_limit_refusals=%0d,%0d", run_name, limited[0], limited[1]);
     $display("MEASURE %s replaces=%0d,%0d replace_cycles=%0d records=%0d events=%0d cycles=%0d events_per_kilocycle=%0d refused_segments=%0d venue_retransmits=%0d,%0d",
              run_name, sent[0], sent[1], t1 - t0, 2 * REJECTS, evt_count - events0, cycle - t0,
              (evt_count - events0) * 1000 / (cycle - t0), drops,

@@ -141,6 +141,8 @@ sequence number.
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
+| Reconnect backoff | waits of F, 2F and F again after LIVE (F = 2 ms, M = 4 ms), each between T - 1 and T ms | 765,434, 1,562,496 and 765,331 cycles from the close to the SYN, as the model gave | `top_small_reconnect` |
+| Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
@@ -222,7 +224,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.29 more (insert and retire), so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). Two update pipelines, each owning half of the sets, and a second order-event port would be needed, because one event per cycle cannot carry 1.56 records per cycle either. |
 | Timer and reconnect tests | `top_small_timer_regs` measures the TIME-WAIT restart within its window but fails on tshark's duplicate-ACK flag for the engine's ACK of the FIN sent again, which the test does not list as allowed. `top_small_reconnect_loss` fails on a keep-alive flag for a one-byte segment that the venue peer model sends after its own FIN. Both are test faults, not yet fixed in the testbench. |
+| Timer and reconnect tests | `top_small_timer_regs` measured the TIME-WAIT restart within its window on the session branch, and its tshark allow list now takes the duplicate ACK that the FIN sent again causes. The venue peer model sent its FIN's sequence number again as one data byte, which tshark flagged as a keep-alive in `top_small_reconnect_loss`. The peer now starts its timer when the FIN leaves and resends the FIN itself (`peer_fin_resend`). Neither top-level test has been run to its end since. |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
+| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0, after replaces from 29 on had been refused SEND_LIMIT, retried and sent, was not refused in cycle 3 and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started 4 cycles after the arm, one cycle after a replace of session 1 on port 1, so the status of the two ports may have met in one cycle. The cause has not been found. |
 | Refused replace arms | Every arm with a usable template looks up the order table in its cycle 1, refused or not. A strategy that retries a refused replace every cycle keeps records, retires and the lost-order sweep out of the table, which can stop a session in SWEEP (NR-04). |
 | Drain spacing | Drained runs are not spaced, so delivered-segment commits can come closer than the one per 10 cycles per port on which the session event rate bound rests (NR-02). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
 | Drain port | A session drains through the deframer of its SHADOW_PORT. The specification requires the CAM receiving port to be the same, and nothing checks it (NR-05). |
@@ -232,7 +236,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port). Fast-recovery deflation is a further cause of ABORT_SEND_LIMIT after an accepted arm (NR-11). |
 | Retransmission cut and tag | The cut uses the VLAN tag at the time of the cut. A tag written to template word 3 before the grant makes a 260-byte frame (NR-10). |
 | Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). |
-| Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). The 1 ms waits used by the reconnect tests cannot show a missing first doubling. |
+| Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
+| Reconnect wait checks | `top_small_reconnect` uses waits of 2 and 4 ms, whose windows do not overlap, so a missing first doubling or a missing return to the first wait after LIVE fails it. The cap of the wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
+| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU, and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build. Tests that check millisecond timers (`top_small_timer_regs`, `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_config_live`, `top_small_heartbeat`) cannot stay under 300 s of CPU each. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
 | Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. gy_ordtab now meets timing when synthesized alone (+648 ps), and the whole design has not been synthesized since. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
 | Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide. `gy_sess_cfg_t` still carries an unused `login_user` field, always zero. |
