@@ -1050,7 +1050,9 @@ static int rx_store(rx_sess_t *r, uint32_t a, uint32_t b) {
   int i, have, need;
   rx_sess_t merged;
 
-  // blocks for the new bytes, counted over every session
+  // Blocks for the new bytes, counted over every session. Frames that end
+  // in one cycle arrive port 0 first, so port 0 takes the last free block
+  // when both ports started their segments together.
   have = rx_blocks_of(r);
   need = rx_windows(r, a, b, with, 0) - have;
   if (gym_rx_blocks_used() + need > rx_block_count()) return GYM_RX_DROP_NO_BLOCK;
@@ -1121,6 +1123,7 @@ uint32_t gym_rx_drain_due(int s) { return rx[s].drain_due; }
 int gym_rx_runs(int s) { return rx[s].runs; }
 
 uint32_t gym_rx_held(int s) { return rx_held_bytes(&rx[s]); }
+uint32_t gym_rx_nxt(int s) { return rx[s].nxt; }
 
 // Window field of the engine's ACKs, from the bytes held when RCV.NXT last
 // moved

@@ -221,6 +221,7 @@ uint32_t gym_rx_held(int s);
 int      gym_rx_runs(int s);
 uint32_t gym_rx_window(int s);
 int      gym_rx_blocks_used(void);
+uint32_t gym_rx_nxt(int s);
 
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
 

@@ -185,6 +185,8 @@ static struct {
   int          drained_runs;
   int          no_drain;
   int          dec_segments;
+  int          rx_trace;
+  uint64_t     seg_start_at[GYM_SESSIONS];
 
   sent_t      *sent[GYM_SESSIONS];
 } env;
@@ -400,6 +402,7 @@ void gy_env_init(int small, int seed, const char *test, const char *outdir) {
   gyp_hooks_t h;
   char path[700];
   memset(&env, 0, sizeof(env));
+  env.rx_trace = getenv("GY_RX_TRACE") != NULL;
   env.small = small;
   env.ports = small ? 1 : 2;
   env.seed = (uint64_t)seed;
@@ -490,6 +493,7 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     fm->discard = env.in_reset || env.ready_cycle == 0;
     fm->start_cycle = (uint64_t)cycle;
     fm->start_lane = b->start_lane;
+    if (f->session >= 0) env.seg_start_at[f->session] = (uint64_t)cycle;
     fm->conn = f->session >= 0 ? gyp_sess(f->session)->conns : 0;
     if (!fm->discard) {
       if (f->err_char) env.rx_err_sent[port]++;
@@ -513,9 +517,18 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
       gym_tcp_peer_ack(fm->session, fm->ack, fm->right);
     if (fm->valid && fm->session >= 0 && !fm->discard &&
-        fm->conn == gyp_sess(fm->session)->conns)
-      gym_rx_segment(fm->session, fm->stream_off, (uint32_t)fm->pay_len, fm->mac_fault,
-                     fm->csum_bad);
+        fm->conn == gyp_sess(fm->session)->conns) {
+      uint32_t nxt = gym_rx_nxt(fm->session);
+      int outcome = gym_rx_segment(fm->session, fm->stream_off, (uint32_t)fm->pay_len,
+                                   fm->mac_fault, fm->csum_bad);
+      // GY_RX_TRACE in the environment lists every segment as the model takes it
+      if (env.rx_trace)
+        printf("RXSEG port %d start %llu lane %d term %llu session %d offset %u length %d "
+               "model_rcv_nxt %u outcome %d runs %d held %u blocks %d\n",
+               port, (unsigned long long)fm->start_cycle, fm->start_lane,
+               (unsigned long long)cycle, fm->session, fm->stream_off, fm->pay_len, nxt, outcome,
+               gym_rx_runs(fm->session), gym_rx_held(fm->session), gym_rx_blocks_used());
+    }
     if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
       gym_tx_ack(fm->session, (uint64_t)cycle, fm->ack, fm->right, (uint32_t)fm->pay_len,
                  (fm->tcp_flags & GY_TCP_SYN) != 0, (fm->tcp_flags & GY_TCP_FIN) != 0,
@@ -1133,6 +1146,7 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_ENG_WINDOW: return p->eng_wnd_raw;
     case PEER_ENG_ACKS: return p->eng_acks_rx;
     case PEER_DUP_ACKS: return p->dup_acks_rx;
+    case PEER_SEG_START_AT: return (sv_long)env.seg_start_at[s];
     case PEER_TX_DROPPED: return p->tx_dropped;
     case PEER_DUPACKS_SENT: return p->dupacks_sent;
     case PEER_TX_DUPLICATED: return p->tx_duplicated;

@@ -46,3 +46,4 @@ PEER_RTX_SEGS           = 91,
 PEER_RTX_LEN_FIRST      = 92,
 PEER_RTX_LEN_MAX        = 93,
 PEER_TCP_STATE          = 94,
+PEER_SEG_START_AT       = 43,

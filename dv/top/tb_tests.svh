@@ -902,6 +902,13 @@
 
   // ---- Heartbeats ---------------------------------------------------------------------
 
+  // Waits until the venue has counted a number of the engine's heartbeats,
+  // or at most the limit
+  task automatic wait_heartbeats(input int s, input longint count, input longint limit);
+    longint deadline = cycle + limit;
+    while (gy_env_peer_query(s, PEER_HEARTBEATS_RX) < count && cycle < deadline) wait_cycles(1000);
+  endtask
+
   // One millisecond is 390,625 cycles. A timer kept in whole milliseconds can
   // be early or late by one tick, which the specification does not bound, so
   // the test takes half to twice the interval.
@@ -914,7 +921,7 @@
     configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 1);
     open_session(0, ok);
     quiesce(0);
-    wait_cycles(int'(4 * MS));
+    wait_heartbeats(0, 3, 4 * MS);
     gap_min = gy_env_peer_query(0, PEER_HB_GAP_MIN);
     gap_max = gy_env_peer_query(0, PEER_HB_GAP_MAX);
     $display("MEASURE %s heartbeats=%0d gap_cycles min=%0d max=%0d interval=%0d", run_name,
@@ -1070,7 +1077,7 @@
     hb_before = gy_env_peer_query(0, PEER_HEARTBEATS_RX);
     hb_start = cycle;
     venue_mix(0, 20);
-    wait_cycles(int'(4 * MS));
+    wait_heartbeats(0, hb_before + 3, 4 * MS);
     $display("MEASURE %s heartbeats=%0d before=%0d gap_cycles min=%0d max=%0d interval=%0d",
              run_name, gy_env_peer_query(0, PEER_HEARTBEATS_RX) - hb_before, hb_before,
              gy_env_peer_query(0, PEER_HB_GAP_MIN), gy_env_peer_query(0, PEER_HB_GAP_MAX), MS);
@@ -1235,6 +1242,7 @@
       "rx_ooo_reset_drain":       t_rx_ooo_reset_drain();
       "rx_ooo_drain_kill":        t_rx_ooo_drain_kill();
       "rx_ooo_random":            t_rx_ooo_random();
+      "rx_ooo_last_block":        t_rx_ooo_last_block();
       "tx_rto":        t_tx_rto();
       "tx_fast_rtx":   t_tx_fast_rtx();
       "tx_rtx_loss":   t_tx_rtx_loss();

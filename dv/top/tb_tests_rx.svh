@@ -56,10 +56,11 @@
   endtask
 
   // Bytes the venue already sent once
-  task automatic rx_again(input int s, input int off, input int len, input int flags = SEG_GOOD);
+  task automatic rx_again(input int s, input int off, input int len, input int flags = SEG_GOOD,
+                          input int settle = RX_SETTLE);
     if (gy_env_peer_range(s, off, len, flags) != len)
       fail($sformatf("session %0d: venue could not send offsets %0d to %0d", s, off, off + len));
-    wait_cycles(RX_SETTLE);
+    wait_cycles(settle);
   endtask
 
   task automatic rx_again_dup(input int s, input int off, input int len);
@@ -71,11 +72,12 @@
   // Fills a hole and expects the drain: the drained byte count of the model
   // on the stream, and the end of the run acknowledged at once. The count
   // the test works out by hand checks the model.
-  task automatic rx_fill(input int s, input int off, input int len, input int drained);
+  task automatic rx_fill(input int s, input int off, input int len, input int drained,
+                         input int settle = RX_SETTLE);
     longint earlier = gy_env_model_query(s, MODEL_DRAINED_BYTES);
     longint want = gy_env_model_query(s, MODEL_RX_DRAIN_DUE);
     longint una;
-    rx_again(s, off, len);
+    rx_again(s, off, len, SEG_GOOD, settle);
     want = gy_env_model_query(s, MODEL_RX_DRAIN_DUE) - want;
     if (want != drained)
       fail($sformatf("session %0d: model drains %0d bytes after offsets %0d to %0d, %0d intended",
@@ -535,5 +537,100 @@
              gy_env_model_query(0, MODEL_DRAINED_BYTES), gy_env_model_query(0, MODEL_DRAINED_RUNS));
     if (gy_env_model_query(0, MODEL_DRAINED_BYTES) == 0)
       fail("no byte came from the out-of-order store");
+    finish_test(RX_ALLOW);
+  endtask
+
+  // ---- Last free block taken by both ports ---------------------------------------------------
+
+  // Loses bytes up to the next block boundary, so that the next new byte of
+  // the session needs a block of its own
+  task automatic rx_hole_to_block(input int s, output int hole, output int hole_len);
+    hole = rx_next_off(s);
+    hole_len = 256 - int'((rx_viss[s] + 32'd1 + 32'(hole)) % 256);
+    rx_new(s, hole_len, SEG_BAD_FCS, 1'b0);
+  endtask
+
+  // A run of exactly the given number of blocks above a lost segment
+  task automatic rx_hold_blocks(input int s, input int blocks, output int hole,
+                                output int hole_len);
+    int left = blocks;
+    rx_hole_to_block(s, hole, hole_len);
+    while (left > 0) begin
+      int n = left < 5 ? left : 5;
+      rx_new(s, 256 * n);
+      left -= n;
+    end
+  endtask
+
+  // Sessions 2 and 3 hold all blocks but one. Sessions 0 and 1, one on each
+  // port, then send a segment that needs a new block, starting in the same
+  // cycle on lane 0 with equal lengths, so both ports ask for the last block
+  // together. Port 0 must get it and port 1's segment is dropped, which the
+  // model decides because it takes frames ending in one cycle port 0 first.
+  task automatic t_rx_ooo_last_block();
+    localparam int STORE_BLOCKS = 64;
+    localparam int RACE_LEN = 100;
+    int     hole[4], hole_len[4], race[2], held[4];
+    longint drops[2], stored[2], acks[2];
+    longint start[2];
+    if (PORTS < 2) begin
+      fail("the store race needs two ports");
+      finish_test("");
+    end
+    reset_and_wait();
+    for (int s = 0; s < 4; s++) rx_open(s, s % 2, 32'h7000_00FF + 32'(s) * 32'h0100_0000);
+    for (int s = 0; s < 4; s++) rx_manual(s, s < 2 ? 4 : 20);
+
+    // fill all blocks but one
+    held[2] = STORE_BLOCKS / 2 - 1;
+    held[3] = STORE_BLOCKS / 2;
+    for (int s = 2; s < 4; s++) rx_hold_blocks(s, held[s], hole[s], hole_len[s]);
+    for (int s = 0; s < 2; s++) rx_hole_to_block(s, hole[s], hole_len[s]);
+    if (gy_env_model_query(0, MODEL_RX_BLOCKS) != STORE_BLOCKS - 1)
+      fail($sformatf("the model holds %0d blocks before the race, %0d intended",
+                     gy_env_model_query(0, MODEL_RX_BLOCKS), STORE_BLOCKS - 1));
+    for (int s = 2; s < 4; s++) rx_check_counters(s, "with the store filled");
+
+    // both ports race for the last block
+    for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 12, 12, 0);
+    wait_cycles(100);
+    for (int s = 0; s < 2; s++) begin
+      race[s] = rx_next_off(s);
+      drops[s] = gy_env_model_query(s, MODEL_RX_DROPS);
+      stored[s] = gy_env_model_query(s, MODEL_RX_STORED);
+      acks[s] = gy_env_peer_query(s, PEER_ENG_ACKS);
+    end
+    for (int s = 0; s < 2; s++)
+      if (gy_env_peer_segment(s, RACE_LEN, SEG_GOOD) != RACE_LEN)
+        fail($sformatf("session %0d: venue could not send the race segment", s));
+    wait_cycles(RX_SETTLE);
+    for (int s = 0; s < 2; s++) start[s] = gy_env_peer_query(s, PEER_SEG_START_AT);
+    $display("MEASURE %s race_start_cycles port0=%0d port1=%0d", run_name, start[0], start[1]);
+    if (start[0] != start[1]) fail("the two race segments did not start in the same cycle");
+    if (gy_env_model_query(0, MODEL_RX_STORED) != stored[0] + 1 ||
+        gy_env_model_query(1, MODEL_RX_DROPS) != drops[1] + 1)
+      fail("the model does not hold port 0's race segment and drop port 1's");
+    for (int s = 0; s < 2; s++) begin
+      rx_expect_dup_ack(s, acks[s], "the race segment");
+      rx_check_counters(s, "after the race");
+    end
+    for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 5, 16, 500);
+
+    // still no block for the dropped segment
+    rx_again_dup(1, race[1], RACE_LEN);
+    if (gy_env_model_query(1, MODEL_RX_DROPS) != drops[1] + 2)
+      fail("the model stores the retransmission with the store full");
+    rx_check_counters(1, "with the store full");
+
+    // the fillers drain, then the venue's retransmission is held
+    for (int s = 2; s < 4; s++) rx_fill(s, hole[s], hole_len[s], 256 * held[s], 5 * RX_SETTLE);
+    rx_again_dup(1, race[1], RACE_LEN);
+    if (gy_env_model_query(1, MODEL_RX_STORED) != stored[1] + 1)
+      fail("the model drops the retransmission after the store emptied");
+    rx_check_counters(1, "after the retransmission");
+    for (int s = 0; s < 2; s++) rx_fill(s, hole[s], hole_len[s], RACE_LEN);
+
+    for (int s = 0; s < 4; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    for (int s = 0; s < 4; s++) rx_finish(s);
     finish_test(RX_ALLOW);
   endtask

@@ -32,6 +32,7 @@ MODEL_TESTS   += model_rx_store
 TOP_SMALL     += rx_ooo_random rx_ooo_full rx_ooo_fifth rx_ooo_overlap_delivered \
                  rx_ooo_overlap_held rx_ooo_wrap rx_ooo_kill rx_ooo_reset_drain rx_ooo_drain_kill
 TOP_LARGE     += rx_ooo_random
+TOP_LARGE     += rx_ooo_last_block
 TOP_SMALL     += tx_rto tx_fast_rtx tx_rtx_loss tx_retry_limit tx_loss_random tx_rto_spec \
                  tx_abort_ack tx_window_armed
 TOP_LARGE     += tx_loss_random tx_wrap_loss
