@@ -206,7 +206,62 @@ module gy_tcprx_chk
 
     a_room_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (tcprx_frame_beat[p].valid && tcprx_frame_beat[p].first) |-> room_fits_q);
+      (tcprx_frame_beat[p].valid && tcprx_frame_beat[p].first && !tcprx_frame_beat[p].drained)
+        |-> room_fits_q);
+
+    // A drained run was checked against its whole length when it started.
+    // Nothing reaches the FIFOs between that start and its first beat, so
+    // the room at the first beat, less the beats before it, is at least the
+    // room the drain saw, and the run as delivered must fit it.
+    logic [10:0] run_len_q;
+    int          drain_app_q;
+    int          drain_ses_q;
+    int          prior;
+    int          first_app;
+    int          first_ses;
+    int          run_len;
+    int          run_app;
+    int          run_ses;
+
+    always_comb begin
+      prior     = int'(sent_hist_q[0]) + int'(sent_hist_q[1]) + int'(sent_hist_q[2]);
+      first_app = int'(frame_tcprx_room[p].app) - prior;
+      first_ses = int'(frame_tcprx_room[p].ses)
+                - ((3 * prior > int'(GY_TRX_SES_SEG)) ? int'(GY_TRX_SES_SEG) : 3 * prior);
+      run_len   = $countones(tcprx_frame_beat[p].keep);
+      if (!tcprx_frame_beat[p].first) begin
+        run_len += int'(run_len_q);
+      end
+      run_app = (run_len + 11) / 12;
+      run_ses = (run_len + 2) / 3;
+      if (run_ses > int'(GY_TRX_SES_SEG)) begin
+        run_ses = int'(GY_TRX_SES_SEG);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_len_q   <= '0;
+        drain_app_q <= 0;
+        drain_ses_q <= 0;
+      end else if (tcprx_frame_beat[p].valid && tcprx_frame_beat[p].drained) begin
+        run_len_q <= 11'(run_len);
+        if (tcprx_frame_beat[p].first) begin
+          drain_app_q <= first_app;
+          drain_ses_q <= first_ses;
+        end
+      end
+    end
+
+    logic drain_fits;
+    assign drain_fits = tcprx_frame_beat[p].first
+                      ? (first_app >= run_app) && (first_ses >= run_ses)
+                      : (drain_app_q >= run_app) && (drain_ses_q >= run_ses);
+
+    a_room_rule_drained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tcprx_frame_beat[p].valid && tcprx_frame_beat[p].drained && tcprx_frame_beat[p].last)
+        |-> drain_fits);
 
     // ---- Session reset ---------------------------------------------------------
 
