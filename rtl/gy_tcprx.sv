@@ -63,6 +63,7 @@ module gy_tcprx
 
   logic        [SESSIONS-1:0][GY_WSCALE_W-1:0] cfg_scale_q;
   logic        [SESSIONS-1:0][           15:0] cfg_mss_q;
+  gy_port_t    [SESSIONS-1:0]                  cfg_port_q;
   logic        [SESSIONS-1:0]                  scale_on_q;
   logic        [SESSIONS-1:0][GY_WSCALE_W-1:0] rcv_scale;
 
@@ -70,7 +71,7 @@ module gy_tcprx
 
   // Configuration fields other than the MSS and the scale belong to gy_session
   logic                                        unused_cfg;
-  assign unused_cfg = ^{csr_session_cfg.cfg.port, csr_session_cfg.cfg.iss,
+  assign unused_cfg = ^{csr_session_cfg.cfg.iss,
                         csr_session_cfg.cfg.login_user, csr_session_cfg.cfg.hb_interval_ms,
                         csr_session_cfg.cfg.silence_ms, csr_session_cfg.cfg.throttle_n,
                         csr_session_cfg.cfg.throttle_w, csr_session_cfg.cfg.rto_min_ms,
@@ -104,6 +105,15 @@ module gy_tcprx
       end else if (cfg_take) begin
         cfg_scale_q[s] <= csr_session_cfg.cfg.rcv_wscale;
         cfg_mss_q[s]   <= csr_session_cfg.cfg.mss;
+      end
+    end
+
+    // The small build has one port, whatever SHADOW_PORT holds
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cfg_port_q[s] <= '0;
+      end else if (cfg_take) begin
+        cfg_port_q[s] <= (PORTS > 1) ? csr_session_cfg.cfg.port : '0;
       end
     end
 
@@ -159,6 +169,7 @@ module gy_tcprx
         .tcp_state         (tcp_state),
         .rcv_scale         (rcv_scale),
         .rcv_mss           (cfg_mss_q),
+        .session_port      (cfg_port_q),
         .clear_wait        (clear_wait),
         .reset_valid       (session_tcprx_reset_valid),
         .reset_session     (session_tcprx_reset_session),

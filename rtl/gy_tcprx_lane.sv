@@ -21,6 +21,7 @@ module gy_tcprx_lane
     input gy_tcp_state_e [SESSIONS-1:0]                  tcp_state,
     input logic          [SESSIONS-1:0][GY_WSCALE_W-1:0] rcv_scale,
     input logic          [SESSIONS-1:0][           15:0] rcv_mss,
+    input gy_port_t      [SESSIONS-1:0]                  session_port,
     input logic          [SESSIONS-1:0]                  clear_wait,
     input logic                                          reset_valid,
     input gy_sess_t                                      reset_session,
@@ -82,6 +83,7 @@ module gy_tcprx_lane
     gy_ooo_off_t [GY_OOO_RUNS-1:0] held_lo;
     gy_ooo_off_t [GY_OOO_RUNS-1:0] held_hi;
     logic          drain_busy;
+    logic          foreign;
   } hdr_t;
 
   hdr_t                            hdr_q;
@@ -199,6 +201,7 @@ module gy_tcprx_lane
                                               : '0;
       end
       hdr_q.drain_busy <= drain_busy[SessW'(rxparse_tcprx_hdr.session)];
+      hdr_q.foreign <= session_port[SessW'(rxparse_tcprx_hdr.session)] != GY_PORT_W'(PORT);
     end
   end
 
@@ -238,10 +241,15 @@ module gy_tcprx_lane
   assign in_wnd = !seq_neg && (hdr_q.seq_dist < hdr_q.rcv_wnd);
   assign has_pay = (hdr_q.pay_len != '0);
 
-  assign synced = (hdr_q.state != GY_TCP_CLOSED) && (hdr_q.state != GY_TCP_SYN_SENT);
+  // A segment that arrives on a port other than the session's own is
+  // dropped whole, because the session's deframer state and drains live on
+  // its own port. It is seen by nothing but the drop counter.
+  assign synced = (hdr_q.state != GY_TCP_CLOSED) && (hdr_q.state != GY_TCP_SYN_SENT)
+               && !hdr_q.foreign;
   assign data_state = (hdr_q.state == GY_TCP_ESTABLISHED) || (hdr_q.state == GY_TCP_FIN_WAIT_1)
                    || (hdr_q.state == GY_TCP_FIN_WAIT_2);
-  assign synack = hdr_q.syn && hdr_q.ack && !hdr_q.rst && (hdr_q.state == GY_TCP_SYN_SENT);
+  assign synack = hdr_q.syn && hdr_q.ack && !hdr_q.rst && (hdr_q.state == GY_TCP_SYN_SENT)
+               && !hdr_q.foreign;
 
   assign new_data = seq_le0 && end_pos;
   assign fin_ok = hdr_q.fin && seq_le0 && !end_neg;
@@ -273,7 +281,7 @@ module gy_tcprx_lane
                            || (new_data && !data_state) || (hdr_q.fin && !fin_accept)));
 
   // Stored segments are counted by the store when it drops them
-  assign dropped = has_pay && !((deliver || store) && !hdr_cancel_q);
+  assign dropped = hdr_q.foreign || (has_pay && !((deliver || store) && !hdr_cancel_q));
 
   // ---- Payload trim ----------------------------------------------------------
   // The first trim bytes of the payload were delivered before. They are
@@ -481,7 +489,7 @@ module gy_tcprx_lane
 
   always_comb begin
     evt           = '0;
-    evt.valid     = commit && !hdr_cancel_q;
+    evt.valid     = commit && !hdr_cancel_q && !hdr_q.foreign;
     evt.session   = hdr_q.session;
     evt.advance   = synack || deliver || fin_accept;
     evt.rcv_nxt   = synack ? hdr_q.syn_next : hdr_q.seg_end;
@@ -516,7 +524,7 @@ module gy_tcprx_lane
       seg_valid_q <= 1'b0;
       cnt_valid_q <= 1'b0;
     end else begin
-      seg_valid_q <= commit;
+      seg_valid_q <= commit && !hdr_q.foreign;
       cnt_valid_q <= commit && dropped;
     end
   end

@@ -582,14 +582,14 @@ module tb_gy_tcprx;
 
   // Per-session configuration commit
   task automatic configure(input int unsigned session, input int unsigned scale,
-                           input int unsigned mss);
+                           input int unsigned mss, input int unsigned port = 0);
     @(negedge clk);
     csr_session_cfg                = '0;
     csr_session_cfg.valid          = 1'b1;
     csr_session_cfg.session        = GY_SESS_W'(session);
     csr_session_cfg.cfg.rcv_wscale = GY_WSCALE_W'(scale);
     csr_session_cfg.cfg.mss        = 16'(mss);
-    csr_session_cfg.cfg.port       = 1'b1;
+    csr_session_cfg.cfg.port       = GY_PORT_W'(port);
     csr_session_cfg.cfg.iss        = 32'hDEAD_BEEF;
     if (session_hot[session].tcp_state == GY_TCP_CLOSED) begin
       model_cfg_scale[session] = (scale > 14) ? 14 : scale;
@@ -623,6 +623,7 @@ module tb_gy_tcprx;
 
   task automatic open_session(input int unsigned port, input int unsigned session,
                               input logic [31:0] irs, input bit opt_wscale = 0);
+    configure(session, model_cfg_scale[session], model_mss[session], port);
     session_hot[session].tcp_state = GY_TCP_SYN_SENT;
     segment(port, session, irs, 0, .syn(1), .ack(1), .opt_wscale(opt_wscale));
     session_hot[session].tcp_state = GY_TCP_ESTABLISHED;
@@ -1141,6 +1142,7 @@ module tb_gy_tcprx;
       // resets of session 7 hold back the SYN-ACK clear of session 5, and
       // new data of session 5 is refused until that clear has gone out
       close_session(5);
+      configure(5, model_cfg_scale[5], model_mss[5], 1);
       irs                      = 32'h1700_0000;
       nclear                   = clears.size();
       session_hot[5].tcp_state = GY_TCP_SYN_SENT;
@@ -1198,6 +1200,62 @@ module tb_gy_tcprx;
       tx_ack(1, 5, model_rcv[5]);
       segment(1, 5, model_rcv[5], 8, .salt(48));
       tx_ack(1, 5, model_rcv[5]);
+      end_test();
+    end
+
+    if (want("tcprx_foreign_port")) begin
+      logic [31:0] rcv;
+      logic [31:0] now;
+      int unsigned nout;
+      int unsigned nseg;
+      int unsigned ndrop;
+      begin_test("tcprx_foreign_port");
+      // session 2 is configured on port 1, so its data and FIN on port 0 are
+      // dropped, counted and not acknowledged
+      close_session(2);
+      open_session(1, 2, 32'h1800_0000);
+      segment(1, 2, model_rcv[2], 40, .salt(49));
+      tx_ack(1, 2, model_rcv[2]);
+      rcv   = model_rcv[2];
+      nout  = out_beats[0].size();
+      nseg  = out_segs[0].size();
+      ndrop = drops[0];
+      for (int n = 0; n < 2; n++) begin
+        @(negedge clk);
+        rxparse_tcprx_hdr[0]         = '0;
+        rxparse_tcprx_hdr[0].valid   = 1'b1;
+        rxparse_tcprx_hdr[0].hit     = 1'b1;
+        rxparse_tcprx_hdr[0].session = GY_SESS_W'(2);
+        rxparse_tcprx_hdr[0].ack     = 1'b1;
+        rxparse_tcprx_hdr[0].fin     = (n == 1);
+        rxparse_tcprx_hdr[0].seq     = rcv;
+        rxparse_tcprx_hdr[0].pay_len = GY_LEN_W'(8);
+        @(negedge clk);
+        rxparse_tcprx_hdr[0].valid      = 1'b0;
+        rxparse_tcprx_beat[0]           = '0;
+        rxparse_tcprx_beat[0].valid     = 1'b1;
+        rxparse_tcprx_beat[0].pay_first = 1'b1;
+        rxparse_tcprx_beat[0].pay_last  = 1'b1;
+        rxparse_tcprx_beat[0].pay_keep  = 8'hFF;
+        rxparse_tcprx_beat[0].data      = 64'h0102_0304_0506_0708;
+        @(negedge clk);
+        rxparse_tcprx_beat[0]         = '0;
+        rxparse_verdict[0]            = '0;
+        rxparse_verdict[0].valid      = 1'b1;
+        rxparse_verdict[0].good       = 1'b1;
+        rxparse_verdict[0].hit        = 1'b1;
+        rxparse_verdict[0].session    = GY_SESS_W'(2);
+        step(8);
+      end
+      if (out_beats[0].size() != nout) fail("foreign segment delivered");
+      if (out_segs[0].size() != nseg) fail("foreign segment reported to the session");
+      if (drops[0] != ndrop + 2) fail($sformatf("%0d drops counted, want 2", drops[0] - ndrop));
+      check_ack(2, 0, "foreign segments");
+      read_rcv(1, 2, now);
+      if (now != rcv) fail("RCV.NXT moved by a foreign segment");
+      // the same bytes on the session's own port are taken
+      segment(1, 2, model_rcv[2], 8, .salt(50));
+      tx_ack(1, 2, model_rcv[2]);
       end_test();
     end
 
