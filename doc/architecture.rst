@@ -275,6 +275,13 @@ session and clears its deframer state in the next cycle.
 A stored segment goes to the out-of-order store (section 3.7) instead of
 the deframer, and the store counts it as a drop only if it does not keep it.
 
+gy_tcprx keeps each session's port from the configuration commit that also
+gives the MSS and scale, and the lane compares it with its own port at the
+header pulse. A segment of a session that belongs to the other port has its
+whole class suppressed. It sends no beat, no store write, no event and no
+segment descriptor, and it is counted as one drop at its verdict. The drain
+therefore always runs on the port whose deframer holds the session's state.
+
 3.4 ACK policy and receive window
 ---------------------------------
 
@@ -511,6 +518,16 @@ deframer has closed the run, and requests an immediate ACK. A header read
 before that update sees the session as draining, and the lane takes its
 frame into the store, because the drain may already have delivered bytes
 above the RCV.NXT it read.
+
+Delivered-segment commits of drained runs are spaced by timing as well.
+A drained run commits no earlier than 7 cycles after it starts, because its
+first transfer reaches ``dec_tdata`` then. After a live verdict the 6 quiet
+cycles come first, and after a drained run the 5 hold cycles and the return
+to idle delay the next start by 7 cycles. Either way a drained commit lands
+at least 10 cycles after the port's previous one. A run stopped by a header
+is not spaced from the live frame behind it, whose commit can follow within
+about 2 cycles for a minimum frame. The bound checker of gy_frame holds both
+rules in simulation.
 
 The write-back hazard is closed by timing alone. A live segment's write-back
 lands at the end of cycle t + 5 or t + 6, and the first drained beat reaches

@@ -274,9 +274,15 @@ stand in the README's known issues.
        delivered-segment commits in consecutive cycles, and a run cut by a
        live header puts two commits of one port 2 cycles apart. The session
        event rate bound assumes one per 10 cycles per port.
-     - Open. A drain should start only 10 cycles after the port's last
-       delivered-segment commit.
-     - None yet. ``top_large_event_worst`` does not drive drains.
+     - A drained commit comes at least 10 cycles after the port's previous
+       delivered-segment commit, from the 6 quiet cycles after a verdict and
+       the hold between runs. A run stopped by a live header is still
+       followed within 10 cycles by that frame's commit, and the
+       specification states this exception (sections 4.9.2 and 5.3).
+     - Bound checker of gy_frame (``a_drain_commit_gap``, ``a_commit_gap``)
+       in every test that instantiates it, including ``rx_pair_ooo_*``,
+       ``top_small_rx_ooo_*`` and ``top_large_rx_ooo_random``.
+       ``top_large_event_worst`` does not drive drains.
    * - NR-03
      - serious
      - Run offsets taken as 12 bits from SEG.SEQ would alias for a run more
@@ -297,9 +303,11 @@ stand in the README's known issues.
      - A drain runs on the session's configured port, while live frames are
        deframed on the CAM receiving port. If the two differ, drained bytes
        meet the wrong deframer state.
-     - Open in RTL. The specification requires the CAM receiving port to
-       equal SHADOW_PORT.
-     - None.
+     - gy_tcprx keeps each session's committed port, and a segment received
+       on the other port is dropped whole and counted in CNT_DROP, so the
+       deframer state and the drain stay on one port (specification section
+       4.10).
+     - ``tcprx_foreign_port``
    * - NR-06
      - minor
      - The architecture gave a constant window of 65,535 while the

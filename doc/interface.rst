@@ -321,6 +321,8 @@ segment that fails this rule delivers no byte, counts as dropped and is
 acknowledged at once with the current RCV.NXT, and a FIN in it is not taken.
 The venue's retransmission delivers the bytes later. A segment of a session
 whose SYN-ACK has not yet cleared the deframer state is refused the same way.
+A drained run has no header and is checked once, in the cycle it starts,
+with L the length of the run (section 4.9.2).
 
 4.4 Framing errors
 ------------------
@@ -511,6 +513,15 @@ runs of the session move to the end of the drained run in the cycle in
 which its last transfer is on ``dec_tdata``, and an immediate ACK is
 requested.
 
+The commit of a drained run comes at least 10 cycles after the previous
+delivered-segment commit of its port, live or drained. The 6 quiet cycles
+after a verdict give this spacing after a live segment, and a run starts no
+earlier than 7 cycles after the previous run of the port ended. A run
+stopped by a live frame (section 4.9.3) is the one exception. The commit of
+that live frame can follow the run's commit by fewer than 10 cycles, so a
+port can post two delivered-segment commits within 10 cycles, the first
+always from a drained run and the second from a live frame.
+
 4.9.3 Frames that meet a drain
 ''''''''''''''''''''''''''''''
 
@@ -545,6 +556,18 @@ CLOSED) discards the session's runs in the reset cycle, stops its drain and
 frees its blocks within the bound of section 4.9.1. A frame of the session
 in flight is killed (section 4.5) and its blocks are freed. The hardware
 reset frees every block and run.
+
+4.10 Receiving port
+-------------------
+
+Each session receives on one port, the SHADOW_PORT taken by its last
+configuration commit while it was CLOSED (port 0 after reset, and always
+port 0 in the small build). Its deframer state and its drains belong to
+that port. A segment that the CAM resolves to the session on the other port
+is dropped whole. It delivers no byte, is not stored, is not acknowledged,
+changes no TCP state, posts no session event and counts once in CNT_DROP.
+Software must therefore write the receiving port of a session's CAM entry
+equal to its SHADOW_PORT.
 
 5 Venue protocol
 ================
@@ -758,9 +781,9 @@ arrives at most once in any 10 cycles per port, and both ports together give
 at most 0.6 events per cycle. Each kind has its own queue per port, of 4
 entries (8 for delivered-segment commits), and the queues are served round
 robin in every cycle in which one of them holds an event, so no queue holds
-more than one entry under this bound. The bound assumes that a drain of the
-out-of-order store posts at most one delivered-segment commit in any 10
-cycles per port.
+more than one entry under this bound. Drained runs of the out-of-order
+store are spaced as section 4.9.2 states, and the one exception there lets a
+port post two delivered-segment commits within 10 cycles.
 
 Timer expiries, commands, configuration commits, sweep completions and
 venue session records are not counted in the bound. They wait as
@@ -916,8 +939,8 @@ TPL_ADDR[5:0] into every port's copy. A write to MTPL_DATA writes word
 MTPL_ADDR[13:8] of message template MTPL_ADDR[3:0]. A write to CAM_CTRL
 writes the CAM entry of the session named in it from CAM_REMOTE_IP,
 CAM_LOCAL_IP and CAM_PORTS. The receiving port of a session's CAM entry
-must equal its SHADOW_PORT, because the out-of-order store drains a session
-through the deframer of SHADOW_PORT (section 4.9.2). The word layout of header templates is given in
+must equal its SHADOW_PORT, and a segment received on another port is
+dropped (section 4.10). The word layout of header templates is given in
 the architecture document, section "Configuration writes".
 Word 10 holds the MSS in [15:0] and the receive window scale in [19:16],
 and words 8 and 9 hold the login user, bits [63:32] and [31:0]. Word 10 is

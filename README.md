@@ -204,12 +204,12 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | CI time on 2 cores | Missed target, not measured to its end (see Running). The 42 top-level tests that finished on the integrated tree took 5,094 s of CPU (Verilator's own figure per test, `make test`), and the builds, unit tests and `make mutants` add about 4,800 s more, so the 2-core run needs at least about 83 minutes before the 18 unmeasured top-level tests, which include the longest loss and reconnect runs. It is therefore not shown to fit the 120 minutes allowed. The long tests are timer-bound (`top_small_heartbeat` 839 s, `top_small_tx_retry_limit` 647 s) and would need shorter configured intervals. |
 | Tests not run to their end | The tests marked so in `dv/known_issues.txt` (most new transmit-loss, reconnect and large-build tests) were written against the specification but had not finished a run on the integrated tree when this release was made. |
 | Two-port store race | Both ports taking the last free store block in one cycle has no directed test. |
-| Random store test | `top_small_rx_ooo_random` trips the frame checker assertion `a_room_rule` on the first beat of a segment. Whether the room rule or the checker (which takes the room only at live headers, not for drained runs) is wrong has not been found. |
+| Random store test | `top_small_rx_ooo_random` no longer trips `a_room_rule`, whose checker now takes a drained run's room at its start. Seed 1 then ends with the model holding 3,862 bytes of session 1 that the engine delivered and acknowledged, and seed 2 with two tshark partial-acknowledgement flags. Neither cause has been confirmed (see `dv/known_issues.txt`). |
 | TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
 | Refused replace arms | Every arm with a usable template looks up the order table in its cycle 1, refused or not. A strategy that retries a refused replace every cycle keeps records, retires and the lost-order sweep out of the table, which can stop a session in SWEEP (NR-04). |
-| Drain spacing | Drained runs are not spaced, so delivered-segment commits can come closer than the one per 10 cycles per port on which the session event rate bound rests (NR-02). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
-| Drain port | A session drains through the deframer of its SHADOW_PORT. The specification requires the CAM receiving port to be the same, and nothing checks it (NR-05). |
+| Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit, so a port can post two delivered-segment commits within 10 cycles (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
+| Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. No top-level test sends a session's segments on the wrong port. |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
 | Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
 | Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before the hot fields show an earlier order of the session can replace that order's end with a lower one, so the next new-data frame could reuse sequence space. Found by reading, no test. |
