@@ -526,8 +526,8 @@ cycles come first, and after a drained run the 5 hold cycles and the return
 to idle delay the next start by 7 cycles. Either way a drained commit lands
 at least 10 cycles after the port's previous one. A run stopped by a header
 is not spaced from the live frame behind it, whose commit can follow within
-about 2 cycles for a minimum frame. The bound checker of gy_frame holds both
-rules in simulation.
+about 2 cycles for a minimum frame. The bound checker of gy_frame asserts
+the spacing of every drained commit in simulation.
 
 The write-back hazard is closed by timing alone. A live segment's write-back
 lands at the end of cycle t + 5 or t + 6, and the first drained beat reaches

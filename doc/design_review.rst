@@ -279,9 +279,8 @@ stand in the README's known issues.
        the hold between runs. A run stopped by a live header is still
        followed within 10 cycles by that frame's commit, and the
        specification states this exception (sections 4.9.2 and 5.3).
-     - Bound checker of gy_frame (``a_drain_commit_gap``, ``a_commit_gap``)
-       in every test that instantiates it, including ``rx_pair_ooo_*``,
-       ``top_small_rx_ooo_*`` and ``top_large_rx_ooo_random``.
+     - Bound checker of gy_frame (``a_drain_commit_gap``) in the tests that
+       drain, ``rx_pair_ooo_*`` and ``top_small_rx_ooo_*``.
        ``top_large_event_worst`` does not drive drains.
    * - NR-03
      - serious
