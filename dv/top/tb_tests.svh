@@ -1077,7 +1077,7 @@
     hb_before = gy_env_peer_query(0, PEER_HEARTBEATS_RX);
     hb_start = cycle;
     venue_mix(0, 20);
-    wait_heartbeats(0, hb_before + 3, 4 * MS);
+    wait_cycles(int'(4 * MS));
     $display("MEASURE %s heartbeats=%0d before=%0d gap_cycles min=%0d max=%0d interval=%0d",
              run_name, gy_env_peer_query(0, PEER_HEARTBEATS_RX) - hb_before, hb_before,
              gy_env_peer_query(0, PEER_HB_GAP_MIN), gy_env_peer_query(0, PEER_HB_GAP_MAX), MS);
