@@ -965,6 +965,8 @@ typedef struct {
 
 static rx_sess_t rx[GYM_SESSIONS];
 
+static void rx_sync(int s);
+
 static void rx_clear_all(void) { memset(rx, 0, sizeof(rx)); }
 
 static int rx_block_count(void) { return m.small ? 16 : 64; }
@@ -1006,8 +1008,10 @@ static int rx_blocks_of(const rx_sess_t *r) {
 
 int gym_rx_blocks_used(void) {
   int s, n = 0;
-  for (s = 0; s < m.sessions; s++)
+  for (s = 0; s < m.sessions; s++) {
+    rx_sync(s);
     if (rx[s].open) n += rx_blocks_of(&rx[s]);
+  }
   return n;
 }
 
@@ -1044,6 +1048,24 @@ static void rx_drain(rx_sess_t *r) {
     r->runs--;
   }
 }
+
+// The engine frees a block up to SESSIONS + 8 cycles after the model does,
+// so near a drain end the two can differ on whether a segment found a block.
+// Bytes committed on the stream past the model's RCV.NXT are taken as
+// delivered, and the held runs follow them as a drain would.
+static uint32_t rx_syncs;
+
+static void rx_sync(int s) {
+  rx_sess_t *r = &rx[s];
+  uint32_t done = m.s[s].committed;
+  if (!r->open || !seq_gt(done, r->nxt) || done - r->nxt > (1u << 20)) return;
+  r->nxt = done;
+  rx_drain(r);
+  r->held_snap = rx_held_bytes(r);
+  rx_syncs++;
+}
+
+uint32_t gym_rx_syncs(void) { return rx_syncs; }
 
 static int rx_store(rx_sess_t *r, uint32_t a, uint32_t b) {
   uint32_t with[4096];
@@ -1092,6 +1114,7 @@ int gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_ba
   uint32_t end = off + len;
   uint32_t window;
   int out;
+  rx_sync(s);
   if (!mac_fault && csum_bad) r->csum_err++;
   if (!r->open || len == 0) return GYM_RX_NONE;
   if (mac_fault || csum_bad) return GYM_RX_KILLED;
@@ -1120,14 +1143,21 @@ uint32_t gym_rx_csum_errors(int s) { return rx[s].csum_err; }
 uint32_t gym_rx_drops(int s) { return rx[s].drops; }
 uint32_t gym_rx_stored(int s) { return rx[s].stored; }
 uint32_t gym_rx_drain_due(int s) { return rx[s].drain_due; }
-int gym_rx_runs(int s) { return rx[s].runs; }
+int gym_rx_runs(int s) {
+  rx_sync(s);
+  return rx[s].runs;
+}
 
-uint32_t gym_rx_held(int s) { return rx_held_bytes(&rx[s]); }
+uint32_t gym_rx_held(int s) {
+  rx_sync(s);
+  return rx_held_bytes(&rx[s]);
+}
 uint32_t gym_rx_nxt(int s) { return rx[s].nxt; }
 
 // Window field of the engine's ACKs, from the bytes held when RCV.NXT last
 // moved
 uint32_t gym_rx_window(int s) {
+  rx_sync(s);
   uint32_t unit = 1u << rx[s].wscale;
   return 0xFFFFu - (rx[s].held_snap + unit - 1) / unit;
 }

@@ -222,6 +222,7 @@ int      gym_rx_runs(int s);
 uint32_t gym_rx_window(int s);
 int      gym_rx_blocks_used(void);
 uint32_t gym_rx_nxt(int s);
+uint32_t gym_rx_syncs(void);
 
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
 

@@ -1467,6 +1467,8 @@ int gy_env_finish(const char *allow, int check_streams) {
            env.kill_count);
   if (env.drained_bytes)
     printf("MEASURE %s drained_bytes=%d\n", env.test, env.drained_bytes);
+  if (gym_rx_syncs())
+    printf("MEASURE %s rx_model_syncs_to_stream=%u\n", env.test, gym_rx_syncs());
   for (s = 0; s < gym_sessions(); s++)
     if (gym_tx_query(s, GYM_TX_RETRANSMITS) || gyp_sess(s)->tx_dropped)
       printf("MEASURE %s session%d tx_new_segments=%lld retransmits=%lld timeouts=%lld "
