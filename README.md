@@ -146,7 +146,7 @@ sequence number.
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
-| Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 164 s of CPU (run before the foreign-port drop was merged) | `top_large_rx_ooo_last_block` |
+| Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
