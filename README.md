@@ -209,7 +209,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | CI time on 2 cores | Missed target, not measured to its end (see Running). The 42 top-level tests that finished on the integrated tree took 5,094 s of CPU (Verilator's own figure per test, `make test`), and the builds, unit tests and `make mutants` add about 4,800 s more, so the 2-core run needs at least about 83 minutes before the 18 unmeasured top-level tests, which include the longest loss and reconnect runs. It is therefore not shown to fit the 120 minutes allowed. The long tests are timer-bound (`top_small_heartbeat` 654 s after it was cut to three heartbeats, `top_small_tx_retry_limit` 647 s). The 1 ms floor of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keeps them near that length, and `top_small_config_live` still waits a fixed 4 ms for its heartbeats. |
 | Tests not run to their end | The tests marked so in `dv/known_issues.txt` (most new transmit-loss, reconnect and large-build tests) were written against the specification but had not finished a run on the integrated tree when this release was made. |
 | Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. The model takes blocks at the verdict, so it decides the race correctly only when both segments end in the same cycle, and unequal frames are not tested. |
-| Random store test | `top_small_rx_ooo_random` passes at seed 1 (93 s of CPU) with the room checker that takes a drained run's room at its start. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the two can disagree on whether a segment found a block. The model therefore moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those 3 disagreements were not traced to their segments, and seed 2, which showed two tshark partial-acknowledgement flags, was not run again. |
+| Random store test | `top_small_rx_ooo_random` passes at seed 1 (101 s of CPU) with the room checker that takes a drained run's room at its start. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the two can disagree on whether a segment found a block. The model therefore moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those 3 disagreements were not traced to their segments, and seed 2, which showed two tshark partial-acknowledgement flags, was not run again. |
 | TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
 | Refused replace arms | Every arm with a usable template looks up the order table in its cycle 1, refused or not. A strategy that retries a refused replace every cycle keeps records, retires and the lost-order sweep out of the table, which can stop a session in SWEEP (NR-04). |
