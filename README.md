@@ -69,6 +69,10 @@ machine whose other cores were busy, and was stopped after 56 minutes with
 On 8 cores, `make -j8 mutants` took 9 minutes and the 38 small-build top-level
 tests that ran took 3,222 s of simulation in all, of which
 `top_small_heartbeat` took 839 s and `top_small_tx_retry_limit` 647 s.
+`top_small_heartbeat` now ends at the third heartbeat instead of after a
+fixed 4 ms, with the same checks. Run one after the other on a busy machine
+(`make top_small_heartbeat`), it took 654 s of CPU against 944 s for the
+fixed wait.
 
 ## Features
 
@@ -144,6 +148,7 @@ sequence number.
 | Reconnect backoff | waits of F, 2F and F again after LIVE (F = 2 ms, M = 4 ms), each between T - 1 and T ms | 765,434, 1,562,496 and 765,331 cycles from the close to the SYN, as the model gave | `top_small_reconnect` |
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
+| Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
@@ -217,10 +222,10 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time on 2 cores | Missed target, not measured to its end (see Running). The 42 top-level tests that finished on the integrated tree took 5,094 s of CPU (Verilator's own figure per test, `make test`), and the builds, unit tests and `make mutants` add about 4,800 s more, so the 2-core run needs at least about 83 minutes before the 18 unmeasured top-level tests, which include the longest loss and reconnect runs. It is therefore not shown to fit the 120 minutes allowed. The long tests are timer-bound (`top_small_heartbeat` 839 s, `top_small_tx_retry_limit` 647 s) and would need shorter configured intervals. |
+| CI time on 2 cores | Missed target, not measured to its end (see Running). The 42 top-level tests that finished on the integrated tree took 5,094 s of CPU (Verilator's own figure per test, `make test`), and the builds, unit tests and `make mutants` add about 4,800 s more, so the 2-core run needs at least about 83 minutes before the 18 unmeasured top-level tests, which include the longest loss and reconnect runs. It is therefore not shown to fit the 120 minutes allowed. The long tests are timer-bound (`top_small_heartbeat` 654 s after it was cut to three heartbeats, `top_small_tx_retry_limit` 647 s). The 1 ms floor of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keeps them near that length, and `top_small_config_live` still waits a fixed 4 ms for its heartbeats. |
 | Tests not run to their end | The tests marked so in `dv/known_issues.txt` (most new transmit-loss, reconnect and large-build tests) were written against the specification but had not finished a run on the integrated tree when this release was made. |
-| Two-port store race | Both ports taking the last free store block in one cycle has no directed test. |
-| Random store test | `top_small_rx_ooo_random` trips the frame checker assertion `a_room_rule` on the first beat of a segment. Whether the room rule or the checker (which takes the room only at live headers, not for drained runs) is wrong has not been found. |
+| Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. The model takes blocks at the verdict, so it decides the race correctly only when both segments end in the same cycle, and unequal frames are not tested. |
+| Random store test | `top_small_rx_ooo_random` passes at seed 1 (101 s of CPU) with the room checker that takes a drained run's room at its start. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the two can disagree on whether a segment found a block. The model therefore moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those 3 disagreements were not traced to their segments, and seed 2, which showed two tshark partial-acknowledgement flags, was not run again. |
 | TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.29 more (insert and retire), so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). Two update pipelines, each owning half of the sets, and a second order-event port would be needed, because one event per cycle cannot carry 1.56 records per cycle either. |
 | Timer and reconnect tests | `top_small_timer_regs` measures the TIME-WAIT restart within its window but fails on tshark's duplicate-ACK flag for the engine's ACK of the FIN sent again, which the test does not list as allowed. `top_small_reconnect_loss` fails on a keep-alive flag for a one-byte segment that the venue peer model sends after its own FIN. Both are test faults, not yet fixed in the testbench. |
@@ -228,8 +233,8 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0, after replaces from 29 on had been refused SEND_LIMIT, retried and sent, was not refused in cycle 3 and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started 4 cycles after the arm, one cycle after a replace of session 1 on port 1, so the status of the two ports may have met in one cycle. The cause has not been found. |
 | Refused replace arms | Every arm with a usable template looks up the order table in its cycle 1, refused or not. A strategy that retries a refused replace every cycle keeps records, retires and the lost-order sweep out of the table, which can stop a session in SWEEP (NR-04). |
-| Drain spacing | Drained runs are not spaced, so delivered-segment commits can come closer than the one per 10 cycles per port on which the session event rate bound rests (NR-02). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
-| Drain port | A session drains through the deframer of its SHADOW_PORT. The specification requires the CAM receiving port to be the same, and nothing checks it (NR-05). |
+| Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit, so a port can post two delivered-segment commits within 10 cycles (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
+| Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. No top-level test sends a session's segments on the wrong port. |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
 | Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
 | Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before the hot fields show an earlier order of the session can replace that order's end with a lower one, so the next new-data frame could reuse sequence space. Found by reading, no test. |
