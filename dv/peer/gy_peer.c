@@ -576,6 +576,15 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
       return;
     }
   }
+  // new data is lost while retransmissions pass
+  if (impairable && f.pay_len > 0 && s->tx_drop_new &&
+      (!s->eng_data_seen || !gy_seq_lt(f.seq, s->eng_data_end))) {
+    s->eng_data_end = f.seq + (uint32_t)f.pay_len;
+    s->eng_data_seen = 1;
+    s->tx_dropped++;
+    s->tx_impaired = 1;
+    return;
+  }
   if (impairable && f.pay_len == 0 && s->tx_ack_drop_count > 0) {
     s->tx_ack_drop_count--;
     s->tx_dropped++;
@@ -1035,6 +1044,7 @@ void gyp_drop_tx(int si, int skip, int count) {
 }
 
 void gyp_drop_tx_acks(int si, int count) { p.s[si].tx_ack_drop_count = count; }
+void gyp_drop_tx_new(int si, int on) { p.s[si].tx_drop_new = on; }
 void gyp_set_refuse_syn(int si, int on) { p.s[si].refuse_syn = on; }
 void gyp_set_ignore_keepalive(int si, int on) { p.s[si].ignore_keepalive = on; }
 void gyp_set_hold_fin(int si, int on) { p.s[si].hold_fin = on; }

@@ -152,6 +152,7 @@ typedef struct {
   int      tx_drop_skip;
   int      tx_drop_count;
   int      tx_ack_drop_count;
+  int      tx_drop_new;
   int      tx_impaired;
   int      tx_dropped;
   int      tx_duplicated;
@@ -213,6 +214,7 @@ void gyp_corrupt_next(int s);
 void gyp_set_tx_impair(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm);
 void gyp_drop_tx(int s, int skip, int count);
 void gyp_drop_tx_acks(int s, int count);
+void gyp_drop_tx_new(int s, int on);
 void gyp_set_refuse_syn(int s, int on);
 void gyp_set_ignore_keepalive(int s, int on);
 void gyp_set_hold_fin(int s, int on);

@@ -1074,6 +1074,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SET_TX_IMPAIR: gyp_set_tx_impair((uint32_t)a, (uint32_t)b, (uint32_t)c); break;
     case PEER_DROP_TX_DATA: gyp_drop_tx(s, (int)b, (int)a); break;
     case PEER_DROP_TX_ACKS: gyp_drop_tx_acks(s, (int)a); break;
+    case PEER_DROP_TX_NEW: gyp_drop_tx_new(s, (int)a); break;
     case PEER_SET_REFUSE_SYN: gyp_set_refuse_syn(s, (int)a); break;
     case PEER_SET_IGNORE_KA: gyp_set_ignore_keepalive(s, (int)a); break;
     case PEER_SET_HOLD_FIN: gyp_set_hold_fin(s, (int)a); break;

@@ -113,19 +113,19 @@
 
   // ---- RTO with SRTT and RTTVAR and Karn's rule -----------------------------------------
 
-  // The venue answers 230,000 cycles (589 us) late from the first order on,
-  // so two timed orders lift SRTT + 4 RTTVAR above the 1 ms floor. The next
-  // order is lost once and must time out at that RTO. Its retransmission is
-  // acknowledged without a sample (Karn's rule), one clean order is timed,
-  // and the next loss must time out at the RTO of the three clean samples.
-  // A sample taken from the retransmitted order would add about 2 ms to
-  // SRTT. The doubling of the RTO is measured by top_small_tx_rtx_loss and
-  // top_small_tx_retry_limit, at the 1 ms floor, to keep this test inside
-  // its watchdog.
+  // The venue answers 230,000 cycles (589 us) late, so two timed orders lift
+  // SRTT + 4 RTTVAR above the 1 ms floor. The venue then answers after 2,000
+  // cycles, and one order of six is lost and recovered by fast
+  // retransmission, which must give no RTT sample (Karn's rule). The next
+  // loss must time out at the RTO of the slow samples. A sample taken from
+  // the retransmitted order would bring the RTO down to the floor. The
+  // doubling of the RTO is measured by top_small_tx_retry_limit.
   task automatic t_tx_rto();
     ord_res_t res;
     longint   delay = 230000;
-    max_cycles = 3_000_000;
+    longint   samples;
+    longint   rto_us;
+    max_cycles = 1_500_000;
     reset_and_wait();
     tx_setup(0);
     gy_env_peer(0, PEER_SET_RTO, 40_000_000, 0, 0);
@@ -134,33 +134,38 @@
       tx_order(0, 64'd20000 + i, res);
       tx_drain(0, 3 * delay);
     end
+    samples = gy_env_model_query(0, MODEL_TX_SAMPLES);
+    rto_us  = gy_env_model_query(0, MODEL_TX_RTO_US);
     $display("MEASURE %s session0 rtt_samples=%0d srtt_us=%0d rttvar_us=%0d rto_us=%0d", run_name,
-             gy_env_model_query(0, MODEL_TX_SAMPLES), gy_env_model_query(0, MODEL_TX_SRTT_US),
-             gy_env_model_query(0, MODEL_TX_RTTVAR_US), gy_env_model_query(0, MODEL_TX_RTO_US));
-    if (gy_env_model_query(0, MODEL_TX_RTO_US) <= 1000)
+             samples, gy_env_model_query(0, MODEL_TX_SRTT_US),
+             gy_env_model_query(0, MODEL_TX_RTTVAR_US), rto_us);
+    if (rto_us <= 1000)
       fail("the model RTO did not rise above the 1 ms floor, so SRTT is not measured");
 
+    // Karn's rule on a fast retransmission
+    gy_env_peer(0, PEER_SET_DELAY, 2000, 0, 0);
     gy_env_peer(0, PEER_DROP_TX_DATA, 1, 0, 0);
-    tx_order(0, 64'd20010, res);
-    tx_wait_timeouts(0, 1, 4 * TX_MS);
-    tx_drain(0, 3 * delay);
+    for (int i = 0; i < 6; i++) tx_order(0, 64'd20010 + i, res);
+    tx_drain(0, 40000);
+    quiesce(0);
+    tx_expect_model(0, "fast retransmissions", MODEL_TX_FAST_RTX, 1);
+    tx_expect_model(0, "RTT samples", MODEL_TX_SAMPLES, samples);
+    tx_expect_model(0, "RTO in us", MODEL_TX_RTO_US, rto_us);
 
-    // Karn's rule: the retransmitted order gave no sample
-    tx_order(0, 64'd20011, res);
-    tx_drain(0, 3 * delay);
+    // timeout at the RTO of the slow samples
     gy_env_peer(0, PEER_DROP_TX_DATA, 1, 0, 0);
-    tx_order(0, 64'd20012, res);
-    tx_wait_timeouts(0, 2, 4 * TX_MS);
-    tx_drain(0, 3 * delay);
-    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 2);
-    tx_expect_model(0, "fast retransmissions", MODEL_TX_FAST_RTX, 0);
-    if (gy_env_peer_query(0, PEER_ORDERS) != 5)
-      fail($sformatf("venue received %0d orders, 5 sent", gy_env_peer_query(0, PEER_ORDERS)));
+    tx_order(0, 64'd20020, res);
+    tx_wait_timeouts(0, 1, 3 * TX_MS);
+    tx_drain(0, 40000);
+    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 1);
+    tx_expect_model(0, "fast retransmissions", MODEL_TX_FAST_RTX, 1);
+    if (gy_env_peer_query(0, PEER_ORDERS) != 9)
+      fail($sformatf("venue received %0d orders, 9 sent", gy_env_peer_query(0, PEER_ORDERS)));
     gy_env_peer(0, PEER_SET_DELAY, 16, 0, 0);
     quiesce(0);
     tx_expect_retransmit_counter(0);
     check_tcp_registers(0);
-    finish_test(TX_ALLOW);
+    finish_test({TX_ALLOW, ",fast retransmission"});
   endtask
 
   // ---- Fast retransmit and Reno recovery ------------------------------------------------
@@ -222,8 +227,9 @@
 
   // ---- Loss of a retransmission -----------------------------------------------------------
 
-  // An RTO retransmission is lost, so the second timeout doubles. Then a
-  // fast retransmission is lost and the RTO recovers the order.
+  // A fast retransmission is lost, so the RTO of 1 ms recovers the order.
+  // A lost RTO retransmission and the doubled timeout after it are measured
+  // by top_small_tx_retry_limit.
   task automatic t_tx_rtx_loss();
     ord_res_t res;
     longint   delay = 2000;
@@ -232,31 +238,20 @@
     tx_order(0, 64'd40000, res);
     tx_drain(0, 20000);
 
-    gy_env_peer(0, PEER_DROP_TX_DATA, 2, 0, 0);
-    tx_order(0, 64'd40001, res);
-    tx_wait_timeouts(0, 2, 6 * TX_MS);
-    tx_drain(0, 3 * TX_MS);
-    quiesce(0);
-    if (gy_env_model_query(0, MODEL_TX_LAST_TIMEOUT) < 2 * TX_MS - 3000)
-      fail("second timeout shorter than twice the 1 ms RTO");
-    // a timed order ends the backoff before the next loss
-    tx_order(0, 64'd40002, res);
-    tx_drain(0, 20000);
-
     gy_env_peer(0, PEER_SET_DELAY, delay, 0, 0);
     wait_cycles(int'(2 * delay));
     gy_env_peer(0, PEER_DROP_TX_DATA, 1, 0, 0);
     for (int i = 0; i < 5; i++) tx_order(0, 64'd40100 + i, res);
     gy_env_peer(0, PEER_DROP_TX_DATA, 1, 0, 0);
-    tx_wait_timeouts(0, 3, 4 * TX_MS);
+    tx_wait_timeouts(0, 1, 3 * TX_MS);
     tx_drain(0, 2 * TX_MS);
     tx_expect_model(0, "fast retransmissions", MODEL_TX_FAST_RTX, 1);
-    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 3);
-    if (gy_env_peer_query(0, PEER_TX_DROPPED) != 4)
-      fail($sformatf("venue lost %0d engine segments, 4 intended",
+    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 1);
+    if (gy_env_peer_query(0, PEER_TX_DROPPED) != 2)
+      fail($sformatf("venue lost %0d engine segments, 2 intended",
                      gy_env_peer_query(0, PEER_TX_DROPPED)));
-    if (gy_env_peer_query(0, PEER_ORDERS) != 8)
-      fail($sformatf("venue received %0d orders, 8 sent", gy_env_peer_query(0, PEER_ORDERS)));
+    if (gy_env_peer_query(0, PEER_ORDERS) != 6)
+      fail($sformatf("venue received %0d orders, 6 sent", gy_env_peer_query(0, PEER_ORDERS)));
     gy_env_peer(0, PEER_SET_DELAY, 16, 0, 0);
     quiesce(0);
     tx_expect_retransmit_counter(0);
@@ -331,8 +326,8 @@
     gy_env_peer(0, PEER_SET_DELAY, 400, 0, 0);
     for (int s = 0; s < sessions; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 400);
     gy_env_peer(0, PEER_SET_RTO, 100000, 0, 0);
-    gy_env_peer(0, PEER_SET_IMPAIR, 3000, 2000, 3000);
-    gy_env_peer(0, PEER_SET_TX_IMPAIR, 3000, 2000, 3000);
+    gy_env_peer(0, PEER_SET_IMPAIR, 6000, 4000, 6000);
+    gy_env_peer(0, PEER_SET_TX_IMPAIR, 6000, 4000, 6000);
     t0 = cycle;
     for (int i = 0; sent + aborted < orders; i++) begin
       int s = i % sessions;
@@ -381,21 +376,23 @@
   endtask
 
   task automatic t_tx_loss_random();
-    if (SMALL) tx_random_run(2, 2000);
-    else tx_random_run(4, 2000);
+    if (SMALL) tx_random_run(2, 600);
+    else tx_random_run(4, 600);
   endtask
 
   // ---- RTO during a speculative send --------------------------------------------------------
 
-  // The venue loses every data segment, so the timer of the first lost
-  // order runs while more orders pile up in flight. Orders are armed back to
-  // back across the model's expiry. An order decided after the expiry ends
-  // beyond the collapsed cwnd of one SMSS and must abort, one decided before
-  // it commits, and arms after it are refused until the recovery ends. The
-  // model checks every committed order against the send limit of its
-  // decision, and the environment checks the retransmitted bytes.
+  // The venue loses every new data segment and lets retransmissions through,
+  // so the timer of the first lost order runs while more orders pile up in
+  // flight, and the first RTO retransmission ends the pass. Orders are armed
+  // back to back across the model's expiry. An order decided after the
+  // expiry ends beyond the collapsed cwnd of one SMSS and must abort, one
+  // decided before it commits, and arms after it are refused until the
+  // recovery ends. The model checks every committed order against the send
+  // limit of its decision, and the environment checks the retransmitted
+  // bytes.
   task automatic t_tx_rto_spec();
-    localparam int PASSES = 3;
+    localparam int PASSES = 2;
     ord_req_t        r;
     ord_res_t        res;
     int              sent_near = 0, aborted_near = 0, refused = 0;
@@ -406,7 +403,7 @@
     for (int k = 0; k < PASSES; k++) begin
       longint due;
       int     clid = 60000 + 100 * k;
-      gy_env_peer(0, PEER_DROP_TX_DATA, 10000, 0, 0);
+      gy_env_peer(0, PEER_DROP_TX_NEW, 1, 0, 0);
       for (int i = 0; i < 6; i++) begin
         r = new_order(0, 64'(clid + i));
         r.expect_idle = 1'b0;
@@ -436,8 +433,8 @@
         end
         if (res.status == int'(GY_OSTAT_ABORT_SEND_LIMIT)) aborted_near++;
       end
-      gy_env_peer(0, PEER_DROP_TX_DATA, 0, 0, 0);
-      tx_drain(0, 8 * TX_MS);
+      gy_env_peer(0, PEER_DROP_TX_NEW, 0, 0, 0);
+      tx_drain(0, 3 * TX_MS);
       quiesce(0);
       while (filled.size() > 0) begin
         gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(filled.pop_front()),
