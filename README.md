@@ -139,6 +139,8 @@ sequence number.
 | Retry limit of one | RST one doubled RTO after the retransmission, lost order reported | timeout 390,438 cycles (model 390,625), RST 781,161 cycles later (model 781,250), lost order reported after the reopen | `top_small_tx_retry_limit` |
 | Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
+| Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
+| Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | matched the model | `top_small_tx_fast_rtx` |
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
