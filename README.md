@@ -70,6 +70,21 @@ On 8 cores, `make -j8 mutants` took 9 minutes and the 38 small-build top-level
 tests that ran took 3,222 s of simulation in all, of which
 `top_small_heartbeat` took 839 s and `top_small_tx_retry_limit` 647 s.
 
+The transmit loss tests below were run on the integrated tree, one or two
+at a time on a shared machine. The CPU time is the figure that Verilator
+reports at the end of the run. Every timeout waits at least the 1 ms
+minimum RTO, which costs about 250 s of CPU on the small build and about
+700 s on the large build, so no test that checks a timeout fits 300 s on
+the large build.
+
+| Test | Result | CPU time | Simulated time |
+|---|---|---|---|
+| `top_small_arm_send_limit` | pass | 143 s | 0.56 ms |
+| `top_small_rtx_cut` | pass | 270 s | 1.1 ms |
+| `top_small_tx_rtx_loss` | pass | 258 s | 1.1 ms |
+| `top_small_tx_rto` | pass | 512 s | 2.4 ms |
+| `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
+
 ## Features
 
 - XGMII receive and transmit per port with starts on lane 0 and lane 4,
@@ -139,6 +154,7 @@ sequence number.
 | Retry limit of one | RST one doubled RTO after the retransmission, lost order reported | timeout 390,438 cycles (model 390,625), RST 781,161 cycles later (model 781,250), lost order reported after the reopen | `top_small_tx_retry_limit` |
 | Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
+| RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | 427,931 cycles (model 426,953, RTO 1,093 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
 | Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
 | Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | matched the model | `top_small_tx_fast_rtx` |
