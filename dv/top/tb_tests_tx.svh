@@ -416,16 +416,21 @@
         fail("no retransmission timer running in the model");
         break;
       end
-      wait_until(due - 1200 + 37 * k);
-      for (int i = 6; i < 90; i++) begin
+      // Arms start 500 cycles before the model's expiry, so cwnd still has
+      // room for about 16 orders when the engine's timer fires up to 1 us
+      // earlier. Go comes at F - 2 to keep each order undecided longest.
+      wait_until(due - 500 + 13 * k);
+      for (int i = 6; i < 95 && cycle < due + 4000; i++) begin
         r = new_order(0, 64'(clid + i));
         r.expect_idle   = 1'b0;
         r.expect_status = -1;
+        r.go_off        = -2;
         do_order(r, res);
         if (res.cause == int'(GY_REFUSE_SESSION)) begin
           refused++;
           break;
         end
+        if (res.cause == int'(GY_REFUSE_SEND_LIMIT)) wait_cycles(20);
         if (res.status == 0) begin
           filled.push_back(r.clid);
           qty.push_back(r.qty);
