@@ -760,10 +760,12 @@ static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t
 
   pred->cause = GYM_REFUSE_NONE;
   pred->alt_cause = -1;
+  pred->maybe_session = 0;
   if (!s->live || tx_arm_session(si, cycle, &maybe_recovery)) {
     pred->cause = GYM_REFUSE_SESSION;
     return;
   }
+  pred->maybe_session = maybe_recovery;
   if (maybe_recovery) pred->alt_cause = GYM_REFUSE_SESSION;
   if (kind < 0) {
     pred->cause = GYM_REFUSE_TEMPLATE;
@@ -817,7 +819,8 @@ int gym_arm_result(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t orig
   if (s->pred_valid && s->pred_cycle == cycle && s->pred_clid == clid) p = s->pred;
   else arm_predict(cycle, si, tpl, clid, orig, &p);
   s->pred_valid = 0;
-  if (cause != p.cause && cause != p.alt_cause)
+  if (cause != p.cause && cause != p.alt_cause &&
+      !(cause == GYM_REFUSE_SESSION && p.maybe_session))
     return ERR("arm session %d clid %llu: cause %d, model %d", si, (unsigned long long)clid,
                cause, p.cause);
   if (cause != GYM_REFUSE_NONE) return 0;

@@ -148,10 +148,12 @@ int  gym_frame_err_seen(int s);
 
 // ---- Orders -------------------------------------------------------------------------
 
-// alt_cause is a second cause the ports may show, or -1
+// alt_cause is a second cause the ports may show, or -1. maybe_session
+// allows SESSION as well, near a timer expiry or the end of a recovery.
 typedef struct {
   int      cause;
   int      alt_cause;
+  int      maybe_session;
 } gym_arm_pred_t;
 
 void gym_arm_predict(uint64_t cycle, int s, int tpl, uint64_t clid, uint64_t orig,
