@@ -84,6 +84,9 @@ the large build.
 | `top_small_tx_rtx_loss` | pass | 258 s | 1.1 ms |
 | `top_small_tx_rto` | pass | 512 s | 2.4 ms |
 | `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
+| `top_small_tx_rto_spec` | failed on a model fault, now fixed | 501 s | 2.2 ms |
+| `top_small_tx_loss_random` | stopped, not finished | over 1,000 s | not known |
+| `top_large_tx_loss_random` | not run | | |
 
 ## Features
 
