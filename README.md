@@ -84,7 +84,7 @@ the large build.
 | `top_small_tx_rtx_loss` | pass | 258 s | 1.1 ms |
 | `top_small_tx_rto` | pass | 512 s | 2.4 ms |
 | `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
-| `top_small_tx_rto_spec` | failed on a model fault, now fixed | 501 s | 2.2 ms |
+| `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
 | `top_small_tx_loss_random` | stopped, not finished | over 1,000 s | not known |
 | `top_large_tx_loss_random` | not run | | |
 
@@ -158,6 +158,7 @@ sequence number.
 | Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
 | RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | 427,931 cycles (model 426,953, RTO 1,093 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
+| RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | 21 orders sent near the expiry, 1 aborted with ABORT_SEND_LIMIT, arms refused in recovery in both passes | `top_small_tx_rto_spec` |
 | Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
 | Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | matched the model | `top_small_tx_fast_rtx` |
