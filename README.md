@@ -74,6 +74,24 @@ fixed 4 ms, with the same checks. Run one after the other on a busy machine
 (`make top_small_heartbeat`), it took 654 s of CPU against 944 s for the
 fixed wait.
 
+The transmit loss tests below were run on the integrated tree, one or two
+at a time on a shared machine. The CPU time is the figure that Verilator
+reports at the end of the run. Every timeout waits at least the 1 ms
+minimum RTO, which costs about 250 s of CPU on the small build and about
+700 s on the large build, so no test that checks a timeout fits 300 s on
+the large build.
+
+| Test | Result | CPU time | Simulated time |
+|---|---|---|---|
+| `top_small_arm_send_limit` | pass | 143 s | 0.56 ms |
+| `top_small_rtx_cut` | pass | 270 s | 1.1 ms |
+| `top_small_tx_rtx_loss` | pass | 258 s | 1.1 ms |
+| `top_small_tx_rto` | pass | 512 s | 2.4 ms |
+| `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
+| `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
+| `top_small_tx_loss_random` | stopped, not finished | over 1,000 s | not known |
+| `top_large_tx_loss_random` | not run | | |
+
 ## Features
 
 - XGMII receive and transmit per port with starts on lane 0 and lane 4,
@@ -141,6 +159,12 @@ sequence number.
 | Abort in the last allowed cycle with an ACK queued | no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
 | Orders deciding while the peer window closes | sent, aborted or refused by the window in force | 24 sent, 12 aborted, 12 refused over a 48-cycle sweep | `top_small_tx_window_armed` |
 | Retry limit of one | RST one doubled RTO after the retransmission, lost order reported | timeout 390,438 cycles (model 390,625), RST 781,161 cycles later (model 781,250), lost order reported after the reopen | `top_small_tx_retry_limit` |
+| Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
+| Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
+| RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | 427,931 cycles (model 426,953, RTO 1,093 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
+| RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | 21 orders sent near the expiry, 1 aborted with ABORT_SEND_LIMIT, arms refused in recovery in both passes | `top_small_tx_rto_spec` |
+| Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
+| Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | matched the model | `top_small_tx_fast_rtx` |
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
