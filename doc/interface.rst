@@ -565,7 +565,8 @@ configuration commit while it was CLOSED (port 0 after reset, and always
 port 0 in the small build). Its deframer state and its drains belong to
 that port. A segment that the CAM resolves to the session on the other port
 is dropped whole. It delivers no byte, is not stored, is not acknowledged,
-changes no TCP state, posts no session event and counts once in CNT_DROP.
+changes no TCP state, posts no session event and, when its verdict is
+good, counts once in CNT_DROP.
 Software must therefore write the receiving port of a session's CAM entry
 equal to its SHADOW_PORT.
 
