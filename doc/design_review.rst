@@ -280,7 +280,8 @@ stand in the README's known issues.
        followed within 10 cycles by that frame's commit, and the
        specification states this exception (sections 4.9.2 and 5.3).
      - Bound checker of gy_frame (``a_drain_commit_gap``) in the tests that
-       drain, ``rx_pair_ooo_*`` and ``top_small_rx_ooo_*``.
+       drain, ``rx_pair_ooo_*``, ``top_small_rx_ooo_*`` and
+       ``top_large_rx_ooo_random``.
        ``top_large_event_worst`` does not drive drains.
    * - NR-03
      - serious
