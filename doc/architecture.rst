@@ -519,6 +519,19 @@ before that update sees the session as draining, and the lane takes its
 frame into the store, because the drain may already have delivered bytes
 above the RCV.NXT it read.
 
+The end's session and new RCV.NXT are registered one cycle before the end
+is applied. In that cycle the run registers form the session's new runs and
+its new held count, the latter by subtracting the bytes that left the first
+run from the current count, and register both. The end then writes from
+these flops, which keeps the first-run compare and the held-byte sum in
+separate cycles. No merge of the session can fall in the cycle before the
+end. A merge follows its verdict by 3 cycles, a run starts at least 6 cycles
+after the port's last verdict, and a frame whose header stops a run has its
+verdict after that header. A session reset in that cycle cancels the end.
+The bound checker asserts that the session is not written in that cycle
+unless the end is cancelled, and that the held count of every session
+equals the length of its runs.
+
 Delivered-segment commits of drained runs are spaced by timing as well.
 A drained run commits no earlier than 7 cycles after it starts, because its
 first transfer reaches ``dec_tdata`` then. After a live verdict the 6 quiet

@@ -259,6 +259,7 @@ module gy_tcprx_ooo
   gy_sess_t     [   PORTS-1:0]            run_wsession;
   gy_ooo_runs_t [   PORTS-1:0]            run_wdata;
   logic         [   PORTS-1:0]            run_wset_port;
+  gy_ooo_held_t [   PORTS-1:0]            run_wheld;
 
   // ---- Merge pipeline per port -------------------------------------------------
   // S1 takes distances from RCV.NXT, S2 compares them, S3 builds the new runs.
@@ -270,8 +271,10 @@ module gy_tcprx_ooo
   logic     [PORTS-1:0] merge_we;
   gy_sess_t [PORTS-1:0] merge_session;
   gy_ooo_runs_t [PORTS-1:0] merge_runs;
+  gy_ooo_held_t [PORTS-1:0] merge_held;
 
   gy_ooo_end_t [PORTS-1:0] drain_end;
+  logic        [PORTS-1:0] drain_end_next;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_merge
     typedef struct packed {
@@ -451,14 +454,23 @@ module gy_tcprx_ooo
     end
 
     // ---- Run writes of the port ---------------------------------------------
-    // A drain end moves the first run up to the new RCV.NXT or removes it.
+    // A drain end moves the first run up to the new RCV.NXT or removes it. Its
+    // session and RCV.NXT are set one cycle before it is valid, so the new runs
+    // and held count are registered in that cycle and the write starts from a
+    // flop. No merge of the session can fall in that cycle, and the checker
+    // asserts it. The held count is updated by difference from held_q.
 
     gy_ooo_runs_t end_runs;
+    gy_ooo_held_t end_held;
+    gy_ooo_runs_t end_runs_q;
+    gy_ooo_held_t end_held_q;
 
     always_comb begin
       gy_ooo_runs_t cur;
+      gy_ooo_held_t held;
       gy_seq_t      left;
       cur      = runs_q[SessW'(drain_end[p].session)];
+      held     = held_q[SessW'(drain_end[p].session)];
       left     = cur[0].fin - drain_end[p].rcv_nxt;
       end_runs = cur;
       if (left[GY_SEQ_W-1] || (left == '0)) begin
@@ -466,34 +478,42 @@ module gy_tcprx_ooo
           end_runs[k] = cur[k+1];
         end
         end_runs[Runs-1] = '0;
+        end_held         = held - GY_OOO_HELD_W'(cur[0].fin - cur[0].seq);
       end else begin
         end_runs[0].seq = drain_end[p].rcv_nxt;
+        end_held        = held - GY_OOO_HELD_W'(drain_end[p].rcv_nxt - cur[0].seq);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (drain_end_next[p]) begin
+        end_runs_q <= end_runs;
+        end_held_q <= end_held;
+      end
+    end
+
+    // merge held count
+    always_comb begin
+      merge_held[p] = '0;
+      for (int i = 0; i < Runs; i++) begin
+        if (merge_runs[p][i].valid) begin
+          merge_held[p] = merge_held[p]
+                        + GY_OOO_HELD_W'(merge_runs[p][i].fin - merge_runs[p][i].seq);
+        end
       end
     end
 
     assign run_we[p]        = merge_we[p] || drain_end[p].valid;
     assign run_wsession[p]  = merge_we[p] ? merge_session[p] : drain_end[p].session;
-    assign run_wdata[p]     = merge_we[p] ? merge_runs[p] : end_runs;
+    assign run_wdata[p]     = merge_we[p] ? merge_runs[p] : end_runs_q;
+    assign run_wheld[p]     = merge_we[p] ? merge_held[p] : end_held_q;
     assign run_wset_port[p] = merge_we[p];
   end
 
   // ---- Run registers -----------------------------------------------------------
   // Sessions of different ports never share a write. A session reset wins.
 
-  logic         [SESSIONS-1:0] run_written;
-  gy_ooo_held_t [   PORTS-1:0] run_wheld;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      run_wheld[p] = '0;
-      for (int i = 0; i < Runs; i++) begin
-        if (run_wdata[p][i].valid) begin
-          run_wheld[p] = run_wheld[p]
-                       + GY_OOO_HELD_W'(run_wdata[p][i].fin - run_wdata[p][i].seq);
-        end
-      end
-    end
-  end
+  logic [SESSIONS-1:0] run_written;
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_runs
     logic                   hit;
@@ -616,6 +636,7 @@ module gy_tcprx_ooo
         .busy_valid   (busy_valid[p]),
         .busy_session (busy_session[p]),
         .drain_end    (drain_end[p]),
+        .drain_end_next(drain_end_next[p]),
         .fault        (drain_fault[p])
     );
   end

@@ -42,6 +42,7 @@ module gy_tcprx_ooo_drain
     output logic         busy_valid,
     output gy_sess_t     busy_session,
     output gy_ooo_end_t  drain_end,
+    output logic         drain_end_next,
     output logic         fault
 );
 
@@ -353,7 +354,8 @@ module gy_tcprx_ooo_drain
     end
   end
 
-  assign drain_end    = end_q;
+  assign drain_end      = end_q;
+  assign drain_end_next = (end_wait_q == 2'd1);
   // A run counts as under way once it has sent a beat, and until RCV.NXT has
   // moved over it. A run stopped before its first beat changed nothing.
   assign busy_valid   = ((state_q == DR_RUN) && emitted_q) || (end_wait_q != '0) || end_q.valid;

@@ -212,7 +212,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit, so a port can post two delivered-segment commits within 10 cycles (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
 | Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. No top-level test sends a session's segments on the wrong port. |
 | Live commit spacing | A draft checker assertion that every delivered-segment commit of a port follows the previous one by 10 cycles, bar a stopped drained run, fired in `top_small_rx_deframe` near cycle 62,836, where no drain runs. Two live commits therefore came fewer than 10 cycles apart, below the spacing that the session event rate bound takes for granted (specification section 5.3). The assertion was withdrawn because unit testbenches drive frames closer than the wire allows, and the cause at the top level (receive gap after idle deletion, or commit timing) has not been found. |
-| Drain-end timing | `make synth-small` before placement fails setup by 16.7 ps from the drain's end register to the held-byte count in gy_tcprx_ooo (about 55 cells: the first-run compare, the run-write mux and the four-run sum). The large build was not timed for this path. Not fixed. |
+| Drain-end timing | `make synth-small` before placement failed setup by 16.7 ps from the drain's end register to the held-byte count in gy_tcprx_ooo (the first-run compare, the run-write mux and the four-run sum in one cycle). The end's new runs and held count are now registered one cycle before the end is applied. gy_tcprx synthesized alone in the small configuration (`make synth SYNTH_TOP=gy_tcprx SYNTH_PARAMS="PORTS 1 SESSIONS 8 OOO_BYTES 4096"`) has a worst slack of 588.5 ps, and 597.5 ps in gy_tcprx_ooo, where the worst path now starts at the merge. `make synth-small` and `make synth` have not been run again. |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
 | Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
 | Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before the hot fields show an earlier order of the session can replace that order's end with a lower one, so the next new-data frame could reuse sequence space. Found by reading, no test. |
