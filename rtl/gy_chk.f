@@ -13,3 +13,4 @@ rtl/chk/gy_tcprx_ooo_chk.sv
 rtl/chk/gy_time_chk.sv
 rtl/chk/gy_txsched_chk.sv
 rtl/chk/gy_txspec_chk.sv
+rtl/chk/gy_txspec_recent_chk.sv

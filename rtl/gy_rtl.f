@@ -56,7 +56,7 @@ rtl/gy_txsched_throttle.sv
 rtl/gy_txspec.sv
 rtl/gy_txspec_append.sv
 rtl/gy_txspec_asm.sv
-rtl/gy_txspec_fwd.sv
+rtl/gy_txspec_recent.sv
 rtl/gy_txspec_order.sv
 rtl/gy_txspec_tpl.sv
 rtl/gy_toe.sv

@@ -157,17 +157,36 @@ module gy_txspec
 
   // ---- Own commits ahead of session_hot ---------------------------------------------------
 
-  gy_txspec_fwd #(
-      .SESSIONS(SESSIONS)
-  ) u_fwd (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .session_hot     (session_hot),
-      .txspec_commit   (txspec_commit),
-      .asm_fwd_session (asm_fwd_session),
-      .fwd_asm_snd_nxt (fwd_asm_snd_nxt),
-      .fwd_asm_out_vseq(fwd_asm_out_vseq)
+  localparam int unsigned SessIdxW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+
+  logic         recent_asm_hit;
+  gy_seq_t      recent_asm_snd_nxt;
+  logic         recent_asm_vseq_valid;
+  gy_vseq_t     recent_asm_out_vseq;
+  gy_sess_hot_t asm_hot;
+
+  gy_txspec_recent #(
+      .SESSIONS(SESSIONS),
+      .VSEQ    (1'b1)
+  ) u_recent (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .session_hot           (session_hot),
+      .txspec_commit         (txspec_commit),
+      .read_recent_session   (asm_fwd_session),
+      .recent_read_hit       (recent_asm_hit),
+      .recent_read_snd_nxt   (recent_asm_snd_nxt),
+      .recent_read_vseq_valid(recent_asm_vseq_valid),
+      .recent_read_out_vseq  (recent_asm_out_vseq)
   );
+
+  assign asm_hot          = session_hot[asm_fwd_session[SessIdxW-1:0]];
+  assign fwd_asm_snd_nxt  = recent_asm_hit ? recent_asm_snd_nxt : asm_hot.snd_nxt;
+  assign fwd_asm_out_vseq = recent_asm_vseq_valid ? recent_asm_out_vseq : asm_hot.out_vseq;
+
+  logic unused_asm_hot;
+  assign unused_asm_hot = ^{asm_hot.tcp_state, asm_hot.ven_state, asm_hot.port, asm_hot.arm_ok,
+                            asm_hot.snd_una, asm_hot.send_limit, asm_hot.in_vseq};
 
   // ---- Append to the retransmit store ---------------------------------------------------
 

@@ -147,6 +147,17 @@ package gy_txspec_pkg;
     return !room[GY_SEQ_W-1];
   endfunction
 
+  // ---- Recent commits -------------------------------------------------------------
+
+  typedef struct packed {
+    logic       valid;
+    gy_sess_t   session;
+    gy_seq_t    end_seq;
+    logic       vseq_valid;
+    gy_vseq_t   vseq_next;
+    logic [7:0] age;
+  } gy_recent_entry_t;
+
   // ---- Frame kinds ----------------------------------------------------------------
 
   function automatic logic gy_txk_new_data(input gy_txk_e kind);

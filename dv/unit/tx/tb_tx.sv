@@ -20,6 +20,7 @@ module tb_tx;
   // gy_session applies a commit to session_hot through a queue and a
   // seven-stage pipeline; the stand-in takes this many cycles.
   localparam int SessionLatency = 12;
+  int            session_latency;
 
   // ---- Clock, reset and time ------------------------------------------------------
 
@@ -244,7 +245,7 @@ module tb_tx;
   );
 
   // ---- Session and receive state -------------------------------------------------------
-  // Commits reach the session state SessionLatency cycles after the
+  // Commits reach the session state session_latency cycles after the
   // broadcast, as a stand-in for gy_session.
 
   gy_sess_hot_t hot [SESSIONS];
@@ -513,7 +514,7 @@ module tb_tx;
       for (int p = 0; p < PORTS; p++) begin
         if (txspec_commit[p].valid) begin
           commits[p].push_back('{cyc, txspec_commit[p]});
-          effects.push_back('{cyc + SessionLatency, txspec_commit[p]});
+          effects.push_back('{cyc + session_latency, txspec_commit[p]});
           ack_effects.push_back('{cyc + 1, txspec_commit[p]});
         end
         if (txsched_txspec_grant[p].valid) begin
@@ -764,8 +765,9 @@ module tb_tx;
     for (int s = 0; s < SESSIONS; s++) begin
       hot[s] = '0;
     end
-    effects     = {};
-    ack_effects = {};
+    effects         = {};
+    ack_effects     = {};
+    session_latency = SessionLatency;
     top_ready   = 1'b0;
     rst_n       = 1'b0;
     repeat (4) @(negedge clk);

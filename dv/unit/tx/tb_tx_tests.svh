@@ -1186,6 +1186,96 @@ task automatic test_arm_send_limit();
   hot[0].send_limit = hot[0].snd_nxt + 32'd4064;
 endtask
 
+// ---- Retransmission behind an unseen order ------------------------------------------------------
+// The session stand-in runs 30 cycles late. Order A commits, a retransmission
+// of the session follows it on the wire, and order B is armed while the
+// retransmission is out. The retransmission commits and B reads SND.NXT
+// before session_hot shows A, and B must still start at the end of A.
+
+task automatic test_recent_rtx();
+  order_t first;
+  order_t second;
+  longint a;
+  longint b;
+  longint s_at;
+  longint s_second;
+  bit     lane4;
+  bytes_t data;
+  int     s;
+  int     p;
+  int     mark;
+  longint rtx_grant;
+  int     first_ci;
+  int     rtx_ci;
+  s               = 3;
+  p               = port_of(s);
+  session_latency = 30;
+  hot[s].snd_nxt  = hot[s].snd_una + 32'd100;
+  for (int k = 0; k < 32; k++) begin
+    stage_buf[p][k] = {$urandom, $urandom};
+  end
+  data = {};
+  for (int i = 0; i < 60; i++) begin
+    data.push_back(stage_buf[p][i/8][8*(i%8)+:8]);
+  end
+
+  // Order A with a retransmission staged behind it
+  first = new_order(s, 0, 64'h7777_0001);
+  mark  = start_count[p];
+  arm(first.session, first.tpl, first.clid, first.orig, a);
+  stage[p] = '{1'b1, gy_sess_t'(s), hot[s].snd_una, gy_len_t'(60), fold(sum_bytes(data, 0, 60))};
+  late(first.session, first.price, first.qty);
+  wait_start(p, mark, 20, s_at, lane4);
+  wait_cycle(s_at + 2);
+  go(first.session, 1'b0);
+
+  // Order B armed once the retransmission is granted
+  rtx_grant = -1;
+  for (int i = 0; i < 200 && rtx_grant < 0; i++) begin
+    foreach (grant_log[p][k]) begin
+      if (grant_at[p][k] > a && grant_log[p][k].kind == GY_TXK_RTX) begin
+        rtx_grant = grant_at[p][k];
+      end
+    end
+    if (rtx_grant < 0) begin
+      next_cycle();
+    end
+  end
+  if (rtx_grant < 0) begin
+    fail("retransmission never granted");
+    session_latency = SessionLatency;
+    return;
+  end
+  second      = new_order(s, 0, 64'h7777_0002);
+  second.seq  = first.seq + 32'd41;
+  second.vseq = first.vseq + 32'd1;
+  arm(second.session, second.tpl, second.clid, second.orig, b);
+  late(second.session, second.price, second.qty);
+  wait_start(p, mark + 2, 60, s_second, lane4);
+  wait_cycle(s_second + 2);
+  go(second.session, 1'b0);
+  check_order(second, s_second, lane4, GY_OSTAT_SENT);
+  idle(40);
+
+  // The race was reached
+  first_ci = find_commit(p, s, a);
+  rtx_ci   = -1;
+  foreach (commits[p][k]) begin
+    if (rtx_ci < 0 && commits[p][k].at > a && commits[p][k].commit.kind == GY_TXK_RTX) begin
+      rtx_ci = k;
+    end
+  end
+  if (first_ci < 0 || rtx_ci < 0 || commits[p][first_ci].commit.kind != GY_TXK_ORDER
+      || !commits[p][first_ci].commit.commit) begin
+    fail("order A or the retransmission did not commit");
+  end else if (commits[p][rtx_ci].at - commits[p][first_ci].at >= longint'(session_latency)
+               || s_second + 2 - commits[p][first_ci].at >= longint'(session_latency)) begin
+    fail($sformatf("order A at %0d, retransmission at %0d, order B reads at %0d",
+                   commits[p][first_ci].at, commits[p][rtx_ci].at, s_second + 2));
+  end
+  session_latency = SessionLatency;
+endtask
+
 // ---- Dispatch ----------------------------------------------------------------------------------------
 
 task automatic run_test(input string name);
@@ -1209,6 +1299,7 @@ task automatic run_test(input string name);
     "tx_back_to_back":      test_back_to_back();
     "tx_reset_traffic":     test_reset_traffic();
     "tx_arm_send_limit":    test_arm_send_limit();
+    "tx_recent_rtx":        test_recent_rtx();
     default:                fail("unknown test");
   endcase
 endtask
