@@ -89,29 +89,30 @@ module gy_txsched
 
   // ---- Order front end -------------------------------------------------------------
 
-  logic                     arm_throttle_check_valid;
-  gy_sess_t                 arm_throttle_check_session;
-  logic                     throttle_arm_fail;
-  logic                     arm_throttle_admit;
-  gy_sess_t                 arm_throttle_admit_session;
-  logic                     throttle_arm_admitted;
-  logic                     throttle_arm_was_full;
-  gy_cyc_t                  throttle_arm_oldest;
-  logic         [PORTS-1:0] arm_throttle_restore;
-  gy_sess_t     [PORTS-1:0] arm_throttle_restore_session;
-  logic         [PORTS-1:0] arm_throttle_restore_was_full;
-  gy_cyc_t      [PORTS-1:0] arm_throttle_restore_oldest;
-  logic                     throttle_arm_cleared;
-  gy_sess_t                 throttle_arm_cleared_session;
+  logic                        arm_throttle_check_valid;
+  gy_sess_t                    arm_throttle_check_session;
+  logic                        throttle_arm_fail;
+  logic                        arm_throttle_admit;
+  gy_sess_t                    arm_throttle_admit_session;
+  logic                        throttle_arm_admitted;
+  logic                        throttle_arm_was_full;
+  gy_cyc_t                     throttle_arm_oldest;
+  logic         [   PORTS-1:0] arm_throttle_restore;
+  gy_sess_t     [   PORTS-1:0] arm_throttle_restore_session;
+  logic         [   PORTS-1:0] arm_throttle_restore_was_full;
+  gy_cyc_t      [   PORTS-1:0] arm_throttle_restore_oldest;
+  logic                        throttle_arm_cleared;
+  gy_sess_t                    throttle_arm_cleared_session;
 
-  logic         [PORTS-1:0] arm_port_reserve;
-  gy_tx_grant_t [PORTS-1:0] arm_port_order;
-  logic         [PORTS-1:0] port_arm_order_grant;
+  logic         [   PORTS-1:0] arm_port_reserve;
+  gy_tx_grant_t [   PORTS-1:0] arm_port_order;
+  logic         [SESSIONS-1:0] arm_port_vlan;
+  logic         [   PORTS-1:0] port_arm_order_grant;
 
-  gy_sess_t                 arm_fwd_session;
-  logic         [PORTS-1:0] fwd_arm_hit;
-  gy_seq_t      [PORTS-1:0] fwd_arm_snd_nxt;
-  gy_len_t      [PORTS-1:0] fwd_arm_flight_len;
+  gy_sess_t                    arm_fwd_session;
+  logic         [   PORTS-1:0] fwd_arm_hit;
+  gy_seq_t      [   PORTS-1:0] fwd_arm_snd_nxt;
+  gy_len_t      [   PORTS-1:0] fwd_arm_flight_len;
 
   gy_txsched_arm #(
       .PORTS   (PORTS),
@@ -167,6 +168,7 @@ module gy_txsched
       .throttle_arm_cleared_session (throttle_arm_cleared_session),
       .arm_port_reserve             (arm_port_reserve),
       .arm_port_order               (arm_port_order),
+      .arm_port_vlan                (arm_port_vlan),
       .port_arm_order_grant         (port_arm_order_grant)
   );
 
@@ -234,6 +236,7 @@ module gy_txsched
         .txspec_commit            (txspec_commit[p]),
         .arm_port_reserve         (arm_port_reserve[p]),
         .arm_port_order           (arm_port_order[p]),
+        .arm_port_vlan            (arm_port_vlan),
         .port_arm_order_grant     (port_arm_order_grant[p]),
         .txspec_txsched_ready     (txspec_txsched_ready[p]),
         .txsched_txspec_grant     (txsched_txspec_grant[p]),

@@ -70,9 +70,10 @@ module gy_txsched_arm
     input  gy_sess_t             throttle_arm_cleared_session,
 
     // ---- Port arbiters ---------------------------------------------------------
-    output logic         [PORTS-1:0] arm_port_reserve,
-    output gy_tx_grant_t [PORTS-1:0] arm_port_order,
-    input  logic         [PORTS-1:0] port_arm_order_grant
+    output logic         [   PORTS-1:0] arm_port_reserve,
+    output gy_tx_grant_t [   PORTS-1:0] arm_port_order,
+    output logic         [SESSIONS-1:0] arm_port_vlan,
+    input  logic         [   PORTS-1:0] port_arm_order_grant
 );
 
   localparam int unsigned Templates = GY_MSG_TEMPLATES;
@@ -543,13 +544,25 @@ module gy_txsched_arm
   localparam int unsigned TplVlanBit = 31;
 
   logic [SESSIONS-1:0] vlan_q;
+  logic                vlan_write;
+
+  assign vlan_write = csr_tpl_wr.valid && (32'(csr_tpl_wr.word) == TplVlanWord)
+                   && (32'(csr_tpl_wr.session) < SESSIONS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vlan_q <= '0;
-    end else if (csr_tpl_wr.valid && (32'(csr_tpl_wr.word) == TplVlanWord)
-                 && (32'(csr_tpl_wr.session) < SESSIONS)) begin
+    end else if (vlan_write) begin
       vlan_q[csr_tpl_wr.session[SESS_IDX_W-1:0]] <= csr_tpl_wr.data[TplVlanBit];
+    end
+  end
+
+  // The assembler takes the tag from flops loaded by the same write, so a
+  // frame granted in the cycle of a write already carries the new tag.
+  always_comb begin
+    arm_port_vlan = vlan_q;
+    if (vlan_write) begin
+      arm_port_vlan[csr_tpl_wr.session[SESS_IDX_W-1:0]] = csr_tpl_wr.data[TplVlanBit];
     end
   end
 

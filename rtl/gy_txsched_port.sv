@@ -25,9 +25,10 @@ module gy_txsched_port
     input gy_tx_commit_t                txspec_commit,
 
     // ---- Order front end -------------------------------------------------------
-    input  logic         arm_port_reserve,
-    input  gy_tx_grant_t arm_port_order,
-    output logic         port_arm_order_grant,
+    input  logic                        arm_port_reserve,
+    input  gy_tx_grant_t                arm_port_order,
+    input  logic         [SESSIONS-1:0] arm_port_vlan,
+    output logic                        port_arm_order_grant,
 
     // ---- Grants ----------------------------------------------------------------
     input  logic         txspec_txsched_ready,
@@ -354,8 +355,17 @@ module gy_txsched_port
   assign rtx_fresh = rtx_armed_q && rtx_b_valid_q && rtx_b_una_same_q && rtx_b_limit_same_q
                   && stage.valid && (stage_key == rtx_b_key_q);
 
-  assign rtx_eligible = rtx_fresh && rtx_b_ok_q && !inflight[rtx_b_key_q.session[SESS_IDX_W-1:0]];
-  assign txsched_rtx_discard = rtx_fresh && !rtx_b_ok_q;
+  // A segment cut untagged does not fit a 256-byte frame once the tag is on.
+  // It is discarded and cut again from SND.UNA with the new tag.
+  logic rtx_fits_tag;
+  logic rtx_ok;
+
+  assign rtx_fits_tag = !arm_port_vlan[rtx_b_key_q.session[SESS_IDX_W-1:0]]
+                     || (rtx_b_key_q.len <= gy_len_t'(GY_RTX_PAY_TAGGED));
+  assign rtx_ok = rtx_b_ok_q && rtx_fits_tag;
+
+  assign rtx_eligible = rtx_fresh && rtx_ok && !inflight[rtx_b_key_q.session[SESS_IDX_W-1:0]];
+  assign txsched_rtx_discard = rtx_fresh && !rtx_ok;
   assign rtx_done = grant_rtx || txsched_rtx_discard;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1276,6 +1276,77 @@ task automatic test_recent_rtx();
   session_latency = SessionLatency;
 endtask
 
+// ---- Retransmission cut before a tag is switched on ----------------------------------------------
+// A 198-byte segment is cut untagged and the tag is switched on some cycles
+// later, before, in or after the cycle of its grant. The segment must leave
+// untagged in 256 bytes or be discarded.
+
+task automatic test_rtx_tag_cut();
+  int     s;
+  int     p;
+  bytes_t data;
+  wire_t  w;
+  frame_t f;
+  int     discards;
+  int     frames;
+  int     sent;
+  int     dropped;
+  s              = 1;
+  p              = port_of(s);
+  sent           = 0;
+  dropped        = 0;
+  hot[s].snd_nxt = hot[s].snd_una + 32'd400;
+  for (int k = 0; k < 32; k++) begin
+    stage_buf[p][k] = {$urandom, $urandom};
+  end
+  data = {};
+  for (int i = 0; i < 198; i++) begin
+    data.push_back(stage_buf[p][i/8][8*(i%8)+:8]);
+  end
+
+  for (int delay = 0; delay < 8; delay++) begin
+    write_tpl(s, 3, {1'b0, 15'd0, 16'h2000 + 16'(s)});
+    stage[p] = '0;
+    idle(4);
+    discards = rtx_discards[p];
+    frames   = wire_count[p];
+    stage[p] = '{
+        1'b1,
+        gy_sess_t'(s),
+        hot[s].snd_una,
+        gy_len_t'(198),
+        fold(sum_bytes(data, 0, 198))
+    };
+    idle(delay);
+    // A header write in the cycle that reads the same template row trips the
+    // RAM collision check, so the write steps over that one cycle.
+    if (grant_at[p].size() > 0 && grant_at[p][grant_at[p].size()-1] == cyc - 1) begin
+      next_cycle();
+    end
+    write_tpl(s, 3, {1'b1, 15'd0, 16'h2000 + 16'(s)});
+    idle(60);
+    if (rtx_discards[p] == discards + 1 && wire_count[p] == frames) begin
+      dropped++;
+    end else if (rtx_discards[p] == discards && wire_count[p] == frames + 1) begin
+      sent++;
+      w = wires[p][wires[p].size()-1];
+      f = parse_frame(w.data);
+      if (w.data.size() > 256 || !f.ok || f.vlan || f.payload != data) begin
+        fail($sformatf("tag on %0d cycles after staging: %0d-byte frame, vlan %0d, %s", delay,
+                       w.data.size(), f.vlan, f.error));
+      end
+    end else begin
+      fail($sformatf("tag on %0d cycles after staging: %0d discards, %0d frames", delay,
+                     rtx_discards[p] - discards, wire_count[p] - frames));
+    end
+  end
+  if (sent == 0 || dropped == 0) begin
+    fail($sformatf("%0d segments sent and %0d discarded, both outcomes expected", sent, dropped));
+  end
+  stage[p] = '0;
+  write_tpl(s, 3, {tagged_of(s), 15'd0, 16'h2000 + 16'(s)});
+endtask
+
 // ---- Dispatch ----------------------------------------------------------------------------------------
 
 task automatic run_test(input string name);
@@ -1300,6 +1371,7 @@ task automatic run_test(input string name);
     "tx_reset_traffic":     test_reset_traffic();
     "tx_arm_send_limit":    test_arm_send_limit();
     "tx_recent_rtx":        test_recent_rtx();
+    "tx_rtx_tag_cut":       test_rtx_tag_cut();
     default:                fail("unknown test");
   endcase
 endtask
