@@ -562,7 +562,11 @@ retransmission is checked over three cycles (capture, offsets from SND.UNA,
 compare) against the span SND.NXT - SND.UNA and the room below the send limit.
 A segment inside [SND.UNA, SND.NXT] with a nonzero length that ends at or below
 the send limit is granted (``txsched_rtx_grant``) and any other is discarded
-(``txsched_rtx_discard``). The result is used only while SND.UNA and the send
+(``txsched_rtx_discard``). A segment longer than 194 bytes is also discarded
+when the session's tag is on in the grant cycle. The tag is the snooped copy
+of header template word 3 with a write of that cycle taken in, which is the
+tag the assembler will put in the frame, so a segment cut untagged never
+leaves as a 260-byte tagged frame. The result is used only while SND.UNA and the send
 limit of the session are still the values it was computed from.
 
 4.2 Arm pipeline
@@ -597,8 +601,8 @@ after word 0. PORT_BUSY is raised by a waiting order or an order granted on the
 port in the previous cycle. SEND_LIMIT compares SND.NXT plus the template
 length with the send limit of cycle 1. session_hot shows a commit about
 eight cycles after its broadcast, so SND.NXT is taken from a four-entry
-table per port (gy_txsched_fwd) that holds the end sequence of each commit
-that moves SND.NXT until session_hot has caught up. A port commits at most
+table of recent commits per port (gy_txspec_recent) that holds the end
+sequence of each commit that moves SND.NXT until session_hot has caught up. A port commits at most
 one frame in eight cycles, so the table covers a session latency of up to 32
 cycles, and an entry dropped earlier can only let an arm pass to an abort at
 its go deadline. The same unit keeps the
@@ -668,9 +672,13 @@ with N the frame length without the FCS.
 
 SND.UNA, SND.NXT and the venue sequences are read in step 3, after the start
 character and after any earlier frame of the session has been decided. A commit
-of the port that ``session_hot`` does not show yet is taken from a four-entry
-forwarding table, which keeps the end sequence and next venue sequence of each
-recent commit until ``session_hot`` catches up. The sequence number is SND.NXT
+of the port that ``session_hot`` does not show yet is taken from the port's
+second table of recent commits, which keeps the end sequence and next venue
+sequence of each commit until ``session_hot`` catches up. Both tables take only
+commits that move SND.NXT (new data with a length, SYN and FIN). A
+retransmission, keepalive or probe ends at or below SND.NXT, and if one that
+commits before ``session_hot`` shows an earlier order were taken in, the next
+new-data frame would reuse the order's sequence space. The sequence number is SND.NXT
 for new data, the staged sequence for a retransmission, SND.UNA for a SYN,
 SND.NXT - 1 for a repeated FIN or a keepalive, and SND.UNA - 1 for a
 zero-window probe. A SYN carries MSS and window scale from header template word

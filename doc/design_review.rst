@@ -330,15 +330,18 @@ stand in the README's known issues.
      - minor
      - The retransmission cut uses the VLAN tag at the cut. A tag written to
        template word 3 before the grant makes a 260-byte frame.
-     - Open.
-     - None.
+     - The grant check discards a staged segment over 194 bytes when the tag
+       is on in the grant cycle, a write in that cycle included, and the data
+       is cut again with the tag.
+     - ``tx_rtx_tag_cut`` (tag switched on 0 to 7 cycles after staging)
    * - NR-11
      - minor
      - Fast-recovery deflation also lowers the send limit after an arm, so
        ABORT_SEND_LIMIT has a third cause that the specification does not
        list, and no ACK-to-arm latency is stated.
-     - Open.
-     - None.
+     - Document fault for the cause, which the specification now lists. The
+       ACK-to-arm latency is still not stated.
+     - None. No test arms an order across the end of fast recovery.
    * - NR-12
      - minor
      - The RAM table left out the out-of-order store.

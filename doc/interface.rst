@@ -169,7 +169,10 @@ undecided in cycle 2 refuses the arm UNDECIDED first. An arm is therefore
 refused SEND_LIMIT exactly when the session's committed and granted bytes
 plus the message length pass the send limit, and an accepted order fails its
 go deadline with ABORT_SEND_LIMIT only when the send limit fell after cycle
-1, from a peer window that closed or an RTO that collapsed cwnd.
+1. The send limit falls for three reasons: a peer window that closed, an RTO
+that collapsed cwnd, and the new ACK that ends fast recovery and deflates
+cwnd to ssthresh (section 5.4). The time from an ACK on ``xgmii_rx`` to the
+send limit that an arm sees is not specified.
 
 3.2 Arm to wire
 ---------------
@@ -244,8 +247,11 @@ grant.
 A retransmission resends bytes in [SND.UNA, SND.NXT) and ends at or below
 the send limit. It is cut at the largest payload that keeps the frame within
 256 bytes with its FCS, which is 198 bytes untagged and 194 bytes tagged.
-The tag is the one in the session's header template (word 3) when the
-segment is cut.
+The cut uses the tag of the session's header template (word 3) when the
+segment is staged. If the template enables the tag by the cycle of the grant,
+a write in that cycle included, a staged segment longer than 194 bytes is
+discarded and the data is cut again with the tag, so a retransmitted frame
+never exceeds 256 bytes.
 
 3.5 Order-table rates
 ---------------------

@@ -185,6 +185,23 @@ listed below. A unit with two ports gives the worse port.
 | gy_rxparse | 1,280 | gy_mac |
 | gy_tcprx | 1,356 | gy_rxparse |
 
+gy_txspec was synthesized again alone after its late-field sums were
+restructured, with `make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64"`
+(96,449 cells, 9,127 flops, no latch, 16 fakeregfile 128x64). A unit alone
+sees every input arrive 768 ps into the cycle and every output leave 768 ps
+before its end (`syn/constraints.sdc`), so the figures below do not time the
+chip-level path from the order-table key RAM through the arm checks, which
+gave the -32 ps above. The worst setup slack of each block, in ps at 2,560 ps,
+is listed below.
+
+| Block of gy_txspec | Worst slack | Worst path |
+|---|---|---|
+| Ports | 651.6 | input `txsched_txspec_go` to output `txspec_mac_beat` (kill) |
+| u_tpl | 789.2 | input `csr_mtpl_wr` to the message sum |
+| u_asm | 824.1 | input `txsched_txspec_late` to the late-field sum `extra_q` |
+| u_recent | 920.9 | input `session_hot` to the recent-commit table |
+| u_append | 1,422.7 | input `txsched_txspec_grant` to the append mark |
+
 `make pnr` has not been run. The large build has 920,952 cells, far past the
 40,000 at which the requirements allow a reduced size or unit-by-unit
 layout, so `make pnr` is set to lay out the small build. The small build's
@@ -212,13 +229,11 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Drain port | A session drains through the deframer of its SHADOW_PORT. The specification requires the CAM receiving port to be the same, and nothing checks it (NR-05). |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
 | Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
-| Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before the hot fields show an earlier order of the session can replace that order's end with a lower one, so the next new-data frame could reuse sequence space. Found by reading, no test. |
-| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port). Fast-recovery deflation is a further cause of ABORT_SEND_LIMIT after an accepted arm (NR-11). |
-| Retransmission cut and tag | The cut uses the VLAN tag at the time of the cut. A tag written to template word 3 before the grant makes a 260-byte frame (NR-10). |
+| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port). The specification lists fast-recovery deflation as a cause of ABORT_SEND_LIMIT after an accepted arm, but states no time from an ACK to the send limit that an arm sees (NR-11). |
 | Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). An open during a wait while the old RST is pending sends that RST with the new ISS (NR-14). |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). The 1 ms waits used by the reconnect tests cannot show a missing first doubling. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
-| Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
+| Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). After the late-field restructure gy_txspec alone meets setup with 651.6 ps to spare, but the chip-level path into it has not been timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
 | Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide. `gy_sess_cfg_t` still carries an unused `login_user` field, always zero. |
 | Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
