@@ -1186,6 +1186,167 @@ task automatic test_arm_send_limit();
   hot[0].send_limit = hot[0].snd_nxt + 32'd4064;
 endtask
 
+// ---- Retransmission behind an unseen order ------------------------------------------------------
+// The session stand-in runs 30 cycles late. Order A commits, a retransmission
+// of the session follows it on the wire, and order B is armed while the
+// retransmission is out. The retransmission commits and B reads SND.NXT
+// before session_hot shows A, and B must still start at the end of A.
+
+task automatic test_recent_rtx();
+  order_t first;
+  order_t second;
+  longint a;
+  longint b;
+  longint s_at;
+  longint s_second;
+  bit     lane4;
+  bytes_t data;
+  int     s;
+  int     p;
+  int     mark;
+  longint rtx_grant;
+  int     first_ci;
+  int     rtx_ci;
+  s               = 3;
+  p               = port_of(s);
+  session_latency = 30;
+  hot[s].snd_nxt  = hot[s].snd_una + 32'd100;
+  for (int k = 0; k < 32; k++) begin
+    stage_buf[p][k] = {$urandom, $urandom};
+  end
+  data = {};
+  for (int i = 0; i < 60; i++) begin
+    data.push_back(stage_buf[p][i/8][8*(i%8)+:8]);
+  end
+
+  // Order A with a retransmission staged behind it
+  first = new_order(s, 0, 64'h7777_0001);
+  mark  = start_count[p];
+  arm(first.session, first.tpl, first.clid, first.orig, a);
+  stage[p] = '{1'b1, gy_sess_t'(s), hot[s].snd_una, gy_len_t'(60), fold(sum_bytes(data, 0, 60))};
+  late(first.session, first.price, first.qty);
+  wait_start(p, mark, 20, s_at, lane4);
+  wait_cycle(s_at + 2);
+  go(first.session, 1'b0);
+
+  // Order B armed once the retransmission is granted
+  rtx_grant = -1;
+  for (int i = 0; i < 200 && rtx_grant < 0; i++) begin
+    foreach (grant_log[p][k]) begin
+      if (grant_at[p][k] > a && grant_log[p][k].kind == GY_TXK_RTX) begin
+        rtx_grant = grant_at[p][k];
+      end
+    end
+    if (rtx_grant < 0) begin
+      next_cycle();
+    end
+  end
+  if (rtx_grant < 0) begin
+    fail("retransmission never granted");
+    session_latency = SessionLatency;
+    return;
+  end
+  second      = new_order(s, 0, 64'h7777_0002);
+  second.seq  = first.seq + 32'd41;
+  second.vseq = first.vseq + 32'd1;
+  arm(second.session, second.tpl, second.clid, second.orig, b);
+  late(second.session, second.price, second.qty);
+  wait_start(p, mark + 2, 60, s_second, lane4);
+  wait_cycle(s_second + 2);
+  go(second.session, 1'b0);
+  check_order(second, s_second, lane4, GY_OSTAT_SENT);
+  idle(40);
+
+  // The race was reached
+  first_ci = find_commit(p, s, a);
+  rtx_ci   = -1;
+  foreach (commits[p][k]) begin
+    if (rtx_ci < 0 && commits[p][k].at > a && commits[p][k].commit.kind == GY_TXK_RTX) begin
+      rtx_ci = k;
+    end
+  end
+  if (first_ci < 0 || rtx_ci < 0 || commits[p][first_ci].commit.kind != GY_TXK_ORDER
+      || !commits[p][first_ci].commit.commit) begin
+    fail("order A or the retransmission did not commit");
+  end else if (commits[p][rtx_ci].at - commits[p][first_ci].at >= longint'(session_latency)
+               || s_second + 2 - commits[p][first_ci].at >= longint'(session_latency)) begin
+    fail($sformatf("order A at %0d, retransmission at %0d, order B reads at %0d",
+                   commits[p][first_ci].at, commits[p][rtx_ci].at, s_second + 2));
+  end
+  session_latency = SessionLatency;
+endtask
+
+// ---- Retransmission cut before a tag is switched on ----------------------------------------------
+// A 198-byte segment is cut untagged and the tag is switched on some cycles
+// later, before, in or after the cycle of its grant. The segment must leave
+// untagged in 256 bytes or be discarded.
+
+task automatic test_rtx_tag_cut();
+  int     s;
+  int     p;
+  bytes_t data;
+  wire_t  w;
+  frame_t f;
+  int     discards;
+  int     frames;
+  int     sent;
+  int     dropped;
+  s              = 1;
+  p              = port_of(s);
+  sent           = 0;
+  dropped        = 0;
+  hot[s].snd_nxt = hot[s].snd_una + 32'd400;
+  for (int k = 0; k < 32; k++) begin
+    stage_buf[p][k] = {$urandom, $urandom};
+  end
+  data = {};
+  for (int i = 0; i < 198; i++) begin
+    data.push_back(stage_buf[p][i/8][8*(i%8)+:8]);
+  end
+
+  for (int delay = 0; delay < 8; delay++) begin
+    write_tpl(s, 3, {1'b0, 15'd0, 16'h2000 + 16'(s)});
+    stage[p] = '0;
+    idle(4);
+    discards = rtx_discards[p];
+    frames   = wire_count[p];
+    stage[p] = '{
+        1'b1,
+        gy_sess_t'(s),
+        hot[s].snd_una,
+        gy_len_t'(198),
+        fold(sum_bytes(data, 0, 198))
+    };
+    idle(delay);
+    // A header write in the cycle that reads the same template row trips the
+    // RAM collision check, so the write steps over that one cycle.
+    if (grant_at[p].size() > 0 && grant_at[p][grant_at[p].size()-1] == cyc - 1) begin
+      next_cycle();
+    end
+    write_tpl(s, 3, {1'b1, 15'd0, 16'h2000 + 16'(s)});
+    idle(60);
+    if (rtx_discards[p] == discards + 1 && wire_count[p] == frames) begin
+      dropped++;
+    end else if (rtx_discards[p] == discards && wire_count[p] == frames + 1) begin
+      sent++;
+      w = wires[p][wires[p].size()-1];
+      f = parse_frame(w.data);
+      if (w.data.size() > 256 || !f.ok || f.vlan || f.payload != data) begin
+        fail($sformatf("tag on %0d cycles after staging: %0d-byte frame, vlan %0d, %s", delay,
+                       w.data.size(), f.vlan, f.error));
+      end
+    end else begin
+      fail($sformatf("tag on %0d cycles after staging: %0d discards, %0d frames", delay,
+                     rtx_discards[p] - discards, wire_count[p] - frames));
+    end
+  end
+  if (sent == 0 || dropped == 0) begin
+    fail($sformatf("%0d segments sent and %0d discarded, both outcomes expected", sent, dropped));
+  end
+  stage[p] = '0;
+  write_tpl(s, 3, {tagged_of(s), 15'd0, 16'h2000 + 16'(s)});
+endtask
+
 // ---- Dispatch ----------------------------------------------------------------------------------------
 
 task automatic run_test(input string name);
@@ -1209,6 +1370,8 @@ task automatic run_test(input string name);
     "tx_back_to_back":      test_back_to_back();
     "tx_reset_traffic":     test_reset_traffic();
     "tx_arm_send_limit":    test_arm_send_limit();
+    "tx_recent_rtx":        test_recent_rtx();
+    "tx_rtx_tag_cut":       test_rtx_tag_cut();
     default:                fail("unknown test");
   endcase
 endtask
