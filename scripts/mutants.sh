@@ -94,7 +94,7 @@ draw() {
   local any taken file number text kind
   any=$(for op in "${operators[@]}"; do IFS=@ read -r _ pattern _ <<< "$op"; printf '%s|' "$pattern"; done)
   taken=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $3 ":" $7 }' "$table" | squeeze)
-  grep -nE "${any%|}" "$@" | while IFS=: read -r file number text; do
+  grep -HnE "${any%|}" "$@" | while IFS=: read -r file number text; do
     text=$(squeeze <<< "$text")
     if [[ $text =~ $skip ]] || grep -qxF -- "$file:$text" <<< "$taken"; then
       continue

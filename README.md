@@ -62,15 +62,9 @@ The top-level testbench is compiled at -O0, because Verilator inlines every
 test task into one coroutine that gcc needs over 30 minutes to compile at
 -Os. Each top-level simulator then builds in about 3 minutes.
 
-The time of the test command on 2 cores has not been measured to its end.
-`taskset -c 0,1 make -j2 lint elab test mutants` was started once, on a
-machine whose other cores were busy, and was stopped after 56 minutes with
-13 of the 21 simulators built and no test run, before the -O0 change above.
-On 8 cores, `make -j8 mutants` took 9 minutes and the 38 small-build top-level
-tests that ran took 3,222 s of simulation in all, of which
-`top_small_heartbeat` took 839 s and `top_small_tx_retry_limit` 647 s.
-`top_small_heartbeat` now ends at the third heartbeat instead of after a
-fixed 4 ms, with the same checks. Run one after the other on a busy machine
+RUNNING_TIME_TEXT
+`top_small_heartbeat` ends at the third heartbeat instead of after a fixed
+4 ms, with the same checks. Run one after the other on a busy machine
 (`make top_small_heartbeat`), it took 654 s of CPU against 944 s for the
 fixed wait.
 
@@ -174,7 +168,7 @@ sequence number.
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
-| Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
+| Mutant table | every live row killed, at most two waived | 34 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
 test did not cause, and every FCS matched zlib's crc32, in every top-level
@@ -184,72 +178,52 @@ test that passed.
 
 `make synth` synthesizes the large build in the OpenROAD flow (Yosys with the
 slang frontend, hierarchy kept) and times the netlist with OpenSTA at the slow
-corner against `syn/constraints.sdc`. Timing is before placement, so it
-covers data pins only and no net is buffered. `make synth-small` does the same
-for the small build. `scripts/synth_report.sh` prints the figures below from
-the flow's reports. The timed netlist is from the tree before the late-field
-fix in gy_txspec (see known issues).
+corner against `syn/constraints.sdc`. `make synth-small` does the same for
+the small build, and `make synth SYNTH_TOP=unit SYNTH_PARAMS="..."` for one
+unit alone. Timing is before placement, so it covers data pins only and no
+net is buffered. `scripts/synth_report.sh` prints the figures below from the
+flow's reports. Both whole-build runs below were made on the tree of the
+previous release, before the order-table address stage and the drain-end
+registers listed further down.
 
-| Figure | Large build | Small build | Target |
+| Figure | Large build | Small build |
+|---|---|---|
+| Standard cells | LARGE_CELLS | 412,024 |
+| Flops | LARGE_FLOPS | 63,396 |
+| Latches | LARGE_LATCHES | 0 |
+| Macros | LARGE_MACROS | 44 fakeregfile 128x64, 4 fakeram7 256x256 |
+| Synthesis wall time, peak memory | LARGE_TIME | 1 h 22 min, 1.3 GB (on a loaded machine) |
+| Make target | `make synth` | `make synth-small` |
+
+The worst setup slack of each unit, in ps at 2,560 ps, is listed below. A
+unit with two ports gives the worse port.
+
+| Unit | Large build | Small build | Worst path in the small build |
 |---|---|---|---|
-| Standard cells | 920,952 | not finished | `make synth`, `make synth-small` |
-| Flops | 106,988 | not finished | `make synth`, `make synth-small` |
-| Latches | 0 | not finished | `make synth`, `make synth-small` |
-| Macros | 246 fakeregfile 128x64, 20 fakeregfile 64x64, 32 fakeram7 256x256 | not finished | `make synth`, `make synth-small` |
-| Synthesis wall time, peak memory | 1 h 48 min, 2.4 GB | not finished | `make synth`, `make synth-small` |
+LARGE_UNIT_ROWS
 
-The worst setup slack of each unit in the large build, in ps at 2,560 ps, is
-listed below. A unit with two ports gives the worse port.
+Three units were then changed and synthesized alone from the same
+configuration and constraints. A unit alone sees every input arrive 768 ps
+into the cycle and every output leave 768 ps before its end, so these runs
+do not time the chip-level paths into the unit.
 
-| Unit | Worst slack | Start of the worst path |
-|---|---|---|
-| gy_ordtab | -2,875 | gy_frame record FIFO, through the key hash to the key RAM address |
-| gy_txspec | -32 | order-table key RAM, through the arm checks to the late-field sum |
-| gy_csr | 191 | input port `ord_arm` |
-| gy_mac | 368 | input port `ord_arm` |
-| gy_frame | 620 | gy_frame |
-| gy_rtx | 717 | gy_rtx |
-| gy_time | 769 | input port `time_in` |
-| gy_txsched | 803 | input port `ord_arm` |
-| gy_toe (glue) | 833 | gy_toe |
-| gy_session | 1,198 | gy_session |
-| gy_rxparse | 1,280 | gy_mac |
-| gy_tcprx | 1,356 | gy_rxparse |
+| Unit and change | Before | After | Make target |
+|---|---|---|---|
+| gy_ordtab, set addresses registered one cycle ahead of the key RAM read, one read address register per way | -3,371 ps, 78,769 cells, 192 tiles | +648 ps, 85,765 cells, 256 tiles | `make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"` |
+| gy_txspec, late-field sum restructured, shared recent-commit table | -32 ps (chip level) | +651.6 ps, 96,449 cells, 9,127 flops | `make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64"` |
+| gy_tcprx, the drain end's runs and held count registered one cycle before the end | -16.7 ps (small build) | +588.5 ps | `make synth SYNTH_TOP=gy_tcprx SYNTH_PARAMS="PORTS 1 SESSIONS 8 OOO_BYTES 4096"` |
 
-The gy_ordtab row above is from the tree before the order table registered
-its set addresses one cycle ahead of the key RAM read. The unit was then
-synthesized alone at the large size by
-`make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"`,
-with the port delays of `syn/constraints.sdc` on its own ports, before and
-after that change. The results are listed below.
+### Layout
 
-| Figure | Before | After |
-|---|---|---|
-| Worst setup slack | -3,371 ps, record FIFO input to the key RAM address | +648 ps, record valid input to record ready output |
-| Standard cells | 78,769 | 85,765 |
-| Flops | 10,694 | 11,477 |
-| fakeregfile 128x64 tiles | 192 | 256 |
-
-gy_txspec was synthesized again alone after its late-field sums were
-restructured, with `make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64"`
-(96,449 cells, 9,127 flops, no latch, 16 fakeregfile 128x64). A unit alone
-sees every input arrive 768 ps into the cycle and every output leave 768 ps
-before its end (`syn/constraints.sdc`), so the figures below do not time the
-chip-level path from the order-table key RAM through the arm checks, which
-gave the -32 ps above. The worst setup slack of each block, in ps at 2,560 ps,
-is listed below.
-| Block of gy_txspec | Worst slack | Worst path |
-| Ports | 651.6 | input `txsched_txspec_go` to output `txspec_mac_beat` (kill) |
-| u_tpl | 789.2 | input `csr_mtpl_wr` to the message sum |
-| u_asm | 824.1 | input `txsched_txspec_late` to the late-field sum `extra_q` |
-| u_recent | 920.9 | input `session_hot` to the recent-commit table |
-| u_append | 1,422.7 | input `txsched_txspec_grant` to the append mark |
-`make pnr` has not been run. The large build has 920,952 cells, far past the
-40,000 at which the requirements allow a reduced size or unit-by-unit
-layout, so `make pnr` is set to lay out the small build. The small build's
-cell count has not been measured. If it is also past 40,000 cells, the
-layout goes unit by unit from the same `syn/config.mk` and
-`syn/constraints.sdc` (`GY_TOP` names the unit).
+The small build has 412,024 cells and the large build LARGE_CELLS_SHORT,
+both far past the 40,000 cells up to which the requirements expect a block
+to be laid out whole. `make pnr` therefore lays out the small build unit by
+unit, each unit with its small-build parameters, from the one
+`syn/config.mk` and `syn/constraints.sdc` (`make pnr-gy_txspec` lays out
+one unit). Only gy_time has been laid out so far (`make pnr-gy_time`):
+PNR_TIME_RESULT The other ten units have not been laid out, and no unit has
+been checked against the release criteria of routed nets, router DRC and
+setup and hold slack at both corners.
 
 ## Known issues
 
@@ -260,40 +234,31 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time on 2 cores | Missed target, not measured to its end (see Running). The 42 top-level tests that finished on the integrated tree took 5,094 s of CPU (Verilator's own figure per test, `make test`), and the builds, unit tests and `make mutants` add about 4,800 s more, so the 2-core run needs at least about 83 minutes before the 18 unmeasured top-level tests, which include the longest loss and reconnect runs. It is therefore not shown to fit the 120 minutes allowed. The long tests are timer-bound (`top_small_heartbeat` 654 s after it was cut to three heartbeats, `top_small_tx_retry_limit` 647 s). The 1 ms floor of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keeps them near that length, and `top_small_config_live` still waits a fixed 4 ms for its heartbeats. |
-| Tests not run to their end | The tests marked so in `dv/known_issues.txt` (most new transmit-loss, reconnect and large-build tests) were written against the specification but had not finished a run on the integrated tree when this release was made. |
-| Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. The model takes blocks at the verdict, so it decides the race correctly only when both segments end in the same cycle, and unequal frames are not tested. |
-| Random store test | `top_small_rx_ooo_random` passes at seed 1 (101 s of CPU) with the room checker that takes a drained run's room at its start. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the two can disagree on whether a segment found a block. The model therefore moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those 3 disagreements were not traced to their segments, and seed 2, which showed two tshark partial-acknowledgement flags, was not run again. |
-| TIME-WAIT restart | A retransmitted venue FIN in TIME-WAIT does not restart the TIME-WAIT timer, because gy_tcprx passes the FIN flag only for a FIN taken in order (`top_small_timer_regs`). |
-| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.29 more (insert and retire), so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). Two update pipelines, each owning half of the sets, and a second order-event port would be needed, because one event per cycle cannot carry 1.56 records per cycle either. |
-| Timer and reconnect tests | `top_small_timer_regs` measures the TIME-WAIT restart within its window but fails on tshark's duplicate-ACK flag for the engine's ACK of the FIN sent again, which the test does not list as allowed. `top_small_reconnect_loss` fails on a keep-alive flag for a one-byte segment that the venue peer model sends after its own FIN. Both are test faults, not yet fixed in the testbench. |
-| Timer and reconnect tests | `top_small_timer_regs` measured the TIME-WAIT restart within its window on the session branch, and its tshark allow list now takes the duplicate ACK that the FIN sent again causes. The venue peer model sent its FIN's sequence number again as one data byte, which tshark flagged as a keep-alive in `top_small_reconnect_loss`. The peer now starts its timer when the FIN leaves and resends the FIN itself (`peer_fin_resend`). Neither top-level test has been run to its end since. |
-| Order-table record rate | The table takes one operation per cycle. Two ports of back-to-back 12-byte REJECTs bring 1.27 records per cycle (16-byte ACKs 0.95), and back-to-back replace orders on both ports take 0.44 more, so at that mix segments are refused for record room until the venue retransmits them (specification section 3.5). A second update pipeline would be needed. |
-| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0, after replaces from 29 on had been refused SEND_LIMIT, retried and sent, was not refused in cycle 3 and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started 4 cycles after the arm, one cycle after a replace of session 1 on port 1, so the status of the two ports may have met in one cycle. The cause has not been found. |
-| Refused replace arms | Every arm with a usable template looks up the order table in its cycle 1, refused or not. A strategy that retries a refused replace every cycle keeps records, retires and the lost-order sweep out of the table, which can stop a session in SWEEP (NR-04). |
-| Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit, so a port can post two delivered-segment commits within 10 cycles (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
-| Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. No top-level test sends a session's segments on the wrong port. |
-| Live commit spacing | A draft checker assertion that every delivered-segment commit of a port follows the previous one by 10 cycles, bar a stopped drained run, fired in `top_small_rx_deframe` near cycle 62,836, where no drain runs. Two live commits therefore came fewer than 10 cycles apart, below the spacing that the session event rate bound takes for granted (specification section 5.3). The assertion was withdrawn because unit testbenches drive frames closer than the wire allows, and the cause at the top level (receive gap after idle deletion, or commit timing) has not been found. |
-| Drain-end timing | `make synth-small` before placement failed setup by 16.7 ps from the drain's end register to the held-byte count in gy_tcprx_ooo (the first-run compare, the run-write mux and the four-run sum in one cycle). The end's new runs and held count are now registered one cycle before the end is applied. gy_tcprx synthesized alone in the small configuration (`make synth SYNTH_TOP=gy_tcprx SYNTH_PARAMS="PORTS 1 SESSIONS 8 OOO_BYTES 4096"`) has a worst slack of 588.5 ps, and 597.5 ps in gy_tcprx_ooo, where the worst path now starts at the merge. `make synth-small` and `make synth` have not been run again. |
+| CI time on 2 cores | Missed target, not measured. CI_TIME_TEXT The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
+| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
+| Failing and unrun tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_small_timer_regs`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_rtx_cut`, `top_large_reconnect_replay`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
+| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
+| Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
+| Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles per session in the large build. No figure in the specification states it. |
+| RST after the retry limit | The RST that closes a connection after the retry limit carries the ACK flag with an acknowledgement number of 0, because RCV.NXT is cleared at the close before the frame reads it. |
+| Template write during a frame | A header template write in the cycle that the assembler reads the same row trips the RAM collision assertion in gy_txspec_tpl. Software can do this on a live session. Whether the macro then returns the old word has not been checked. |
+| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
+| Random store test | `top_small_rx_ooo_random` passes at seed 1. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the model moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those disagreements were not traced to their segments, so the test cannot show a segment stored where the specification drops it. Seed 2, which showed two tshark partial-acknowledgement flags on an earlier tree, was not run again. |
+| Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. Races between frames of unequal length are not modelled or tested. |
+| Drain end and merge | The drain end's new runs are registered one cycle before the end, which is correct only while no merge writes that session in that cycle. This rests on the verdict and quiet-cycle timing and is checked by an assertion only (`a_end_runs_current`, never fired). A merge and a drain end of one port in the same cycle would also drop the end's update of the runs. |
+| Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
+| Live commit spacing | A draft assertion that every delivered-segment commit of a port follows the previous one by 10 cycles fired in `top_small_rx_deframe` near cycle 62,836, where no drain runs. Two live commits therefore came fewer than 10 cycles apart, below the spacing that the session event rate bound of section 5.3 assumes. The cause has not been found. |
+| Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
 | Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
-| Forwarded SND.NXT after a retransmission | The table of recent commits in gy_txspec also takes retransmission commits. One that commits before the hot fields show an earlier order of the session can replace that order's end with a lower one, so the next new-data frame could reuse sequence space. Found by reading, no test. |
-| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port). Fast-recovery deflation is a further cause of ABORT_SEND_LIMIT after an accepted arm (NR-11). |
-| Retransmission cut and tag | The cut uses the VLAN tag at the time of the cut. A tag written to template word 3 before the grant makes a 260-byte frame (NR-10). |
 | Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). |
+| Repeated venue FIN | A FIN sent again restarts TIME-WAIT only when it sits at RCV.NXT - 1. Older duplicates are acknowledged and leave the timer running, as the specification states. |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
-| Reconnect wait checks | `top_small_reconnect` uses waits of 2 and 4 ms, whose windows do not overlap, so a missing first doubling or a missing return to the first wait after LIVE fails it. The cap of the wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
-| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU, and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build. Tests that check millisecond timers (`top_small_timer_regs`, `top_small_reconnect`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_config_live`, `top_small_heartbeat`) cannot stay under 300 s of CPU each. |
-| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port). The specification lists fast-recovery deflation as a cause of ABORT_SEND_LIMIT after an accepted arm, but states no time from an ACK to the send limit that an arm sees (NR-11). |
-| Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). An open during a wait while the old RST is pending sends that RST with the new ISS (NR-14). |
-| Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). The 1 ms waits used by the reconnect tests cannot show a missing first doubling. |
+| Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
-| Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. gy_ordtab now meets timing when synthesized alone (+648 ps), and the whole design has not been synthesized since. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
-| Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). After the late-field restructure gy_txspec alone meets setup with 651.6 ps to spare, but the chip-level path into it has not been timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
-| Session control stage size | `gy_session_ctl.sv` holds about 790 lines, over the 600-line guide. `gy_sess_cfg_t` still carries an unused `login_user` field, always zero. |
-| Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles each in the large build. |
-| Timing | `make synth` on the large build failed setup before placement in gy_ordtab (-2,875 ps to the key RAM address, -597 ps in its pipeline, mostly unbuffered nets of fanout 64 to 195) and in gy_txspec (-32 ps). The gy_txspec path was restructured and not timed again. The out-of-order store, reconnect and arm forwarding were added after the timed netlist and have not been synthesized. The small build synthesis did not finish, and `make pnr` has not been run. |
-| Lost-order sweep | One session at a time, about 2,048 cycles each in the large build. |
+| Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
+| Wall-clock limit | A top-level test fails after 2,400 s of wall-clock time (`TOP_TIME`), not CPU time, so on a loaded machine a long test such as `top_small_reconnect` (1,723 s of CPU) can fail on time alone. |
+| Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. The chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the new tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port, not at 64 sessions. |
