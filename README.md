@@ -168,7 +168,7 @@ sequence number.
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
-| Mutant table | every live row killed, at most two waived | 34 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
+| Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
 test did not cause, and every FCS matched zlib's crc32, in every top-level
