@@ -356,8 +356,10 @@ stand in the README's known issues.
    * - NR-12
      - minor
      - The RAM table left out the out-of-order store.
-     - Added. 283 fakeregfile tiles in the large build and 44 in the small.
-     - ``make synth`` (macro count)
+     - Added. With the third order-table key copy the large build has 347
+       fakeregfile tiles and the small build 52.
+     - ``make synth-small`` counted 44 fakeregfile tiles before the third
+       key copy. The counts after it are not measured.
    * - NR-13
      - minor
      - A drained run joining two stored segments can hold five session

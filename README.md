@@ -96,6 +96,8 @@ the large build.
   the fly, and a 4-tuple CAM that resolves the session one cycle after the
   key. ARP, ICMP, fragments, IP options, non-TCP and unmatched frames go to
   the host receive queue.
+  A segment received on a port other than its session's own is dropped and
+  counted.
 - TCP active open with MSS and window scale, cumulative ACK, Reno with fast
   retransmit and recovery, RTO with SRTT, RTTVAR, Karn's rule and backoff,
   FIN and RST close, keepalive and zero-window probe.
