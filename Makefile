@@ -88,8 +88,7 @@ model:
 # timed at the slow corner by syn/sta.tcl and summarized by
 # scripts/synth_report.sh. SYNTH_TOP and SYNTH_PARAMS synthesize one unit
 # alone from the same configuration and constraints, for example
-# make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64". pnr lays out the
-# small build.
+# make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64".
 ORFS_DIR     = $(abspath $(BUILD_DIR))/orfs
 ORFS_CORES   ?= 2
 STA          ?= sta
@@ -117,9 +116,34 @@ synth-large synth-small: synth-%:
 	  $(STA) -no_splash -exit syn/sta.tcl > $(call orfs_stage,$*,logs)/gy_sta.log 2>&1
 	scripts/synth_report.sh $(call orfs_stage,$*,reports) $(call orfs_stage,$*,logs)
 
-pnr:
+# pnr lays out the small build unit by unit, each unit with its small-build
+# parameters, from the same configuration and constraints. The whole block is
+# over ten times the size that the flow is run on whole. pnr-UNIT lays out
+# one unit.
+PNR_UNITS := gy_time gy_mac gy_rxparse gy_frame gy_tcprx gy_session gy_txsched \
+             gy_txspec gy_rtx gy_ordtab gy_csr
+
+pnr_params_gy_time     := PORTS 1
+pnr_params_gy_mac      :=
+pnr_params_gy_rxparse  := PORTS 1 SESSIONS 8
+pnr_params_gy_frame    := SESSIONS 8
+pnr_params_gy_tcprx    := PORTS 1 SESSIONS 8 OOO_BYTES 4096
+pnr_params_gy_session  := PORTS 1 SESSIONS 8
+pnr_params_gy_txsched  := PORTS 1 SESSIONS 8
+pnr_params_gy_txspec   := SESSIONS 8 PORT 0
+pnr_params_gy_rtx      := PORTS 1 SESSIONS 8
+pnr_params_gy_ordtab   := PORTS 1 SESSIONS 8 ORDERS 512
+pnr_params_gy_csr      := PORTS 1 SESSIONS 8 ORDERS 512
+
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(call orfs_make,small) finish
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(ORFS_DIR)/pnr GY_SMALL=1 GY_TOP=$* GY_PARAMS="$(pnr_params_$*)" \
+	  NUM_CORES=$(ORFS_CORES) finish
 
 # ---- Clean ------------------------------------------------------------------
 clean:

@@ -223,9 +223,12 @@ to be laid out whole. `make pnr` therefore lays out the small build unit by
 unit, each unit with its small-build parameters, from the one
 `syn/config.mk` and `syn/constraints.sdc` (`make pnr-gy_txspec` lays out
 one unit). Only gy_time has been laid out so far (`make pnr-gy_time`):
-PNR_TIME_RESULT The other ten units have not been laid out, and no unit has
-been checked against the release criteria of routed nets, router DRC and
-setup and hold slack at both corners.
+every net was routed with an empty router DRC report, and the flow's final
+report gives a worst setup slack of +652.9 ps with no setup or hold
+violation, 813 um2 of cells on a 1,891 um2 die, in 47 minutes of wall time
+on a loaded machine. That report was read at the slow corner only, so the
+fast corner of gy_time is not checked. The other ten units have not been
+laid out.
 
 ## Known issues
 
