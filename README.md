@@ -170,6 +170,8 @@ sequence number.
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
+| TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | CLOSED 960,583 cycles after the FIN sent again and 1,546,519 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
+| Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | SYN 375,000 and 781,177 cycles after the two closes for a 1 ms first wait, 25 replayed messages matched the model | `top_small_reconnect_loss` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
@@ -241,7 +243,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 |---|---|
 | CI time on 2 cores | Missed target, not measured. CI_TIME_TEXT The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
 | Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
-| Failing and unrun tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_small_timer_regs`, `top_small_reconnect_loss`, `top_small_reconnect_disabled`, `top_small_rtx_cut`, `top_large_reconnect_replay`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
+| Failing and unrun tests | FAILING_LIST, with the reason of each in `dv/known_issues.txt`. |
+| Host frame lost with the order-table change | `top_large_rx_cases` passed before the order table registered its set addresses one cycle ahead of the key RAM read, and fails with it: one host frame of port 1 is dropped for a full host queue. The failure is the same with every initial value, and its cause has not been found. |
+| Receive stall under loss in both directions | In `top_small_tx_loss_random` the cycle watchdog ends the run at 2,000,000 cycles with only 7 venue bytes of each of two sessions committed on the decoded stream. The stall has not been traced. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
 | Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
 | Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles per session in the large build. No figure in the specification states it. |
