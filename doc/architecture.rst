@@ -1198,9 +1198,11 @@ Each port writes every received frame raw into a 2 KiB store with a 16-entry
 descriptor queue, three cycles late so that the verdict is known at the ``eof``
 beat, and rolls it back unless it has a host class and a good FCS. A frame that
 does not fit is dropped whole and counted. The output takes whole frames from
-the ports in turn, moves a lane-4 frame to lane 0 and leaves out the FCS. The
-host transmit queue holds four frames of up to 256 bytes per port and requests
-the port only when a whole frame is stored.
+the ports in turn, moves a lane-4 frame to lane 0 and leaves out the FCS.
+Store words are released as their reads are issued, so a full-size frame can
+be written while the one before it is still being read. The host transmit
+queue holds four frames of up to 256 bytes per port and requests the port
+only when a whole frame is stored.
 
 8 Reset
 =======

@@ -158,13 +158,16 @@ module gy_csr_rxq
     end
   end
 
-  // The store space is released once the last read is issued, because the
-  // capture side can write no earlier than the next cycle.
-  assign release_ptr = frame_q.start + frame_q.words;
+  // Each word is released as its read is issued, because the capture side
+  // can write no earlier than the next cycle. Releasing word by word rather
+  // than at the frame end lets a full-size frame arrive while the previous one
+  // is still streamed out. The last read also releases the FCS words.
+  assign release_ptr = issue_last ? (frame_q.start + frame_q.words)
+                                  : (frame_q.start + issue_idx_q + 1'b1);
 
   always_comb begin
     release_valid = '0;
-    if (issue && issue_last) begin
+    if (issue) begin
       release_valid[port_q] = 1'b1;
     end
   end
