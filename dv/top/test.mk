@@ -4,7 +4,10 @@
 
 TOP_DIR       := $(BUILD_DIR)/dv_top
 TOP_SEED      ?= 1
-TOP_TIME      ?= 2400
+# Wall-clock limit of one run in seconds. The cycle watchdog of the testbench
+# ends a stuck run, so this limit only guards a loaded machine, where the
+# millisecond-timer tests take up to about 2,300 s.
+TOP_TIME      ?= 3000
 TOP_INC       := $(abspath dv/model) $(abspath dv/peer) $(abspath dv/pcs)
 TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
 TOP_MODEL_C   := dv/model/gy_model.c

@@ -62,7 +62,14 @@ The top-level testbench is compiled at -O0, because Verilator inlines every
 test task into one coroutine that gcc needs over 30 minutes to compile at
 -Os. Each top-level simulator then builds in about 3 minutes.
 
-RUNNING_TIME_TEXT
+`.ci/run` on a clean clone of the integrated tree, with an empty HOME, took
+5,418 s (90 minutes) on 8 cores that it shared with a synthesis run and other
+builds. It ended with one unlisted failure, `top_large_rx_cases`, which was
+fixed after that run (host receive store released word by word) and passed
+when run alone. The 61 top-level tests took 28,800 s of wall time in all, and
+three large-build tests that do not finish ran to the wall-clock limit, which
+was then raised from 2,400 s to 3,000 s. The time on 2 cores has not been
+measured.
 `top_small_heartbeat` ends at the third heartbeat instead of after a fixed
 4 ms, with the same checks. Run one after the other on a busy machine
 (`make top_small_heartbeat`), it took 654 s of CPU against 944 s for the
@@ -172,6 +179,7 @@ sequence number.
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | CLOSED 960,583 cycles after the FIN sent again and 1,546,519 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | SYN 375,000 and 781,177 cycles after the two closes for a 1 ms first wait, 25 replayed messages matched the model | `top_small_reconnect_loss` |
+| Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | three rounds with 889 to 1,709 bytes held back at the close, 25 and 101 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
@@ -186,17 +194,21 @@ corner against `syn/constraints.sdc`. `make synth-small` does the same for
 the small build, and `make synth SYNTH_TOP=unit SYNTH_PARAMS="..."` for one
 unit alone. Timing is before placement, so it covers data pins only and no
 net is buffered. `scripts/synth_report.sh` prints the figures below from the
-flow's reports. Both whole-build runs below were made on the tree of the
-previous release, before the order-table address stage and the drain-end
-registers listed further down.
+flow's reports. The small build was synthesized on the tree of the previous
+release. The large-build figures are from an earlier tree, before the
+out-of-order store, reconnect and the arm forwarding were added. A large-build
+run of the previous release was started and had not finished its technology
+mapping (in gy_tcprx_ooo) after more than three hours on a loaded machine. No
+whole-build run includes the order-table, gy_txspec and drain-end changes listed
+further down.
 
 | Figure | Large build | Small build |
 |---|---|---|
-| Standard cells | LARGE_CELLS | 412,024 |
-| Flops | LARGE_FLOPS | 63,396 |
-| Latches | LARGE_LATCHES | 0 |
-| Macros | LARGE_MACROS | 44 fakeregfile 128x64, 4 fakeram7 256x256 |
-| Synthesis wall time, peak memory | LARGE_TIME | 1 h 22 min, 1.3 GB (on a loaded machine) |
+| Standard cells | 920,952 | 412,024 |
+| Flops | 106,988 | 63,396 |
+| Latches | 0 | 0 |
+| Macros | 246 fakeregfile 128x64, 20 fakeregfile 64x64, 32 fakeram7 256x256 | 44 fakeregfile 128x64, 4 fakeram7 256x256 |
+| Synthesis wall time, peak memory | 1 h 48 min, 2.4 GB | 1 h 22 min, 1.3 GB (on a loaded machine) |
 | Make target | `make synth` | `make synth-small` |
 
 The worst setup slack of each unit, in ps at 2,560 ps, is listed below. A
@@ -204,7 +216,18 @@ unit with two ports gives the worse port.
 
 | Unit | Large build | Small build | Worst path in the small build |
 |---|---|---|---|
-LARGE_UNIT_ROWS
+| gy_tcprx | 1,356 | -16.7 | drain end register to the held-byte count in gy_tcprx_ooo |
+| gy_ordtab | -2,875 | 1,285.7 | gy_frame record FIFO to the key RAM read address |
+| gy_txspec | -32 | 605.1 | input port to the IP identification counter |
+| gy_csr | 191 | 519.1 | input port to the host transmit store read enable |
+| gy_mac | 368 | 693.7 | input port to the transmit ready flop |
+| gy_toe (glue) | 833 | 751.6 | AXI4-Lite write address ready |
+| gy_frame | 620 | 780.8 | deframer state to the stream TUSER flops |
+| gy_time | 769 | 936.4 | input port to the transmit timestamp |
+| gy_txsched | 803 | 1,058.1 | input port to the in-flight count |
+| gy_session | 1,198 | 1,124.8 | session pipeline stage 4 |
+| gy_rtx | 717 | 1,206.0 | input port to the staging state |
+| gy_rxparse | 1,280 | 1,269.7 | gy_mac to the IP checksum accumulator |
 
 Three units were then changed and synthesized alone from the same
 configuration and constraints. A unit alone sees every input arrive 768 ps
@@ -219,7 +242,7 @@ do not time the chip-level paths into the unit.
 
 ### Layout
 
-The small build has 412,024 cells and the large build LARGE_CELLS_SHORT,
+The small build has 412,024 cells and the large build over 920,000,
 both far past the 40,000 cells up to which the requirements expect a block
 to be laid out whole. `make pnr` therefore lays out the small build unit by
 unit, each unit with its small-build parameters, from the one
@@ -241,10 +264,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time on 2 cores | Missed target, not measured. CI_TIME_TEXT The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
+| CI time on 2 cores | Missed target, not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores, so 2 cores need over 4 hours, against the 120 minutes allowed. The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
 | Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
-| Failing and unrun tests | FAILING_LIST, with the reason of each in `dv/known_issues.txt`. |
-| Host frame lost with the order-table change | `top_large_rx_cases` passed before the order table registered its set addresses one cycle ahead of the key RAM read, and fails with it: one host frame of port 1 is dropped for a full host queue. The failure is the same with every initial value, and its cause has not been found. |
+| Failing tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
 | Receive stall under loss in both directions | In `top_small_tx_loss_random` the cycle watchdog ends the run at 2,000,000 cycles with only 7 venue bytes of each of two sessions committed on the decoded stream. The stall has not been traced. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
 | Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
@@ -266,7 +288,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
 | Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
 | Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
-| Wall-clock limit | A top-level test fails after 2,400 s of wall-clock time (`TOP_TIME`), not CPU time, so on a loaded machine a long test such as `top_small_reconnect` (1,723 s of CPU) can fail on time alone. |
+| Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time. `top_small_reconnect` and `top_small_reconnect_disabled` took 2,269 s and 2,304 s under `.ci/run` on 8 busy cores, so a slower or busier machine can fail them on time alone. |
 | Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. The chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the new tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
