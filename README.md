@@ -70,6 +70,7 @@ when run alone. The 61 top-level tests took 28,800 s of wall time in all, and
 three large-build tests that do not finish ran to the wall-clock limit, which
 was then raised from 2,400 s to 3,000 s. The time on 2 cores has not been
 measured.
+
 `top_small_heartbeat` ends at the third heartbeat instead of after a fixed
 4 ms, with the same checks. Run one after the other on a busy machine
 (`make top_small_heartbeat`), it took 654 s of CPU against 944 s for the
@@ -90,8 +91,8 @@ the large build.
 | `top_small_tx_rto` | pass | 512 s | 2.4 ms |
 | `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
 | `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
-| `top_small_tx_loss_random` | stopped, not finished | over 1,000 s | not known |
-| `top_large_tx_loss_random` | not run | | |
+| `top_small_tx_loss_random` | fail, cycle watchdog (`.ci/run`) | 1,135 s of wall time | 5.1 ms |
+| `top_large_tx_loss_random` | fail, wall-clock limit (`.ci/run`) | 2,400 s of wall time | not known |
 
 ## Features
 
