@@ -90,9 +90,9 @@ ord_start         out   ``session``, ``port``, ``lane4``, ``vlan``, ``ts`` [94]
 ord_status_valid  out   Order committed or aborted, one cycle
 ord_status        out   ``session``, ``status`` [3], ``clid``, ``vseq`` [32],
                         ``ts`` [94]
-ord_evt_valid     out   Order-table event, no ready
+ord_evt_valid     out   Order-table event, one per table bank, no ready [P]
 ord_evt           out   ``session``, ``kind`` [3], ``clid``, ``leaves`` [32],
-                        ``fill_qty`` [32], ``fill_price`` [64]
+                        ``fill_qty`` [32], ``fill_price`` [64], per bank [P]
 ================= ===== ========================================================
 
 2.4 Decoded-message streams

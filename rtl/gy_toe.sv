@@ -39,8 +39,8 @@ module gy_toe
   output gy_ord_status_t                  ord_status,
 
   // ---- Order events --------------------------------------------------------
-  output logic                            ord_evt_valid,
-  output gy_ord_evt_t                     ord_evt,
+  output logic [PORTS-1:0]                ord_evt_valid,
+  output gy_ord_evt_t [PORTS-1:0]         ord_evt,
 
   // ---- Decoded-message streams ---------------------------------------------
   output logic [PORTS-1:0]                dec_tvalid,
@@ -474,6 +474,16 @@ module gy_toe
 
   // ---- Order table -----------------------------------------------------------------
 
+  logic        ordtab_evt_valid;
+  gy_ord_evt_t ordtab_evt;
+
+  always_comb begin
+    ord_evt_valid    = '0;
+    ord_evt          = '0;
+    ord_evt_valid[0] = ordtab_evt_valid;
+    ord_evt[0]       = ordtab_evt;
+  end
+
   gy_ordtab #(
     .PORTS    (PORTS),
     .SESSIONS (SESSIONS),
@@ -494,8 +504,8 @@ module gy_toe
     .session_ordtab_sweep              (session_ordtab_sweep),
     .ordtab_session_sweep_done_valid   (ordtab_session_sweep_done_valid),
     .ordtab_session_sweep_done_session (ordtab_session_sweep_done_session),
-    .ord_evt_valid                     (ord_evt_valid),
-    .ord_evt                           (ord_evt),
+    .ord_evt_valid                     (ordtab_evt_valid),
+    .ord_evt                           (ordtab_evt),
     .ordtab_init_done                  (ordtab_init_done)
   );
 

@@ -84,8 +84,8 @@ module tb_top;
   gy_ord_start_t              ord_start;
   logic                       ord_status_valid;
   gy_ord_status_t             ord_status;
-  logic                       ord_evt_valid;
-  gy_ord_evt_t                ord_evt;
+  logic [PORTS-1:0]           ord_evt_valid;
+  gy_ord_evt_t [PORTS-1:0]    ord_evt;
   logic [PORTS-1:0]           dec_tvalid;
   logic [PORTS-1:0][63:0]     dec_tdata;
   logic [PORTS-1:0][7:0]      dec_tkeep;
@@ -268,11 +268,13 @@ module tb_top;
 
   always @(posedge clk) begin : order_monitor
     if (rst_n && !finished) begin
-      if (ord_evt_valid) begin
-        evt_count++;
-        gy_env_ord_evt(int'(ord_evt.session), int'(ord_evt.kind), ord_evt.clid,
-                       int'(ord_evt.leaves), int'(ord_evt.fill_qty), ord_evt.fill_price);
-      end
+      for (int b = 0; b < PORTS; b++)
+        if (ord_evt_valid[b]) begin
+          evt_count++;
+          gy_env_ord_evt(int'(ord_evt[b].session), int'(ord_evt[b].kind), ord_evt[b].clid,
+                         int'(ord_evt[b].leaves), int'(ord_evt[b].fill_qty),
+                         ord_evt[b].fill_price);
+        end
       for (int p = 0; p < PORTS; p++)
         for (int lane = 0; lane < 8; lane++)
           if (xgmii_tx_ctrl[p][lane] && xgmii_tx_data[p][8*lane+:8] == GY_XGMII_START) begin
@@ -319,7 +321,7 @@ module tb_top;
       end
       if (host_rx_tvalid !== 1'b0) gy_env_error("host_rx_tvalid during reset or start-up");
       if (ord_refuse_valid !== 1'b0 || ord_start_valid !== 1'b0 || ord_status_valid !== 1'b0
-          || ord_evt_valid !== 1'b0)
+          || ord_evt_valid !== '0)
         gy_env_error("order port output valid during reset or start-up");
     end
   end
