@@ -9,6 +9,7 @@ module gy_ordtab_arm
     parameter  int unsigned PORTS      = GY_LARGE_PORTS,
     parameter  int unsigned SESSIONS   = GY_LARGE_SESSIONS,
     parameter  int unsigned ORDERS     = GY_LARGE_ORDERS,
+    parameter  int unsigned BANKS      = 1,
     localparam int unsigned SETS       = ORDERS / OT_WAYS,
     localparam int unsigned SET_W      = $clog2(SETS),
     localparam int unsigned SESS_IDX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1
@@ -27,11 +28,11 @@ module gy_ordtab_arm
     input  logic           txsched_ordtab_arm_take,
 
     // ---- Key reads, address in cycle 1 and data in cycle 2 -----------------------
-    output logic    [OT_WAYS-1:0]            arm_key_re,
-    output logic    [OT_WAYS-1:0][SET_W-1:0] arm_new_raddr,
-    output logic    [OT_WAYS-1:0][SET_W-1:0] arm_orig_raddr,
-    input  ot_key_t [OT_WAYS-1:0]            key_new_rdata,
-    input  ot_key_t [OT_WAYS-1:0]            key_orig_rdata,
+    output logic    [OT_WAYS-1:0]              arm_key_re,
+    output logic    [OT_WAYS-1:0][  SET_W-1:0] arm_new_raddr,
+    output logic    [OT_WAYS-1:0][  SET_W-1:0] arm_orig_raddr,
+    input  ot_key_t [  BANKS-1:0][OT_WAYS-1:0] key_new_rdata,
+    input  ot_key_t [  BANKS-1:0][OT_WAYS-1:0] key_orig_rdata,
 
     // ---- Commits -----------------------------------------------------------------
     input gy_tx_commit_t [PORTS-1:0] txspec_commit,
@@ -158,6 +159,14 @@ module gy_ordtab_arm
   assign cb_head    = cb_q[cb_issue_ptr_q[OT_CB_PTR_W-1:0]];
 
   // ---- Cycle 2: response -------------------------------------------------------------
+  // Both banks were read at the bank-local set, and each ID takes the ways of
+  // its own bank.
+  ot_key_t [OT_WAYS-1:0] new_key;
+  ot_key_t [OT_WAYS-1:0] orig_key;
+
+  assign new_key  = key_new_rdata[ot_bank(arm_q.new_set, BANKS)];
+  assign orig_key = key_orig_rdata[ot_bank(arm_q.orig_set, BANKS)];
+
   logic                     new_present;
   logic       [OT_WAYS-1:0] occupied;
   logic                     set_full;
@@ -176,14 +185,14 @@ module gy_ordtab_arm
 
     // Table ways
     for (int w = 0; w < OT_WAYS; w++) begin
-      if (key_new_rdata[w].valid) begin
+      if (new_key[w].valid) begin
         occupied[w] = 1'b1;
-        if (key_new_rdata[w].clid == arm_q.clid) begin
+        if (new_key[w].clid == arm_q.clid) begin
           new_present = 1'b1;
         end
       end
-      if (key_orig_rdata[w].valid && (key_orig_rdata[w].clid == arm_q.orig_clid)
-          && (key_orig_rdata[w].session == arm_q.session) && !orig_found) begin
+      if (orig_key[w].valid && (orig_key[w].clid == arm_q.orig_clid)
+          && (orig_key[w].session == arm_q.session) && !orig_found) begin
         orig_found   = 1'b1;
         orig_loc_way = ot_way_t'(w);
       end

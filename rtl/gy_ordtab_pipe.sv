@@ -9,8 +9,13 @@ module gy_ordtab_pipe
     parameter  int unsigned PORTS      = GY_LARGE_PORTS,
     parameter  int unsigned SESSIONS   = GY_LARGE_SESSIONS,
     parameter  int unsigned ORDERS     = GY_LARGE_ORDERS,
+    parameter  int unsigned BANKS      = 1,
+    parameter  int unsigned BANK       = 0,
     localparam int unsigned SETS       = ORDERS / OT_WAYS,
     localparam int unsigned SET_W      = $clog2(SETS),
+    localparam int unsigned BANK_W     = $clog2(BANKS),
+    localparam int unsigned ADDR_W     = SET_W - BANK_W,
+    localparam int unsigned BANK_SETS  = SETS / BANKS,
     localparam int unsigned SESS_IDX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1
 ) (
     input logic clk,
@@ -32,30 +37,38 @@ module gy_ordtab_pipe
     output logic       cb_issue,
     output logic       cb_release,
 
+    // ---- Retires of originals in the other bank ---------------------------------------
+    input  logic       retire_in_valid,
+    input  ot_retire_t retire_in,
+    output logic       retire_out_valid,
+    output ot_retire_t retire_out,
+    input  logic       retire_busy_other,
+    output logic       retire_busy,
+
     // ---- Table reads, data one cycle after the address ------------------------------
-    output logic     [OT_WAYS-1:0]            pipe_re,
-    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_raddr,
-    input  ot_key_t  [OT_WAYS-1:0]            key_c_rdata,
-    input  ot_data_t [OT_WAYS-1:0]            data_rdata,
+    output logic     [OT_WAYS-1:0]             pipe_re,
+    output logic     [OT_WAYS-1:0][ADDR_W-1:0] pipe_raddr,
+    input  ot_key_t  [OT_WAYS-1:0]             key_c_rdata,
+    input  ot_data_t [OT_WAYS-1:0]             data_rdata,
 
     // ---- Table writes, one address copy per way and RAM -----------------------------
-    output logic     [OT_WAYS-1:0]            pipe_we,
-    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_a,
-    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_b,
-    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_key_c,
-    output logic     [OT_WAYS-1:0][SET_W-1:0] pipe_waddr_data,
-    output ot_key_t  [OT_WAYS-1:0]            pipe_wkey,
-    output ot_data_t [OT_WAYS-1:0]            pipe_wdata,
+    output logic     [OT_WAYS-1:0]             pipe_we,
+    output logic     [OT_WAYS-1:0][ADDR_W-1:0] pipe_waddr_key_a,
+    output logic     [OT_WAYS-1:0][ADDR_W-1:0] pipe_waddr_key_b,
+    output logic     [OT_WAYS-1:0][ADDR_W-1:0] pipe_waddr_key_c,
+    output logic     [OT_WAYS-1:0][ADDR_W-1:0] pipe_waddr_data,
+    output ot_key_t  [OT_WAYS-1:0]             pipe_wkey,
+    output ot_data_t [OT_WAYS-1:0]             pipe_wdata,
 
     // ---- Events ------------------------------------------------------------------------
     output logic        ord_evt_valid,
     output gy_ord_evt_t ord_evt,
 
     // ---- Status ------------------------------------------------------------------------
-    output logic [OT_WAYS-1:0] pipe_hit_ways,
-    output logic               pipe_hit_check,
-    output logic [        2:0] retire_count,
-    output logic               ordtab_init_done
+    output logic [      OT_WAYS-1:0] pipe_hit_ways,
+    output logic                     pipe_hit_check,
+    output logic [OT_RETIRE_PTR_W:0] retire_count,
+    output logic                     ordtab_init_done
 );
 
   typedef enum logic [2:0] {
@@ -67,14 +80,7 @@ module gy_ordtab_pipe
     OP_RECORD
   } op_e;
 
-  // A replace acknowledged by the venue retires its original with a second
-  // pass through the pipeline.
-  typedef struct packed {
-    ot_set_t  set;
-    ot_way_t  way;
-    gy_sess_t session;
-    gy_vseq_t vseq;
-  } retire_t;
+  typedef ot_retire_t retire_t;
 
   // ---- Start-up sweep ----------------------------------------------------------
   logic             init_active_q;
@@ -93,22 +99,29 @@ module gy_ordtab_pipe
   end
 
   // ---- Retire queue ------------------------------------------------------------
-  // Records stop issuing once a retire is queued, but the ACKs issued in the
-  // two cycles before the first push shows can still push, so up to three
-  // retires wait. The ring holds four.
-  localparam int unsigned RetireDepth = 4;
+  // A replace acknowledged by the venue retires its original with a second
+  // pass through the pipeline of the original's bank. Records of both banks
+  // stop issuing while either queue holds a retire, but the ACKs issued in
+  // the two cycles before the first push shows can still push. Each bank can
+  // then add three, so up to six retires wait in one ring of eight.
+  localparam int unsigned RetirePtrW = OT_RETIRE_PTR_W;
 
-  retire_t       retire_q       [RetireDepth];
-  logic    [1:0] retire_wr_q;
-  logic    [1:0] retire_rd_q;
-  logic    [2:0] retire_count_q;
-  logic          retire_push;
-  retire_t       retire_entry;
-  logic          retire_pop;
-  retire_t       retire_head;
+  retire_t                  retire_q       [OT_RETIRE_DEPTH];
+  logic    [RetirePtrW-1:0] retire_wr_q;
+  logic    [RetirePtrW-1:0] retire_rd_q;
+  logic    [  RetirePtrW:0] retire_count_q;
+  logic                     retire_push;
+  retire_t                  retire_entry;
+  logic                     retire_local;
+  logic                     retire_pop;
+  retire_t                  retire_head;
 
-  assign retire_count = retire_count_q;
-  assign retire_head  = retire_q[retire_rd_q];
+  assign retire_local     = retire_push && (ot_bank(retire_entry.set, BANKS) == BANK);
+  assign retire_out_valid = retire_push && !retire_local;
+  assign retire_out       = retire_entry;
+  assign retire_busy      = (retire_count_q != '0);
+  assign retire_count     = retire_count_q;
+  assign retire_head      = retire_q[retire_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,10 +129,9 @@ module gy_ordtab_pipe
       retire_wr_q    <= '0;
       retire_rd_q    <= '0;
     end else begin
-      retire_count_q <= retire_count_q + 3'(retire_push) - 3'(retire_pop);
-      if (retire_push) begin
-        retire_wr_q <= retire_wr_q + 1'b1;
-      end
+      retire_count_q <= retire_count_q + (RetirePtrW + 1)'(retire_local)
+                      + (RetirePtrW + 1)'(retire_in_valid) - (RetirePtrW + 1)'(retire_pop);
+      retire_wr_q <= retire_wr_q + RetirePtrW'(retire_local) + RetirePtrW'(retire_in_valid);
       if (retire_pop) begin
         retire_rd_q <= retire_rd_q + 1'b1;
       end
@@ -127,8 +139,11 @@ module gy_ordtab_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (retire_push) begin
+    if (retire_local) begin
       retire_q[retire_wr_q] <= retire_entry;
+    end
+    if (retire_in_valid) begin
+      retire_q[retire_wr_q+RetirePtrW'(retire_local)] <= retire_in;
     end
   end
 
@@ -140,7 +155,7 @@ module gy_ordtab_pipe
   logic                      sweep_active_q;
   logic     [SESS_IDX_W-1:0] sweep_session_q;
   gy_vseq_t                  sweep_vseq_q;
-  logic     [     SET_W-1:0] sweep_set_q;
+  logic     [    ADDR_W-1:0] sweep_set_q;
   logic                      sweep_wait_q;
   logic                      sweep_start;
   logic     [SESS_IDX_W-1:0] sweep_next;
@@ -155,7 +170,7 @@ module gy_ordtab_pipe
   assign sweep_req_session = session_ordtab_sweep.session[SESS_IDX_W-1:0];
   assign sweep_start       = !sweep_active_q && (sweep_pending_q != '0);
   assign sweep_req         = sweep_active_q && !sweep_wait_q;
-  assign sweep_last        = (sweep_set_q == SET_W'(SETS - 1));
+  assign sweep_last        = (sweep_set_q == ADDR_W'(BANK_SETS - 1));
   assign sweep_end         = sweep_result && !sweep_more && sweep_last;
 
   always_comb begin
@@ -265,7 +280,7 @@ module gy_ordtab_pipe
       issue_op = OP_RETIRE;
     end else if (sweep_req) begin
       issue_op = OP_SWEEP;
-    end else if (rec_any) begin
+    end else if (rec_any && !retire_busy_other) begin
       issue_op = OP_RECORD;
     end
   end
@@ -279,12 +294,18 @@ module gy_ordtab_pipe
     end
   end
 
+  // The clear keeps the one-bank count of SETS cycles, so every set of the
+  // bank is written twice and the start-up figure does not move.
+  ot_set_t init_set;
+
+  assign init_set = ((ot_set_t'(init_ptr_q) >> BANK_W) << BANK_W) | ot_set_t'(BANK);
+
   always_comb begin
     case (issue_op)
-      OP_INIT:   issue_set = ot_set_t'(init_ptr_q);
+      OP_INIT:   issue_set = init_set;
       OP_COMMIT: issue_set = cb_head.set;
       OP_RETIRE: issue_set = retire_head.set;
-      OP_SWEEP:  issue_set = ot_set_t'(sweep_set_q);
+      OP_SWEEP:  issue_set = (ot_set_t'(sweep_set_q) << BANK_W) | ot_set_t'(BANK);
       default:   issue_set = ot_hash(issue_rec.clid, SET_W);
     endcase
   end
@@ -319,12 +340,15 @@ module gy_ordtab_pipe
   retire_t    p0_retire_q;
   gy_sess_t   p0_sweep_session_q;
   gy_vseq_t   p0_sweep_vseq_q;
+  logic       p0_init_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p0_op_q <= OP_NONE;
+      p0_op_q        <= OP_NONE;
+      p0_init_last_q <= 1'b0;
     end else begin
-      p0_op_q <= issue_op;
+      p0_op_q        <= issue_op;
+      p0_init_last_q <= (issue_op == OP_INIT) && (init_ptr_q == SET_W'(SETS - 1));
     end
   end
 
@@ -353,7 +377,7 @@ module gy_ordtab_pipe
     (* keep *)
     always_ff @(posedge clk) begin
       if (issue_valid) begin
-        pipe_raddr[w] <= issue_set[SET_W-1:0];
+        pipe_raddr[w] <= issue_set[SET_W-1:BANK_W];
       end
     end
   end : g_way_raddr
@@ -390,7 +414,7 @@ module gy_ordtab_pipe
       p1_op_q        <= p0_op_q;
       p1_fwd2_q      <= fwd2_next;
       p1_fwd3_q      <= fwd3_next;
-      p1_init_last_q <= (p0_op_q == OP_INIT) && (p0_set_q == ot_set_t'(SETS - 1));
+      p1_init_last_q <= p0_init_last_q;
     end
   end
 
@@ -646,10 +670,10 @@ module gy_ordtab_pipe
     (* keep *)
     always_ff @(posedge clk) begin
       if (up_valid) begin
-        pipe_waddr_key_a[w] <= p1_set_q[SET_W-1:0];
-        pipe_waddr_key_b[w] <= p1_set_q[SET_W-1:0];
-        pipe_waddr_key_c[w] <= p1_set_q[SET_W-1:0];
-        pipe_waddr_data[w]  <= p1_set_q[SET_W-1:0];
+        pipe_waddr_key_a[w] <= p1_set_q[SET_W-1:BANK_W];
+        pipe_waddr_key_b[w] <= p1_set_q[SET_W-1:BANK_W];
+        pipe_waddr_key_c[w] <= p1_set_q[SET_W-1:BANK_W];
+        pipe_waddr_data[w]  <= p1_set_q[SET_W-1:BANK_W];
       end
     end
   end : g_way_waddr

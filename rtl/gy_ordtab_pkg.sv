@@ -13,6 +13,10 @@ package gy_ordtab_pkg;
   localparam int unsigned OT_SET_W = $clog2(GY_LARGE_ORDERS / OT_WAYS);
   localparam int unsigned OT_CB_DEPTH = 4;
   localparam int unsigned OT_CB_PTR_W = $clog2(OT_CB_DEPTH);
+  localparam int unsigned OT_DISP_DEPTH = 4;
+  localparam int unsigned OT_DISP_PTR_W = $clog2(OT_DISP_DEPTH);
+  localparam int unsigned OT_RETIRE_DEPTH = 8;
+  localparam int unsigned OT_RETIRE_PTR_W = $clog2(OT_RETIRE_DEPTH);
 
   typedef logic [OT_SET_W-1:0] ot_set_t;
   typedef logic [OT_WAY_W-1:0] ot_way_t;
@@ -47,6 +51,16 @@ package gy_ordtab_pkg;
     ot_way_t  link_way;
   } ot_commit_t;
 
+  // ---- Retire of a replaced original --------------------------------------------
+  // The set carries the bank bits, because the original can sit in the other
+  // bank from the new ID.
+  typedef struct packed {
+    ot_set_t  set;
+    ot_way_t  way;
+    gy_sess_t session;
+    gy_vseq_t vseq;
+  } ot_retire_t;
+
   // ---- Hash ------------------------------------------------------------------
   // XOR fold of the client order ID into the set index
   function automatic ot_set_t ot_hash(input gy_clid_t clid, input int unsigned set_w);
@@ -58,6 +72,12 @@ package gy_ordtab_pkg;
     end
     mask = ot_set_t'((1 << set_w) - 1);
     return folded & mask;
+  endfunction
+
+  // ---- Bank ------------------------------------------------------------------
+  // The low bits of the set pick the bank, so that sequential IDs alternate
+  function automatic int unsigned ot_bank(input ot_set_t set, input int unsigned banks);
+    return 32'(set) & (banks - 1);
   endfunction
 
 endpackage

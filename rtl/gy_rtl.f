@@ -23,6 +23,7 @@ rtl/gy_mac_tx.sv
 rtl/gy_ordtab.sv
 rtl/gy_ordtab_arm.sv
 rtl/gy_ordtab_pipe.sv
+rtl/gy_ordtab_disp.sv
 rtl/gy_ram_1p.sv
 rtl/gy_ram_1r1w.sv
 rtl/gy_rst_sync.sv

@@ -474,16 +474,6 @@ module gy_toe
 
   // ---- Order table -----------------------------------------------------------------
 
-  logic        ordtab_evt_valid;
-  gy_ord_evt_t ordtab_evt;
-
-  always_comb begin
-    ord_evt_valid    = '0;
-    ord_evt          = '0;
-    ord_evt_valid[0] = ordtab_evt_valid;
-    ord_evt[0]       = ordtab_evt;
-  end
-
   gy_ordtab #(
     .PORTS    (PORTS),
     .SESSIONS (SESSIONS),
@@ -504,8 +494,8 @@ module gy_toe
     .session_ordtab_sweep              (session_ordtab_sweep),
     .ordtab_session_sweep_done_valid   (ordtab_session_sweep_done_valid),
     .ordtab_session_sweep_done_session (ordtab_session_sweep_done_session),
-    .ord_evt_valid                     (ordtab_evt_valid),
-    .ord_evt                           (ordtab_evt),
+    .ord_evt_valid                     (ord_evt_valid),
+    .ord_evt                           (ord_evt),
     .ordtab_init_done                  (ordtab_init_done)
   );
 

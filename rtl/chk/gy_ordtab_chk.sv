@@ -10,35 +10,40 @@ module gy_ordtab_chk
     parameter  int unsigned SESSIONS   = GY_LARGE_SESSIONS,
     parameter  int unsigned ORDERS     = GY_LARGE_ORDERS,
     localparam int unsigned SESS_IDX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1,
-    localparam int unsigned SET_W      = $clog2(ORDERS / OT_WAYS)
+    localparam int unsigned SET_W      = $clog2(ORDERS / OT_WAYS),
+    localparam int unsigned BANKS      = PORTS
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      ord_arm_valid,
-    input logic                                      ord_arm_ready,
-    input gy_arm_t                                   ord_arm,
-    input logic           [  OT_WAYS-1:0]            arm_key_re,
-    input logic           [  OT_WAYS-1:0][SET_W-1:0] arm_new_raddr,
-    input logic           [  OT_WAYS-1:0][SET_W-1:0] arm_orig_raddr,
-    input gy_ot_arm_req_t                            txsched_ordtab_arm_req,
-    input gy_ot_arm_rsp_t                            ordtab_txsched_arm_rsp,
-    input logic                                      txsched_ordtab_arm_take,
-    input gy_tx_commit_t  [    PORTS-1:0]            txspec_commit,
-    input logic           [    PORTS-1:0]            frame_ordtab_rec_valid,
-    input gy_vrec_t       [    PORTS-1:0]            frame_ordtab_rec,
-    input logic           [    PORTS-1:0]            ordtab_frame_rec_ready,
-    input gy_ot_sweep_t                              session_ordtab_sweep,
-    input logic                                      ordtab_session_sweep_done_valid,
-    input gy_sess_t                                  ordtab_session_sweep_done_session,
-    input logic                                      ord_evt_valid,
-    input gy_ord_evt_t                               ord_evt,
-    input logic                                      ordtab_init_done,
-    input logic           [ SESSIONS-1:0]            res_valid,
-    input logic           [OT_CB_PTR_W:0]            cb_count,
-    input logic           [          1:0]            cb_push_count,
-    input logic           [  OT_WAYS-1:0]            pipe_hit_ways,
-    input logic                                      pipe_hit_check,
-    input logic           [          2:0]            retire_count
+    input logic clk,
+    input logic rst_n,
+    input logic ord_arm_valid,
+    input logic ord_arm_ready,
+    input gy_arm_t ord_arm,
+    input logic [OT_WAYS-1:0] arm_key_re,
+    input logic [OT_WAYS-1:0][SET_W-1:0] arm_new_raddr,
+    input logic [OT_WAYS-1:0][SET_W-1:0] arm_orig_raddr,
+    input gy_ot_arm_req_t txsched_ordtab_arm_req,
+    input gy_ot_arm_rsp_t ordtab_txsched_arm_rsp,
+    input logic txsched_ordtab_arm_take,
+    input gy_tx_commit_t [PORTS-1:0] txspec_commit,
+    input logic [PORTS-1:0] frame_ordtab_rec_valid,
+    input gy_vrec_t [PORTS-1:0] frame_ordtab_rec,
+    input logic [PORTS-1:0] ordtab_frame_rec_ready,
+    input gy_ot_sweep_t session_ordtab_sweep,
+    input logic ordtab_session_sweep_done_valid,
+    input gy_sess_t ordtab_session_sweep_done_session,
+    input logic [BANKS-1:0] ord_evt_valid,
+    input gy_ord_evt_t [BANKS-1:0] ord_evt,
+    input logic ordtab_init_done,
+    input logic [SESSIONS-1:0] res_valid,
+    input logic [OT_CB_PTR_W:0] cb_count,
+    input logic [1:0] cb_push_count,
+    input logic [BANKS-1:0][OT_WAYS-1:0] pipe_hit_ways,
+    input logic [BANKS-1:0] pipe_hit_check,
+    input logic [BANKS-1:0][OT_RETIRE_PTR_W:0] retire_count,
+    input logic [BANKS-1:0][PORTS-1:0] bank_rec_valid,
+    input gy_vrec_t [BANKS-1:0][PORTS-1:0] bank_rec,
+    input logic [BANKS-1:0][PORTS-1:0] bank_rec_ready,
+    input logic [BANKS-1:0][PORTS-1:0][OT_DISP_PTR_W:0] disp_count
 );
 
   gy_ot_arm_req_t                arm_q;
@@ -104,13 +109,35 @@ module gy_ordtab_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (32'(cb_count) + 32'(cb_push_count)) <= OT_CB_DEPTH);
 
-  a_retire_room :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_count <= 3'd3);
+  // ---- Banks -----------------------------------------------------------------------
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    // Each bank adds at most three retires after either queue shows one
+    a_retire_room :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(retire_count[b]) <= 6);
 
-  // ---- Table -----------------------------------------------------------------------
-  // A client order ID is held by at most one way of its set
-  a_unique_id :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_hit_check |-> $onehot0(pipe_hit_ways));
+    // A client order ID is held by at most one way of its set
+    a_unique_id :
+    assert property (@(posedge clk) disable iff (!rst_n) pipe_hit_check[b] |-> $onehot0(
+        pipe_hit_ways[b]
+    ));
+
+    a_one_record :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_rec_ready[b]));
+
+    for (genvar p = 0; p < PORTS; p++) begin : g_port
+      a_rec_in_bank :
+      assert property (@(posedge clk) disable iff (!rst_n) bank_rec_valid[b][p] |-> (ot_bank(
+          ot_hash(bank_rec[b][p].clid, SET_W), BANKS
+      ) == b));
+
+      a_bank_ready_with_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        bank_rec_ready[b][p] |-> bank_rec_valid[b][p]);
+
+      a_queue_room :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(disp_count[b][p]) <= OT_DISP_DEPTH);
+    end : g_port
+  end : g_bank
 
   // ---- Records -----------------------------------------------------------------------
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -132,9 +159,6 @@ module gy_ordtab_chk
          || (frame_ordtab_rec[p].kind == GY_VREC_REJECT)
          || (frame_ordtab_rec[p].kind == GY_VREC_CANCEL_ACK)));
   end : g_port
-
-  a_one_record :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ordtab_frame_rec_ready));
 
   // ---- Sweeps ------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin

@@ -29,8 +29,8 @@ module tb_gy_ordtab;
   gy_ot_sweep_t               sweep;
   logic                       sweep_done_valid;
   gy_sess_t                   sweep_done_session;
-  logic                       evt_valid;
-  gy_ord_evt_t                evt;
+  logic           [PORTS-1:0] evt_valid;
+  gy_ord_evt_t    [PORTS-1:0] evt;
   logic                       init_done;
 
   gy_ordtab #(
@@ -301,32 +301,44 @@ module tb_gy_ordtab;
     end
   end
 
-  // Events of one order must come in order; orders may interleave
-  always @(posedge clk) begin
-    if (rst_n && evt_valid) begin
-      int idx;
-      idx = -1;
-      events_seen++;
-      kind_seen[int'(evt.kind)]++;
-      foreach (m.expect_q[i]) begin
-        if ((idx < 0) && (m.expect_q[i].clid == evt.clid)) begin
-          idx = i;
-        end
+  // Events of one order must come in order; orders may interleave, and the
+  // banks report on their own ports
+  task automatic check_evt(int b, gy_ord_evt_t e);
+    int idx;
+    idx = -1;
+    events_seen++;
+    kind_seen[int'(e.kind)]++;
+    if (int'(m.set_of(e.clid) % PORTS) != b) begin
+      fail($sformatf("event %s clid %0h on the port of bank %0d", e.kind.name(), e.clid, b));
+    end
+    foreach (m.expect_q[i]) begin
+      if ((idx < 0) && (m.expect_q[i].clid == e.clid)) begin
+        idx = i;
       end
-      if (idx < 0) begin
-        fail($sformatf("unexpected event %s clid %0h", evt.kind.name(), evt.clid));
-      end else if (m.expect_q[idx] != evt) begin
-        fail($sformatf(
-             "event %s clid %0h leaves %0d, expected %s leaves %0d",
-             evt.kind.name(),
-             evt.clid,
-             evt.leaves,
-             m.expect_q[idx].kind.name(),
-             m.expect_q[idx].leaves
-             ));
-        m.expect_q.delete(idx);
-      end else begin
-        m.expect_q.delete(idx);
+    end
+    if (idx < 0) begin
+      fail($sformatf("unexpected event %s clid %0h", e.kind.name(), e.clid));
+    end else if (m.expect_q[idx] != e) begin
+      fail($sformatf(
+           "event %s clid %0h leaves %0d, expected %s leaves %0d",
+           e.kind.name(),
+           e.clid,
+           e.leaves,
+           m.expect_q[idx].kind.name(),
+           m.expect_q[idx].leaves
+           ));
+      m.expect_q.delete(idx);
+    end else begin
+      m.expect_q.delete(idx);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < PORTS; b++) begin
+        if (evt_valid[b]) begin
+          check_evt(b, evt[b]);
+        end
       end
     end
   end
@@ -860,6 +872,87 @@ module tb_gy_ordtab;
     settle();
   endtask
 
+  // ---- Two-bank dispatch --------------------------------------------------------
+  // IDs of the form base + 2k + bank keep every higher fold bit at zero, so
+  // the bank is bit 0 of the ID.
+  function automatic gy_clid_t bank_id(int k, int bank);
+    return 64'hA000 + 64'(2 * k + bank);
+  endfunction
+
+  task automatic bank_port(int p, gy_clid_t ids[$]);
+    foreach (ids[i]) begin
+      send(p, GY_VREC_ACK, ids[i], 20 + i);
+      rate_accepted++;
+    end
+  endtask
+
+  task automatic bank_phase(string what, gy_clid_t ids0[$], gy_clid_t ids1[$], int bound);
+    longint t0;
+    rate_accepted = 0;
+    t0            = cycle;
+    fork
+      bank_port(0, ids0);
+      if (PORTS > 1) begin
+        bank_port(1, ids1);
+      end
+    join
+    // Count to the last event, because the queues take records ahead of the
+    // banks
+    for (int i = 0; (i < 4 * bound) && (m.expect_q.size() != 0); i++) begin
+      tick();
+    end
+    $display("INFO %s: %0d records to their events in %0d cycles, %s", test_name, rate_accepted,
+             cycle - t0, what);
+    if ((cycle - t0) > longint'(bound)) begin
+      fail($sformatf("%s took %0d cycles, bound %0d", what, cycle - t0, bound));
+    end
+    settle();
+  endtask
+
+  task automatic test_banks();
+    int       n;
+    gy_clid_t both0 [$];
+    gy_clid_t both1 [$];
+    gy_clid_t one0  [$];
+    gy_clid_t one1  [$];
+    gy_clid_t mixed0[$];
+    n = 24;
+    // Sessions 0 and 1 sit on ports 0 and 1 (one port in the small build)
+    for (int k = 0; k < n; k++) begin
+      order(0, bank_id(k, k % 2));
+      order(1 % SESSIONS, bank_id(n + k, (k + 1) % 2));
+    end
+    tick(6);
+    for (int k = 0; k < n; k++) begin
+      both0.push_back(bank_id(k, k % 2));
+      both1.push_back(bank_id(n + k, (k + 1) % 2));
+      if (k % 2 == 0) begin
+        one0.push_back(bank_id(k, 0));
+      end else begin
+        one1.push_back(bank_id(n + k, 0));
+      end
+    end
+    if (PORTS == 1) begin
+      // One bank takes one record per cycle, wherever the keys fall
+      bank_phase("one port, keys in both sets", both0, both1, n + 6);
+      both0 = {both0, both1};
+      bank_phase("one port, records of two sessions", both0, both1, 2 * n + 6);
+    end else begin
+      // Keys in both banks: two records per cycle
+      bank_phase("both ports, keys in both banks", both0, both1, n + 6);
+      // Keys in one bank: one record per cycle
+      bank_phase("both ports, keys in bank 0 only", one0, one1, n + 6);
+      // Port 0 alternates banks while port 1 keeps bank 0 full. Bank 0 gets
+      // 1.5 records per cycle of offer and must stay busy every cycle, and
+      // the bank 1 records of port 0 must not wait behind it.
+      for (int k = 0; k < n; k++) begin
+        mixed0.push_back(bank_id(k, k % 2));
+      end
+      both1 = {one1, one0, one1};
+      bank_phase("port 0 in both banks, port 1 in bank 0", mixed0, both1, (n / 2) + both1.size() + 6);
+    end
+  endtask
+
   // Lookups that are never taken, one per cycle
   task automatic arm_flood(int n, bit replace);
     for (int i = 0; i <= n; i++) begin
@@ -1090,6 +1183,7 @@ module tb_gy_ordtab;
       "overfill": test_overfill();
       "sweep":    test_sweep();
       "rate":     test_rate();
+      "banks":    test_banks();
       "random":   test_random();
       default:    fail("unknown test");
     endcase

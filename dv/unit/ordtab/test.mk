@@ -2,12 +2,12 @@
 # test.mk : gy_ordtab unit tests
 # =============================================================================
 
-ORDTAB_CASES   := new dup unknown full_set replace cancel fill overfill sweep rate random
+ORDTAB_CASES   := new dup unknown full_set replace cancel fill overfill sweep rate banks random
 ORDTAB_DIR     := $(BUILD_DIR)/dv_ordtab
 ORDTAB_SEED    ?= 1
 ORDTAB_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
                   rtl/gy_pkg.sv rtl/gy_ram_1r1w.sv rtl/gy_ram_1r1w_chk.sv rtl/gy_ordtab_pkg.sv \
-                  rtl/gy_ordtab_arm.sv rtl/gy_ordtab_pipe.sv rtl/gy_ordtab.sv \
+                  rtl/gy_ordtab_arm.sv rtl/gy_ordtab_pipe.sv rtl/gy_ordtab_disp.sv rtl/gy_ordtab.sv \
                   rtl/chk/gy_ordtab_chk.sv dv/unit/ordtab/tb_gy_ordtab.sv
 
 ORDTAB_LARGE   := $(foreach case,$(ORDTAB_CASES),ordtab_$(case)_large)
