@@ -1053,16 +1053,21 @@ gy_ordtab is four-way set associative with ORDERS / 4 sets, 1,024 in the large
 build and 128 in the small build, indexed by the XOR fold of the 64-bit client
 order ID. An entry has a key (valid, session, client order ID) and data (live
 flag, leaves, outbound venue sequence and a link to the original of a replace).
-Each way has four 1R1W RAMs: key copy A for new-ID lookups, key copy B for
-original-ID lookups, key copy C for the update pipeline and the data. Every
-write goes to all four. Arm lookups and the pipeline never share a read port,
-so an arm takes no table cycle.
+The sets are split into BANKS = PORTS banks by bit 0 of the set index, so the
+large build has two banks of 512 sets and the small build one bank. A bank
+has its own update pipeline (gy_ordtab_pipe), its own event port and, for
+each way, four 1R1W RAMs addressed by the set index less its bank bit: key
+copy A for new-ID lookups, key copy B for original-ID lookups, key copy C for
+the update pipeline and the data. Every write of a bank goes to all four of
+its RAMs. Arm lookups and the pipelines never share a read port, so an arm
+takes no table cycle.
 
 The sets of the new ID and of the original are hashed from ``ord_arm`` in the
 handshake cycle and registered once per way, and both key copies are read in
 cycle 1 for every accepted arm, because the template kind is not known before
-cycle 1. In cycle 2 the four ways of each set are combined with the reservations, the reservation being taken and a
-four-entry commit buffer. A present new ID is DUP_ID, a set with no free way is
+cycle 1. Both banks are read at the bank-local set, and in cycle 2 each ID
+takes the four ways of its own bank. These are combined with the
+reservations, the reservation being taken and a four-entry commit buffer. A present new ID is DUP_ID, a set with no free way is
 SET_FULL, and an original not found for the same session is UNKNOWN_ORIG. An
 accepted new order or replace reserves the lowest free way, a replace also
 records where its original is, and a cancel reserves nothing. A session holds
@@ -1071,7 +1076,7 @@ its reservation into the commit buffer and an abort drops it. A buffer entry
 stays visible to lookups until one cycle after its table write, because a read
 in the write cycle returns the old word.
 
-The update pipeline issues one operation per cycle, in the priority start-up
+Each bank pipeline issues one operation per cycle, in the priority start-up
 clear, commit insert, replace retire, lost-order sweep and venue record, with
 records of both ports taken round robin. Its stages are listed below.
 
@@ -1101,7 +1106,41 @@ P2 and P3 when it reaches P1, so the forwarding distance is unchanged.
 The clear writes every set from reset, and ``ordtab_init_done`` is raised from
 P1 of the last clear, one cycle before its write, so that the start-up figures
 below hold. An arm reads later than that write, and a record that meets the
-clear is forwarded.
+clear is forwarded. Each bank counts through all SETS clear cycles and
+writes every one of its sets twice, so that the start-up figure does not
+depend on the number of banks.
+
+6.3.1 Banks
+~~~~~~~~~~~
+
+In the large build the records of each port enter gy_ordtab_disp, which
+holds one queue of four records per port and bank. The bank of a record is
+bit 0 of its ID hash. A record is taken from the application FIFO only when
+the queue of its bank has room, and each bank pipeline takes the heads of
+its two queues round robin. A queue adds one cycle to the record path. A
+record waiting for a busy bank therefore stops the next record of its port
+for the other bank only when its own queue is full, and the room count of
+the application FIFO stays exact. The small build connects the FIFOs to its
+one pipeline directly, as before the split.
+
+The commit buffer is shared. Its head is issued by the bank of its set, one
+commit per cycle in buffer order. Every pipeline has the same depth, so
+releases return in order.
+
+An ACK of a replace is handled in the bank of the new ID, and the original
+can sit in the other bank. The retire entry carries the full set of the
+original, and the ACK pushes it into the retire queue of that bank, which
+can take one push from each bank in a cycle. Records of both banks stop
+issuing while either retire queue holds an entry. The ACKs issued in the
+two cycles before the first push shows can still push, three from each
+bank, so a queue of eight never overflows (assertion ``a_retire_room``
+holds it to six).
+
+A lost-order sweep request starts in every bank, and each bank sweeps its
+own 512 sets, so a session's sweep takes half the cycles of one bank. Each
+bank reports its own done, and gy_ordtab reports the session done once all
+banks have, at most one session per cycle. A new request for the session
+clears the banks' reports, because every bank sweeps it again.
 
 The venue records change the table as listed below.
 
@@ -1284,8 +1323,8 @@ port means one per port.
    gy_txspec  Append buffer      1R1W  64   64, flops             64, flops             port
    gy_rtx     Ring               1P    256  8192, 32 x SP 256x256 1024, 4 x SP 256x256  1
    gy_rtx     Staging buffer     flops 64   25, flops             25, flops             port
-   gy_ordtab  Key copies A, B, C 1R1W  71   1024, 16 x RF 128x64  128, 2 x RF 128x64    12
-   gy_ordtab  Entry data         1R1W  78   1024, 16 x RF 128x64  128, 2 x RF 128x64    4
+   gy_ordtab  Key copies A, B, C 1R1W  71   512, 8 x RF 128x64    128, 2 x RF 128x64    12/bank
+   gy_ordtab  Entry data         1R1W  78   512, 8 x RF 128x64    128, 2 x RF 128x64    4/bank
    gy_csr     Session counters   1R1W  128  64, 2 x RF 64x64      8, flops              1
    gy_csr     Host receive store 1R1W  64   256, 2 x RF 128x64    256, 2 x RF 128x64    port
    gy_csr     Host transmit      1R1W  64   128, 1 x RF 128x64    128, 1 x RF 128x64    port

@@ -256,13 +256,36 @@ never exceeds 256 bytes.
 3.5 Order-table rates
 ---------------------
 
-The order table takes one operation per cycle. An operation is a venue
-record, the insert of a committed order, the retire of the original of an
-acknowledged replace or one set of a lost-order sweep. Arm lookups read
-their own copies of the keys and take no table cycle, refused or not, so the
-strategy can arm in every cycle without delaying records, retires or the
-sweep. A replace order takes two cycles from the venue records (insert and
-retire).
+The order table is split into banks by bit 0 of the set index (section 6.3),
+two in the large build and one in the small build. Each bank has its own
+update pipeline and its own key and data RAMs and takes one operation per
+cycle. An operation is a venue record, the insert of a committed order, the
+retire of the original of an acknowledged replace or one set of a lost-order
+sweep. The large build therefore takes two operations per cycle when they
+fall in both banks, and one when they all fall in one bank. Arm lookups read
+their own copies of the keys in every bank and take no table cycle, refused
+or not, so the strategy can arm in every cycle without delaying records,
+retires or the sweep. A replace order takes one cycle in the bank of its new
+ID (insert) and one in the bank of its original (retire).
+
+In the large build each port's records pass through one queue per bank,
+each holding 4 records. A record leaves the application FIFO only into a
+queue with room, so a record that waits for a busy bank holds back the
+port's records for the other bank only once its own queue is full. The room
+rule of section 4.3 counts the application FIFO alone and stays exact,
+because a record never leaves it without a place to go. No record is
+dropped between the FIFO and the table.
+
+Every bank reports on its own event port (``ord_evt[b]``). A record's event
+and every change it makes come from the bank of its ID, and the REPLACED
+event of an original from the bank of the original. The events of one
+order (one client order ID) keep the venue's order of its records, because
+an ID lives in one bank. Events of different orders can be reported in
+another order than the venue sent them, between the two event ports and by
+any number of cycles. The REPLACED event of an original is reported at least
+3 cycles after the ACK event of the new ID. Each bank sweeps its own sets
+of a session, and the sweep of the session is done when every bank has
+finished.
 
 The wire allows at most the rates below. Records are counted for
 1,460-byte segments of one message type at the minimum receive gap, and
@@ -281,12 +304,20 @@ orders for back-to-back replace orders, one per order frame per port.
    ============================== ================ ================
 
 With both ports at that mix the table needs 1.56 operations per cycle with
-REJECT records and 1.25 with ACK records, and takes one. The application
-FIFOs then fill. Because a 1,460-byte segment needs room for 122 of the 128
-records at its header (section 4.3), it is refused whenever more than six
-records of its port still wait, and its bytes are delivered on the venue's
+REJECT records and 1.25 with ACK records. A queued retire holds the records
+of both banks for one cycle, so a bank whose IDs take half of the mix is
+busy in 0.86 of its cycles with REJECT records (0.635 records, 0.073 inserts
+and 0.147 retire cycles). Sequential client order IDs alternate between the
+banks, so at that mix no segment is refused for record room.
+
+When every ID of the mix falls in one bank, that bank needs 1.56 operations
+per cycle and takes one. The application FIFOs then fill. Because a
+1,460-byte segment needs room for 122 of the 128 records at its header
+(section 4.3), it is refused whenever more than six records of its port
+still wait in the FIFO, and its bytes are delivered on the venue's
 retransmission, so no record is lost. One port at the same mix needs 0.78
-operations per cycle with REJECT records and 0.62 with ACK records.
+operations per cycle with REJECT records and 0.62 with ACK records, which
+one bank takes.
 
 4 Receive path
 ==============
