@@ -53,7 +53,6 @@ typedef struct {
   uint32_t fill_qty;
   uint64_t fill_price;
   int      fields;   // leaves and fill fields are compared
-  uint64_t group;
 } evt_t;
 
 typedef struct {
@@ -141,7 +140,6 @@ static struct {
   evt_t     *evt;
   int        evt_count;
   int        evt_cap;
-  uint64_t   group;
   int        port_wait[GYM_PORTS];
   uint32_t   off_ns[GYM_PORTS][2];
   uint32_t   off_frac[GYM_PORTS][2];
@@ -315,7 +313,6 @@ static void evt_push(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t f
   e->fill_qty = fill_qty;
   e->fill_price = fill_price;
   e->fields = fields;
-  e->group = m.group;
 }
 
 static void ot_record(int s, const uint8_t *msg, int len) {
@@ -326,7 +323,6 @@ static void ot_record(int s, const uint8_t *msg, int len) {
   ot_entry_t *e, *o;
   int i;
 
-  m.group++;
   if (gym_msg_sequenced(type)) {
     sess_t *ss = &m.s[s];
     ss->in_vseq++;
@@ -413,51 +409,36 @@ static void ot_record(int s, const uint8_t *msg, int len) {
 
 int gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_qty,
                 uint64_t fill_price, char *err) {
-  int i, first = -1;
-  uint64_t group = 0;
+  int i;
   evt_t *e;
 
-  for (i = 0; i < m.evt_count; i++) {
-    if (m.evt[i].session != s) continue;
-    // A lost-order sweep runs beside the venue records that follow the
-    // login accept, and no record names a lost order, so its events may
-    // come between theirs.
-    if (m.evt[i].kind == GYM_OEVT_LOST) {
-      if (kind == GYM_OEVT_LOST && m.evt[i].clid == clid) {
-        memmove(&m.evt[i], &m.evt[i + 1], sizeof(evt_t) * (m.evt_count - i - 1));
-        m.evt_count--;
-        return 0;
-      }
-      continue;
-    }
-    if (first < 0) {
-      first = i;
-      group = m.evt[i].group;
-    }
-    if (m.evt[i].group != group) break;
-    if (m.evt[i].kind == kind && m.evt[i].clid == clid) {
-      e = &m.evt[i];
-      if (e->fields && (e->leaves != leaves || (kind == GYM_OEVT_FILL &&
-                        (e->fill_qty != fill_qty || e->fill_price != fill_price)))) {
-        (void)ERR("order event session %d kind %d clid %llu: leaves %u fill %u@%llu, model "
-            "leaves %u fill %u@%llu", s, kind, (unsigned long long)clid, leaves, fill_qty,
-            (unsigned long long)fill_price, e->leaves, e->fill_qty,
-            (unsigned long long)e->fill_price);
-        memmove(&m.evt[i], &m.evt[i + 1], sizeof(evt_t) * (m.evt_count - i - 1));
-        m.evt_count--;
-        return 1;
-      }
-      memmove(&m.evt[i], &m.evt[i + 1], sizeof(evt_t) * (m.evt_count - i - 1));
-      m.evt_count--;
-      return 0;
-    }
-  }
-  if (first < 0)
+  // Each table bank reports on its own port, so events of different client
+  // order IDs may come in any order. Those of one ID keep the model's order.
+  for (i = 0; i < m.evt_count; i++)
+    if (m.evt[i].clid == clid) break;
+  if (i == m.evt_count)
     return ERR("unexpected order event session %d kind %d clid %llu", s, kind,
                (unsigned long long)clid);
-  return ERR("order event session %d kind %d clid %llu, model expects kind %d clid %llu", s,
-             kind, (unsigned long long)clid, m.evt[first].kind,
-             (unsigned long long)m.evt[first].clid);
+  e = &m.evt[i];
+
+  if (e->session != s || e->kind != kind)
+    return ERR("order event session %d kind %d clid %llu, model expects session %d kind %d",
+               s, kind, (unsigned long long)clid, e->session, e->kind);
+
+  if (e->fields && (e->leaves != leaves || (kind == GYM_OEVT_FILL &&
+                    (e->fill_qty != fill_qty || e->fill_price != fill_price)))) {
+    (void)ERR("order event session %d kind %d clid %llu: leaves %u fill %u@%llu, model "
+        "leaves %u fill %u@%llu", s, kind, (unsigned long long)clid, leaves, fill_qty,
+        (unsigned long long)fill_price, e->leaves, e->fill_qty,
+        (unsigned long long)e->fill_price);
+    memmove(e, e + 1, sizeof(evt_t) * (m.evt_count - i - 1));
+    m.evt_count--;
+    return 1;
+  }
+
+  memmove(e, e + 1, sizeof(evt_t) * (m.evt_count - i - 1));
+  m.evt_count--;
+  return 0;
 }
 
 int gym_evt_pending(void) { return m.evt_count; }

@@ -196,12 +196,43 @@ static void test_kill(void) {
 
 // ---- Orders and throttle ----------------------------------------------------------
 
+// Venue records of one committed segment through the decoded stream
+static void feed_records(int session, const uint8_t *s, int n) {
+  gym_df_t w;
+  gym_dec_t t;
+  uint8_t ty;
+  int i;
+  gym_venue_append(session, s, n);
+  memset(&w, 0, sizeof(w));
+  for (i = 0; i < n; i += 8) {
+    int l, e = 0;
+    memset(&t, 0, sizeof(t));
+    t.session = session;
+    t.seg_first = i == 0;
+    for (l = 0; l < 8 && i + l < n; l++) {
+      int f;
+      t.keep |= 1 << l;
+      t.data[l] = s[i + l];
+      f = gym_df_byte(&w, s[i + l], &ty);
+      if (f & GYM_DF_START) t.msg_start |= 1 << l;
+      if (f & GYM_DF_END) {
+        t.msg_end |= 1 << l;
+        t.end_type[e++] = ty;
+      }
+    }
+    if (i + 8 >= n) {
+      t.last = 1;
+      t.commit = 1;
+    }
+    CHECK(gym_dec(0, &t, err) == 0, "records: %s", err);
+  }
+}
+
 static void test_orders(void) {
-  uint8_t tpl[41], out[64], s[64];
+  uint8_t tpl[41], out[64], s[96];
   int n;
   gym_arm_pred_t pr;
-  gym_dec_t t;
-  int i, k;
+  int k;
 
   gym_init(1);
   msg(tpl, 0x4E, 41);
@@ -259,37 +290,33 @@ static void test_orders(void) {
   put_be(s + k + 11, 200, 4);
   put_be(s + k + 15, 12345, 8);
   put_be(s + k + 23, 300, 4);
-  gym_venue_append(1, s, n);
-  {
-    gym_df_t w;
-    uint8_t ty;
-    memset(&w, 0, sizeof(w));
-    for (i = 0; i < n; i += 8) {
-      int l, e = 0;
-      memset(&t, 0, sizeof(t));
-      t.session = 1;
-      t.seg_first = i == 0;
-      for (l = 0; l < 8 && i + l < n; l++) {
-        int f;
-        t.keep |= 1 << l;
-        t.data[l] = s[i + l];
-        f = gym_df_byte(&w, s[i + l], &ty);
-        if (f & GYM_DF_START) t.msg_start |= 1 << l;
-        if (f & GYM_DF_END) {
-          t.msg_end |= 1 << l;
-          t.end_type[e++] = ty;
-        }
-      }
-      if (i + 8 >= n) {
-        t.last = 1;
-        t.commit = 1;
-      }
-      CHECK(gym_dec(0, &t, err) == 0, "records: %s", err);
-    }
-  }
+  feed_records(1, s, n);
   CHECK(gym_in_vseq(1) == 2, "in vseq %u", gym_in_vseq(1));
   CHECK(gym_ord_evt(1, GYM_OEVT_ACK, 77, 500, 0, 0, err) == 0, "ack evt: %s", err);
   CHECK(gym_ord_evt(1, GYM_OEVT_FILL, 77, 300, 200, 12345, err) == 0, "fill evt: %s", err);
+  CHECK(gym_evt_pending() == 0, "events left %d", gym_evt_pending());
+
+  // two banks: orders interleave, one order keeps its own order
+  n = 0;
+  n += msg(s + n, 0x4B, 16);
+  put_be(s + 3, 80, 8);
+  put_be(s + 11, 10, 4);
+  k = n;
+  n += msg(s + n, 0x46, 35);
+  put_be(s + k + 3, 80, 8);
+  put_be(s + k + 11, 4, 4);
+  put_be(s + k + 23, 6, 4);
+  k = n;
+  n += msg(s + n, 0x43, 19);
+  put_be(s + k + 3, 77, 8);
+  put_be(s + k + 11, 0, 4);
+  feed_records(1, s, n);
+  CHECK(gym_ord_evt(1, GYM_OEVT_CANCEL_ACK, 77, 0, 0, 0, err) == 0, "cancel ack: %s", err);
+  CHECK(gym_ord_evt(1, GYM_OEVT_FILL, 80, 6, 4, 0, err) != 0, "fill ahead of its own ack");
+  CHECK(gym_ord_evt(1, GYM_OEVT_ACK, 80, 10, 0, 0, err) == 0, "ack after cancel ack: %s", err);
+  CHECK(gym_ord_evt(1, GYM_OEVT_FILL, 80, 6, 4, 0, err) == 0, "fill: %s", err);
+  CHECK(gym_ord_evt(1, GYM_OEVT_FILL, 80, 6, 4, 0, err) != 0, "duplicated fill");
+  CHECK(gym_ord_evt(2, GYM_OEVT_ACK, 77, 0, 0, 0, err) != 0, "event of a freed order");
   CHECK(gym_evt_pending() == 0, "events left %d", gym_evt_pending());
 
   // order message build
