@@ -908,9 +908,8 @@
 
   // Back-to-back replace orders on one session of each port, while the
   // venue sends 1,460-byte segments of 12-byte REJECTs for unknown IDs at
-  // the minimum gap on both ports. Refusals for record room are allowed and
-  // counted, but no delivered segment may be killed and every record must
-  // give its order event.
+  // the minimum gap on both ports. No segment may be refused for record
+  // room, and every record must give its order event.
   // The venue's ACKs queue behind its own flood, so the chain soon reaches
   // the send limit. A SEND_LIMIT refusal is retried every 64 cycles, which
   // keeps refused replace lookups well away from the table's record cycles.
@@ -950,15 +949,17 @@
   endtask
 
   task automatic t_ordtab_mix();
-    localparam int REJECTS  = 6000;
-    localparam int REPLACES = 200;
+    // About ten full segments per port, so the record FIFOs fill well
+    // before the flood ends.
+    localparam int REJECTS  = 1220;
+    localparam int REPLACES = 40;
     longint t0, t1, events0;
     int     sent[2], limited[2], drops = 0;
     if (PORTS < 2) begin
       fail("ordtab_mix needs the large build");
       return;
     end
-    max_cycles = 3_000_000;
+    max_cycles = 140_000;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     note_session(1, 1, 1'b0);
@@ -972,6 +973,7 @@
     gy_env_peer(0, PEER_SET_RTO, 4000, 0, 0);
     events0 = evt_count;
 
+    // flood and replace chains
     t0 = cycle;
     for (int s = 0; s < 2; s++) begin
       gy_env_peer(s, PEER_SET_RX_GAP, 5, 5, 500);
@@ -984,8 +986,10 @@
       replace_chain(1, 64'd28000, REPLACES, sent[1], limited[1]);
     join
     t1 = cycle;
-    quiesce(0, 2_000_000);
-    quiesce(1, 2_000_000);
+    quiesce(0, 60_000);
+    quiesce(1, 60_000);
+
+    // refusals and event count
     for (int s = 0; s < 2; s++) begin
       logic [31:0] d;
       csr_write(R_SESSION_SELECT, 32'(s));
@@ -997,6 +1001,8 @@
              run_name, sent[0], sent[1], t1 - t0, 2 * REJECTS, evt_count - events0, cycle - t0,
              (evt_count - events0) * 1000 / (cycle - t0), drops,
              gy_env_peer_query(0, PEER_RETRANSMITS), gy_env_peer_query(1, PEER_RETRANSMITS));
+    if (drops != 0)
+      fail($sformatf("%0d segments dropped under the mix of two ports", drops));
     if (evt_count - events0 < 2 * REJECTS + 2 * REPLACES)
       fail($sformatf("%0d order events for %0d REJECT records and %0d replaces", evt_count - events0,
                      2 * REJECTS, 2 * REPLACES));

@@ -44,6 +44,7 @@ PEER_TESTS    += peer_fin_resend
 TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
                  arm_send_limit
 TOP_LARGE     += reconnect_replay event_worst ordtab_mix
+TOP_LARGE     += order_events
 TOP_SV        += dv/top/tb_tests_session.svh
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
