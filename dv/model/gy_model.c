@@ -140,6 +140,7 @@ static struct {
   evt_t     *evt;
   int        evt_count;
   int        evt_cap;
+  int        evt_reordered;
   int        port_wait[GYM_PORTS];
   uint32_t   off_ns[GYM_PORTS][2];
   uint32_t   off_frac[GYM_PORTS][2];
@@ -436,12 +437,15 @@ int gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_q
     return 1;
   }
 
+  if (i != 0) m.evt_reordered++;
   memmove(e, e + 1, sizeof(evt_t) * (m.evt_count - i - 1));
   m.evt_count--;
   return 0;
 }
 
 int gym_evt_pending(void) { return m.evt_count; }
+
+int gym_evt_reordered(void) { return m.evt_reordered; }
 
 int gym_evt_pending_kind(int s, int kind) {
   int i, n = 0;
@@ -512,6 +516,7 @@ void gym_reset(void) {
   memset(m.seg, 0, sizeof(m.seg));
   memset(m.ot, 0, sizeof(ot_entry_t) * m.ot_cap);
   m.evt_count = 0;
+  m.evt_reordered = 0;
   memset(m.port_wait, 0, sizeof(m.port_wait));
   memset(m.off_ns, 0, sizeof(m.off_ns));
   memset(m.off_frac, 0, sizeof(m.off_frac));

@@ -169,6 +169,7 @@ int  gym_undecided(int s);
 int  gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_qty,
                  uint64_t fill_price, char *err);
 int  gym_evt_pending(void);
+int  gym_evt_reordered(void);
 int  gym_evt_pending_kind(int s, int kind);
 void gym_evt_dump(char *out, int len);
 

@@ -1225,6 +1225,7 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_SEQ_LOG_COUNT: return gym_seq_log_count(s);
     case MODEL_RECON_ARMED: return gym_recon_armed(s);
     case MODEL_LOST_PENDING: return gym_evt_pending_kind(s, GYM_OEVT_LOST);
+    case MODEL_EVT_REORDERED: return gym_evt_reordered();
     default: return 0;
   }
 }

@@ -54,3 +54,4 @@ MODEL_RECON_ISS         = 80,
 MODEL_SEQ_LOG_COUNT     = 81,
 MODEL_RECON_ARMED       = 82,
 MODEL_LOST_PENDING      = 83,
+MODEL_EVT_REORDERED     = 100,  // events matched ahead of an older event

@@ -1001,6 +1001,8 @@
              run_name, sent[0], sent[1], t1 - t0, 2 * REJECTS, evt_count - events0, cycle - t0,
              (evt_count - events0) * 1000 / (cycle - t0), drops,
              gy_env_peer_query(0, PEER_RETRANSMITS), gy_env_peer_query(1, PEER_RETRANSMITS));
+    $display("MEASURE %s events_both_banks_cycles=%0d events_out_of_venue_order=%0d", run_name,
+             evt_both_banks, gy_env_model_query(0, MODEL_EVT_REORDERED));
     if (drops != 0)
       fail($sformatf("%0d segments dropped under the mix of two ports", drops));
     if (evt_count - events0 < 2 * REJECTS + 2 * REPLACES)

@@ -265,9 +265,11 @@ module tb_top;
   longint     tx_start_cycle[PORTS];
   int         tx_start_lane[PORTS];
   int         evt_count;
+  int         evt_both_banks;
 
   always @(posedge clk) begin : order_monitor
     if (rst_n && !finished) begin
+      if ($countones(ord_evt_valid) > 1) evt_both_banks++;
       for (int b = 0; b < PORTS; b++)
         if (ord_evt_valid[b]) begin
           evt_count++;

@@ -318,6 +318,7 @@ static void test_orders(void) {
   CHECK(gym_ord_evt(1, GYM_OEVT_FILL, 80, 6, 4, 0, err) != 0, "duplicated fill");
   CHECK(gym_ord_evt(2, GYM_OEVT_ACK, 77, 0, 0, 0, err) != 0, "event of a freed order");
   CHECK(gym_evt_pending() == 0, "events left %d", gym_evt_pending());
+  CHECK(gym_evt_reordered() == 1, "reordered %d", gym_evt_reordered());
 
   // order message build
   msg(tpl, 0x4E, 41);
