@@ -12,5 +12,6 @@ rtl/chk/gy_tcprx_chk.sv
 rtl/chk/gy_tcprx_ooo_chk.sv
 rtl/chk/gy_time_chk.sv
 rtl/chk/gy_txsched_chk.sv
+rtl/chk/gy_txsched_report_chk.sv
 rtl/chk/gy_txspec_chk.sv
 rtl/chk/gy_txspec_recent_chk.sv

@@ -54,6 +54,7 @@ rtl/gy_txsched_fwd.sv
 rtl/gy_txsched_arm.sv
 rtl/gy_txsched_port.sv
 rtl/gy_txsched_throttle.sv
+rtl/gy_txsched_report.sv
 rtl/gy_txspec.sv
 rtl/gy_txspec_append.sv
 rtl/gy_txspec_asm.sv

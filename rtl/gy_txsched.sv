@@ -109,6 +109,10 @@ module gy_txsched
   logic         [SESSIONS-1:0] arm_port_vlan;
   logic         [   PORTS-1:0] port_arm_order_grant;
 
+  logic         [   PORTS-1:0] arm_report_start;
+  gy_sess_t     [   PORTS-1:0] arm_report_session;
+  logic         [   PORTS-1:0] arm_report_vlan;
+
   gy_sess_t                    arm_fwd_session;
   logic         [   PORTS-1:0] fwd_arm_hit;
   gy_seq_t      [   PORTS-1:0] fwd_arm_snd_nxt;
@@ -130,10 +134,6 @@ module gy_txsched
       .ord_go                       (ord_go),
       .ord_refuse_valid             (ord_refuse_valid),
       .ord_refuse                   (ord_refuse),
-      .ord_start_valid              (ord_start_valid),
-      .ord_start                    (ord_start),
-      .ord_status_valid             (ord_status_valid),
-      .ord_status                   (ord_status),
       .session_hot                  (session_hot),
       .csr_tpl_wr                   (csr_tpl_wr),
       .csr_mtpl_wr                  (csr_mtpl_wr),
@@ -146,8 +146,6 @@ module gy_txsched
       .fwd_arm_flight_len           (fwd_arm_flight_len),
       .txspec_commit                (txspec_commit),
       .mac_time_tx_start            (mac_time_tx_start),
-      .mac_time_tx_lane4            (mac_time_tx_lane4),
-      .time_txsched_tx_ts           (time_txsched_tx_ts),
       .txsched_txspec_late_valid    (txsched_txspec_late_valid),
       .txsched_txspec_late          (txsched_txspec_late),
       .txsched_txspec_go_valid      (txsched_txspec_go_valid),
@@ -169,7 +167,29 @@ module gy_txsched
       .arm_port_reserve             (arm_port_reserve),
       .arm_port_order               (arm_port_order),
       .arm_port_vlan                (arm_port_vlan),
-      .port_arm_order_grant         (port_arm_order_grant)
+      .port_arm_order_grant         (port_arm_order_grant),
+      .arm_report_start             (arm_report_start),
+      .arm_report_session           (arm_report_session),
+      .arm_report_vlan              (arm_report_vlan)
+  );
+
+  // ---- Order start and status reports -------------------------------------------------
+
+  gy_txsched_report #(
+      .PORTS(PORTS)
+  ) u_report (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .arm_report_start  (arm_report_start),
+      .arm_report_session(arm_report_session),
+      .arm_report_vlan   (arm_report_vlan),
+      .mac_time_tx_lane4 (mac_time_tx_lane4),
+      .time_txsched_tx_ts(time_txsched_tx_ts),
+      .txspec_commit     (txspec_commit),
+      .ord_start_valid   (ord_start_valid),
+      .ord_start         (ord_start),
+      .ord_status_valid  (ord_status_valid),
+      .ord_status        (ord_status)
   );
 
   // ---- Own commits for the arm check --------------------------------------------------

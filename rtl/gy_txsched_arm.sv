@@ -1,5 +1,5 @@
 // =============================================================================
-// gy_txsched_arm.sv : Order-request front end, arm checks and order status
+// gy_txsched_arm.sv : Order-request front end and arm checks
 // =============================================================================
 
 module gy_txsched_arm
@@ -24,10 +24,6 @@ module gy_txsched_arm
     input  gy_go_t         ord_go,
     output logic           ord_refuse_valid,
     output gy_refuse_t     ord_refuse,
-    output logic           ord_start_valid,
-    output gy_ord_start_t  ord_start,
-    output logic           ord_status_valid,
-    output gy_ord_status_t ord_status,
 
     // ---- Session, templates and order table ------------------------------------
     input  gy_sess_hot_t   [SESSIONS-1:0] session_hot,
@@ -46,8 +42,6 @@ module gy_txsched_arm
     // ---- Transmit path ---------------------------------------------------------
     input  gy_tx_commit_t [PORTS-1:0] txspec_commit,
     input  logic          [PORTS-1:0] mac_time_tx_start,
-    input  logic          [PORTS-1:0] mac_time_tx_lane4,
-    input  gy_ts_t        [PORTS-1:0] time_txsched_tx_ts,
     output logic          [PORTS-1:0] txsched_txspec_late_valid,
     output gy_late_t      [PORTS-1:0] txsched_txspec_late,
     output logic          [PORTS-1:0] txsched_txspec_go_valid,
@@ -73,7 +67,12 @@ module gy_txsched_arm
     output logic         [   PORTS-1:0] arm_port_reserve,
     output gy_tx_grant_t [   PORTS-1:0] arm_port_order,
     output logic         [SESSIONS-1:0] arm_port_vlan,
-    input  logic         [   PORTS-1:0] port_arm_order_grant
+    input  logic         [   PORTS-1:0] port_arm_order_grant,
+
+    // ---- Order start reports ---------------------------------------------------
+    output logic     [PORTS-1:0] arm_report_start,
+    output gy_sess_t [PORTS-1:0] arm_report_session,
+    output logic     [PORTS-1:0] arm_report_vlan
 );
 
   localparam int unsigned Templates = GY_MSG_TEMPLATES;
@@ -566,110 +565,13 @@ module gy_txsched_arm
     end
   end
 
-  // ---- Start and status reports ------------------------------------------------------------
-  // Each port reports at most one start and one status in any eight cycles,
-  // so a report that meets the other port's in the same cycle waits one
-  // cycle in a single holding register.
-
-  logic           [PORTS-1:0] start_hit_q;
-  gy_sess_t       [PORTS-1:0] start_session_q;
-  logic           [PORTS-1:0] start_lane4_q;
-  logic           [PORTS-1:0] start_vlan_q;
-  logic           [PORTS-1:0] status_hit_q;
-  gy_ord_status_t [PORTS-1:0] status_q;
+  // ---- Start of a granted order ------------------------------------------------------------
 
   for (genvar p = 0; p < PORTS; p++) begin : g_report
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        start_hit_q[p]  <= 1'b0;
-        status_hit_q[p] <= 1'b0;
-      end else begin
-        start_hit_q[p]  <= mac_time_tx_start[p] && flight_start_q[p];
-        status_hit_q[p] <= order_decided[p];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (mac_time_tx_start[p] && flight_start_q[p]) begin
-        start_session_q[p] <= flight_q[p].session;
-        start_lane4_q[p]   <= mac_time_tx_lane4[p];
-        start_vlan_q[p]    <= vlan_q[flight_q[p].session[SESS_IDX_W-1:0]];
-      end
-      if (order_decided[p]) begin
-        status_q[p].session <= txspec_commit[p].session;
-        status_q[p].status  <= txspec_commit[p].status;
-        status_q[p].clid    <= txspec_commit[p].clid;
-        status_q[p].vseq    <= txspec_commit[p].vseq;
-        status_q[p].ts      <= txspec_commit[p].ts;
-      end
-    end
+    assign arm_report_start[p]   = mac_time_tx_start[p] && flight_start_q[p];
+    assign arm_report_session[p] = flight_q[p].session;
+    assign arm_report_vlan[p]    = vlan_q[flight_q[p].session[SESS_IDX_W-1:0]];
   end : g_report
-
-  gy_ord_start_t [PORTS-1:0] start_event;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      start_event[p].session = start_session_q[p];
-      start_event[p].port    = gy_port_t'(p);
-      start_event[p].lane4   = start_lane4_q[p];
-      start_event[p].vlan    = start_vlan_q[p];
-      start_event[p].ts      = time_txsched_tx_ts[p];
-    end
-  end
-
-  logic           start_held_q;
-  gy_ord_start_t  start_held_data_q;
-  logic           status_held_q;
-  gy_ord_status_t status_held_data_q;
-
-  always_comb begin
-    ord_start_valid  = start_held_q;
-    ord_start        = start_held_data_q;
-    ord_status_valid = status_held_q;
-    ord_status       = status_held_data_q;
-    if (!start_held_q) begin
-      for (int p = PORTS - 1; p >= 0; p--) begin
-        if (start_hit_q[p]) begin
-          ord_start_valid = 1'b1;
-          ord_start       = start_event[p];
-        end
-      end
-    end
-    if (!status_held_q) begin
-      for (int p = PORTS - 1; p >= 0; p--) begin
-        if (status_hit_q[p]) begin
-          ord_status_valid = 1'b1;
-          ord_status       = status_q[p];
-        end
-      end
-    end
-  end
-
-  if (PORTS > 1) begin : g_hold
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        start_held_q  <= 1'b0;
-        status_held_q <= 1'b0;
-      end else begin
-        start_held_q  <= !start_held_q && (&start_hit_q);
-        status_held_q <= !status_held_q && (&status_hit_q);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!start_held_q && (&start_hit_q)) begin
-        start_held_data_q <= start_event[PORTS-1];
-      end
-      if (!status_held_q && (&status_hit_q)) begin
-        status_held_data_q <= status_q[PORTS-1];
-      end
-    end
-  end else begin : g_no_hold
-    assign start_held_q       = 1'b0;
-    assign start_held_data_q  = '0;
-    assign status_held_q      = 1'b0;
-    assign status_held_data_q = '0;
-  end
 
   logic unused_arm;
   assign unused_arm = ^{s1_hot.tcp_state, s1_hot.ven_state, s1_hot.snd_una,

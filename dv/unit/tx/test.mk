@@ -15,11 +15,11 @@ TX_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
               rtl/gy_pkg.sv rtl/gy_crc_pkg.sv rtl/gy_txspec_pkg.sv \
               rtl/gy_ram_1p.sv rtl/gy_ram_1r1w.sv rtl/gy_fifo.sv \
               rtl/gy_ram_1p_chk.sv rtl/gy_ram_1r1w_chk.sv rtl/gy_fifo_chk.sv \
-              rtl/gy_txsched_throttle.sv rtl/gy_txsched_arm.sv rtl/gy_txsched_port.sv rtl/gy_txsched_fwd.sv \
+              rtl/gy_txsched_throttle.sv rtl/gy_txsched_arm.sv rtl/gy_txsched_port.sv rtl/gy_txsched_fwd.sv rtl/gy_txsched_report.sv \
               rtl/gy_txsched.sv rtl/gy_txspec_tpl.sv rtl/gy_txspec_order.sv rtl/gy_txspec_recent.sv rtl/gy_txspec_asm.sv \
               rtl/gy_txspec_append.sv rtl/gy_txspec.sv \
               rtl/gy_mac_rx.sv rtl/gy_mac_tx.sv rtl/gy_mac.sv rtl/gy_time.sv \
-              rtl/chk/gy_txsched_chk.sv rtl/chk/gy_txspec_chk.sv rtl/chk/gy_txspec_recent_chk.sv \
+              rtl/chk/gy_txsched_chk.sv rtl/chk/gy_txsched_report_chk.sv rtl/chk/gy_txspec_chk.sv rtl/chk/gy_txspec_recent_chk.sv \
               rtl/chk/gy_mac_chk.sv rtl/chk/gy_time_chk.sv \
               dv/unit/tx/tb_tx_pkg.sv dv/unit/tx/tb_tx.sv
 TX_DEPS    := $(TX_SOURCES) dv/unit/tx/tb_tx_tests.svh dv/unit/tx/test.mk
