@@ -652,11 +652,21 @@ arm, and the port reservation of a refused arm ends after cycle 2.
 Late fields and go or abort are registered for one cycle and sent to the port
 of the session's undecided order, and the assembler holds an arrival for an
 order not yet granted. ``ord_start`` follows the start pulse of gy_mac by one
-cycle and ``ord_status`` the commit broadcast by one cycle. When both ports
-report in one cycle, port 1 waits one cycle in a holding register. The
+cycle and ``ord_status`` the commit broadcast by one cycle. The
 ``lane4`` field of ``ord_start`` is the lane that gy_mac reports with the
 start pulse, and ``vlan`` is the session's VLAN enable snooped from header
 template word 3.
+
+gy_txsched_report merges the reports of the ports. Starts and statuses are
+merged separately, each with one waiting register per port. A report that
+loses the output waits in its port's register and leaves in the next cycle
+ahead of every fresh report, and reports that meet go out in port order.
+A port starts or decides at most once in eight cycles, so a waiting register
+is always empty before its port has a new report. The bound checker
+(``gy_txsched_report_chk``) models the same rule from the ports alone and
+asserts that every start and every decision is reported exactly once, in the
+cycle after it or one cycle later, and that a slipped report leaves in the
+next cycle.
 
 4.3 Throttle
 ------------
@@ -680,7 +690,12 @@ The assembler counts steps from the grant. The header template of a session is
 read as rows of two 32-bit words, one row per cycle, and the tag, TCI, TOS and
 TTL are also copied into flops, because beat 1 needs them before a row read
 could return. Beats 0 and 1 are driven straight from the rows read in steps 0
-and 1, and every later beat k is formed in step k and registered. Beat k is on
+and 1, and every later beat k is formed in step k and registered.
+A header template write to the row read in the same cycle is forwarded from a
+register in gy_txspec_tpl (write-first), because the fakeregfile macros do not
+define a read of the word being written. Every row is read once per frame and
+the checksums are summed from the words read, so a frame built across a
+template write stays consistent. Beat k is on
 the wire in cycle s + 1 + k for a lane-0 start. The steps are listed below,
 with N the frame length without the FCS.
 

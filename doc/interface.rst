@@ -188,7 +188,8 @@ Let ``s`` be the cycle in which the start character is on ``xgmii_tx``.
 ``ord_start`` is reported in cycle ``s + 1`` with the transmit timestamp,
 the start lane and the VLAN flag. When orders start on both ports in one
 cycle, port 1 is reported one cycle later. ``ord_status`` follows the same
-rule one cycle after the decision.
+rule one cycle after the decision. Every start and every decision of an
+order is reported exactly once.
 
 3.3 Late fields, go and abort
 -----------------------------
@@ -964,6 +965,16 @@ written for each session, the SYN carries it, and every configuration
 commit to the session while it is CLOSED hands it to the receive side
 (section 4.6), so word 10 must be written before that commit. The receive
 side uses 536 and 0 until the first such commit.
+
+A header template can be written while frames of its session are sent. The
+assembler reads row ``r`` (words ``2r`` and ``2r + 1``) in cycle ``g + r``
+of a frame granted in cycle ``g``, for rows 0 to 3, and a write takes effect
+for every read in or after its own cycle, so a read in the cycle of the
+write returns the new word. A frame can therefore carry the old words of
+rows read before the write and the new words of later rows, with IP and TCP
+checksums that match the words sent. Words 3 and 7 are held in flops and
+follow the same rule with cycle ``g`` as their read. A message template must
+not be written while an order that uses it is armed and undecided.
 
 ======= ==================== ==== =============================================
 Offset  Name                 Type Fields

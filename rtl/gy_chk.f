@@ -15,3 +15,4 @@ rtl/chk/gy_txsched_chk.sv
 rtl/chk/gy_txsched_report_chk.sv
 rtl/chk/gy_txspec_chk.sv
 rtl/chk/gy_txspec_recent_chk.sv
+rtl/chk/gy_txspec_tpl_chk.sv

@@ -29,13 +29,13 @@ module gy_txsched_report
 
   // ---- Fresh events, one cycle after the start or the decision -------------------
 
-  logic          [PORTS-1:0] start_hit_q;
-  gy_sess_t      [PORTS-1:0] start_session_q;
-  logic          [PORTS-1:0] start_lane4_q;
-  logic          [PORTS-1:0] start_vlan_q;
-  logic          [PORTS-1:0] status_hit_q;
-  gy_ord_status_t[PORTS-1:0] status_fresh_q;
-  logic          [PORTS-1:0] order_decided;
+  logic           [PORTS-1:0] start_hit_q;
+  gy_sess_t       [PORTS-1:0] start_session_q;
+  logic           [PORTS-1:0] start_lane4_q;
+  logic           [PORTS-1:0] start_vlan_q;
+  logic           [PORTS-1:0] status_hit_q;
+  gy_ord_status_t [PORTS-1:0] status_fresh_q;
+  logic           [PORTS-1:0] order_decided;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_fresh
     assign order_decided[p] = txspec_commit[p].valid && (txspec_commit[p].kind == GY_TXK_ORDER);

@@ -50,15 +50,15 @@ module gy_txspec_tpl
 
   // ---- Header template RAMs ------------------------------------------------------
   // Row r holds words 2r and 2r+1 in two RAMs, so a row reads in one cycle and
-  // a CSR word is written without a mask. Software must not rewrite the
-  // template of a session with a frame on the wire, and the RAM checker flags
-  // a write that meets a read of the same row.
+  // a CSR word is written without a mask.
 
   logic                hdr_we;
   logic                hdr_we_even;
   logic                hdr_we_odd;
   logic [HdrAddrW-1:0] hdr_waddr;
   logic [HdrAddrW-1:0] hdr_raddr;
+  logic [        31:0] hdr_even_rdata;
+  logic [        31:0] hdr_odd_rdata;
 
   assign hdr_we      = csr_tpl_wr.valid && (32'(csr_tpl_wr.session) < SESSIONS)
                      && (32'(csr_tpl_wr.word) < HdrWords);
@@ -70,12 +70,12 @@ module gy_txspec_tpl
   gy_ram_1r1w #(
       .WIDTH          (32),
       .DEPTH          (HdrDepth),
-      .ALLOW_COLLISION(1'b0)
+      .ALLOW_COLLISION(1'b1)
   ) u_hdr_even (
       .clk  (clk),
       .re   (asm_tpl_hdr_re),
       .raddr(hdr_raddr),
-      .rdata(tpl_asm_hdr_data[63:32]),
+      .rdata(hdr_even_rdata),
       .we   (hdr_we_even),
       .waddr(hdr_waddr),
       .wdata(csr_tpl_wr.data)
@@ -84,16 +84,49 @@ module gy_txspec_tpl
   gy_ram_1r1w #(
       .WIDTH          (32),
       .DEPTH          (HdrDepth),
-      .ALLOW_COLLISION(1'b0)
+      .ALLOW_COLLISION(1'b1)
   ) u_hdr_odd (
       .clk  (clk),
       .re   (asm_tpl_hdr_re),
       .raddr(hdr_raddr),
-      .rdata(tpl_asm_hdr_data[31:0]),
+      .rdata(hdr_odd_rdata),
       .we   (hdr_we_odd),
       .waddr(hdr_waddr),
       .wdata(csr_tpl_wr.data)
   );
+
+  // ---- Write-first forwarding ------------------------------------------------------
+  // A CSR write to the row being read in the same cycle can come from software
+  // on a live session. The word written is forwarded and the RAM output of that
+  // half is ignored, because the macros leave a same-word read undefined.
+
+  logic        hdr_fwd_even;
+  logic        hdr_fwd_odd;
+  logic        hdr_fwd_even_q;
+  logic        hdr_fwd_odd_q;
+  logic [31:0] hdr_fwd_data_q;
+
+  assign hdr_fwd_even = asm_tpl_hdr_re && hdr_we_even && (hdr_waddr == hdr_raddr);
+  assign hdr_fwd_odd  = asm_tpl_hdr_re && hdr_we_odd && (hdr_waddr == hdr_raddr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_fwd_even_q <= 1'b0;
+      hdr_fwd_odd_q  <= 1'b0;
+    end else if (asm_tpl_hdr_re) begin
+      hdr_fwd_even_q <= hdr_fwd_even;
+      hdr_fwd_odd_q  <= hdr_fwd_odd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_fwd_even || hdr_fwd_odd) begin
+      hdr_fwd_data_q <= csr_tpl_wr.data;
+    end
+  end
+
+  assign tpl_asm_hdr_data[63:32] = hdr_fwd_even_q ? hdr_fwd_data_q : hdr_even_rdata;
+  assign tpl_asm_hdr_data[31:0]  = hdr_fwd_odd_q ? hdr_fwd_data_q : hdr_odd_rdata;
 
   // ---- Per-session fields ------------------------------------------------------------
   // The tag and IP type-of-service bytes are needed in the second beat, before

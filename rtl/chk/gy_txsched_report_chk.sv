@@ -7,18 +7,18 @@ module gy_txsched_report_chk
 #(
     parameter int unsigned PORTS = GY_LARGE_PORTS
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic           [   PORTS-1:0]   arm_report_start,
-    input gy_sess_t       [   PORTS-1:0]   arm_report_session,
-    input logic           [   PORTS-1:0]   arm_report_vlan,
-    input logic           [   PORTS-1:0]   mac_time_tx_lane4,
-    input gy_ts_t         [   PORTS-1:0]   time_txsched_tx_ts,
-    input gy_tx_commit_t  [   PORTS-1:0]   txspec_commit,
-    input logic                            ord_start_valid,
-    input gy_ord_start_t                   ord_start,
-    input logic                            ord_status_valid,
-    input gy_ord_status_t                  ord_status
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic           [PORTS-1:0] arm_report_start,
+    input gy_sess_t       [PORTS-1:0] arm_report_session,
+    input logic           [PORTS-1:0] arm_report_vlan,
+    input logic           [PORTS-1:0] mac_time_tx_lane4,
+    input gy_ts_t         [PORTS-1:0] time_txsched_tx_ts,
+    input gy_tx_commit_t  [PORTS-1:0] txspec_commit,
+    input logic                       ord_start_valid,
+    input gy_ord_start_t              ord_start,
+    input logic                       ord_status_valid,
+    input gy_ord_status_t             ord_status
 );
 
   // ---- Expected reports ------------------------------------------------------------
@@ -45,10 +45,10 @@ module gy_txsched_report_chk
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       start_due_data[p].session = start_session_q[p];
-      start_due_data[p].port    = gy_port_t'(p);
-      start_due_data[p].lane4   = start_lane4_q[p];
-      start_due_data[p].vlan    = start_vlan_q[p];
-      start_due_data[p].ts      = time_txsched_tx_ts[p];
+      start_due_data[p].port = gy_port_t'(p);
+      start_due_data[p].lane4 = start_lane4_q[p];
+      start_due_data[p].vlan = start_vlan_q[p];
+      start_due_data[p].ts = time_txsched_tx_ts[p];
 
       start_match[p] = ord_start_valid
                      && ((start_late_q[p] && (ord_start == start_late_data_q[p]))

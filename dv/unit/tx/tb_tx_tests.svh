@@ -1349,6 +1349,88 @@ endtask
 
 // ---- Dispatch ----------------------------------------------------------------------------------------
 
+// ---- Header template written while its frame is built -----------------------------------------
+
+// Row r of the header template is read in cycle g + r of a frame granted in
+// cycle g. A word written in or before the cycle its row is read must be on
+// the wire, a later one must not, and the checksums must match the frame.
+task automatic test_tpl_write_live();
+  int words[5] = '{0, 2, 4, 5, 6};
+  int sessions[2] = '{0, 4};
+  int checked;
+  int same_cycle;
+  checked    = 0;
+  same_cycle = 0;
+  foreach (sessions[si]) begin
+    foreach (words[wi]) begin
+      for (int offset = -1; offset <= 5; offset++) begin
+        int        s;
+        int        word;
+        bit [31:0] old_word;
+        bit [31:0] new_word;
+        bit [31:0] seen;
+        bit        want_new;
+        order_t    o;
+        longint    a;
+        longint    s_at;
+        longint    st_at;
+        bit        lane4;
+        int        mark;
+        wire_t     w;
+        frame_t    f;
+        gy_ord_status_t st;
+        s        = sessions[si];
+        word     = words[wi];
+        case (word)
+          0:       old_word = peer_mac(s) >> 16;
+          2:       old_word = local_mac(s) & 48'hFFFF_FFFF;
+          4:       old_word = local_ip(s);
+          5:       old_word = peer_ip(s);
+          default: old_word = {local_port(s), peer_port(s)};
+        endcase
+        new_word = old_word ^ 32'h0102_0408;
+        want_new = (offset <= word / 2);
+        if (offset == word / 2) same_cycle++;
+        o    = new_order(s, 0, 64'h7E00_0000 + 64'(checked));
+        mark = start_count[port_of(s)];
+        arm(s, o.tpl, o.clid, o.orig, a);
+        late_and_go(s, o.price, o.qty);
+        wait_cycle(a + 3 + offset);
+        write_tpl(s, word, new_word);
+        wait_start(port_of(s), mark, 20, s_at, lane4);
+        if (s_at != a + 4) begin
+          fail($sformatf("session %0d arm %0d started in %0d", s, a, s_at));
+        end
+        wait_wire(port_of(s), s_at, w);
+        wait_status(s, s_at, st_at, st);
+        f = parse_frame(w.data);
+        case (word)
+          0:       seen = f.dst_mac[47:16];
+          2:       seen = f.src_mac[31:0];
+          4:       seen = f.src_ip;
+          5:       seen = f.dst_ip;
+          default: seen = {f.src_port, f.dst_port};
+        endcase
+        if (!f.ok) begin
+          fail($sformatf("session %0d word %0d offset %0d: %s", s, word, offset, f.error));
+        end else if (seen != (want_new ? new_word : old_word)) begin
+          fail($sformatf("session %0d word %0d written in g%0d: %h on the wire, expected the %s word",
+                         s, word, offset, seen, want_new ? "new" : "old"));
+        end
+        if (st.status != GY_OSTAT_SENT) begin
+          fail($sformatf("session %0d word %0d offset %0d: status %0d", s, word, offset,
+                         st.status));
+        end
+        write_tpl(s, word, old_word);
+        idle(SessionLatency + 20);
+        checked++;
+      end
+    end
+  end
+  $display("INFO: %s: %0d frames, %0d with the write in the cycle of the row read", test_name,
+           checked, same_cycle);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "tx_order_idle":        test_order_idle();
@@ -1372,6 +1454,7 @@ task automatic run_test(input string name);
     "tx_arm_send_limit":    test_arm_send_limit();
     "tx_recent_rtx":        test_recent_rtx();
     "tx_rtx_tag_cut":       test_rtx_tag_cut();
+    "tx_tpl_write_live":    test_tpl_write_live();
     default:                fail("unknown test");
   endcase
 endtask

@@ -7,7 +7,7 @@ TX_TESTS   := tx_order_idle tx_order_idle_ack tx_order_busy tx_late_deadline \
               tx_send_limit_go tx_exempt tx_checksums tx_throttle tx_rtx \
               tx_arm_checks tx_host tx_append_timing tx_ord_start_fields \
               tx_back_to_back tx_reset_traffic tx_arm_send_limit \
-              tx_recent_rtx tx_rtx_tag_cut
+              tx_recent_rtx tx_rtx_tag_cut tx_tpl_write_live
 TX_DIR     := $(BUILD_DIR)/dv_unit_tx
 TX_SIM     := $(TX_DIR)/tb_tx
 TX_SEED    ?= 5
@@ -19,7 +19,7 @@ TX_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
               rtl/gy_txsched.sv rtl/gy_txspec_tpl.sv rtl/gy_txspec_order.sv rtl/gy_txspec_recent.sv rtl/gy_txspec_asm.sv \
               rtl/gy_txspec_append.sv rtl/gy_txspec.sv \
               rtl/gy_mac_rx.sv rtl/gy_mac_tx.sv rtl/gy_mac.sv rtl/gy_time.sv \
-              rtl/chk/gy_txsched_chk.sv rtl/chk/gy_txsched_report_chk.sv rtl/chk/gy_txspec_chk.sv rtl/chk/gy_txspec_recent_chk.sv \
+              rtl/chk/gy_txsched_chk.sv rtl/chk/gy_txsched_report_chk.sv rtl/chk/gy_txspec_chk.sv rtl/chk/gy_txspec_recent_chk.sv rtl/chk/gy_txspec_tpl_chk.sv \
               rtl/chk/gy_mac_chk.sv rtl/chk/gy_time_chk.sv \
               dv/unit/tx/tb_tx_pkg.sv dv/unit/tx/tb_tx.sv
 TX_DEPS    := $(TX_SOURCES) dv/unit/tx/tb_tx_tests.svh dv/unit/tx/test.mk
