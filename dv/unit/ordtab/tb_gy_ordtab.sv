@@ -951,6 +951,34 @@ module tb_gy_ordtab;
       both1 = {one1, one0, one1};
       bank_phase("port 0 in both banks, port 1 in bank 0", mixed0, both1, (n / 2) + both1.size() + 6);
     end
+
+    // Replace ACKs of both ports at full rate. Every original is in bank 0,
+    // the new IDs of port 0 in bank 1 and those of port 1 in bank 0, so the
+    // retire queue of bank 0 takes a push from each bank in one cycle.
+    mixed0 = {};
+    both1  = {};
+    for (int k = 0; k < 8; k++) begin
+      order(0, bank_id(100 + k, 0));
+      order(1 % SESSIONS, bank_id(140 + k, 0));
+    end
+    tick(6);
+    for (int k = 0; k < 8; k++) begin
+      expect_arm(GY_OKIND_REPLACE, 0, bank_id(120 + k, 1), bank_id(100 + k, 0), 1'b1,
+                 GY_REFUSE_NONE);
+      tick(3);
+      decide(0, 1'b1);
+      expect_arm(GY_OKIND_REPLACE, 1 % SESSIONS, bank_id(160 + k, 0), bank_id(140 + k, 0), 1'b1,
+                 GY_REFUSE_NONE);
+      tick(3);
+      decide(1 % SESSIONS, 1'b1);
+      mixed0.push_back(bank_id(120 + k, 1));
+      both1.push_back(bank_id(160 + k, 0));
+    end
+    tick(6);
+    if (PORTS == 1) begin
+      mixed0 = {mixed0, both1};
+    end
+    bank_phase("replace ACKs of both ports, originals in bank 0", mixed0, both1, 4 * 8 + 12);
   endtask
 
   // Lookups that are never taken, one per cycle
