@@ -728,6 +728,11 @@ module tb_top;
         return;
       end
     end while (!ord_arm_ready);
+    // Another order thread clears ord_arm_valid when it hands over the lock,
+    // so check that the engine saw this arm at all.
+    if (ord_arm_valid !== 1'b1 || ord_arm.clid !== r.clid)
+      fail($sformatf("session %0d clid %0d: arm not on the port at its handshake", r.session,
+                     r.clid));
     a = cycle;
     res.arm_cycle = a;
     ord_arm_valid <= 1'b0;

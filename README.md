@@ -269,7 +269,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
 | Failing tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
 | Receive stall under loss in both directions | In `top_small_tx_loss_random` the cycle watchdog ends the run at 2,000,000 cycles with only 7 venue bytes of each of two sessions committed on the decoded stream. The stall has not been traced. |
-| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 got no `ord_status`. The engine never saw that arm: the testbench thread that hands over the arm lock clears `ord_arm_valid` in the same time step in which the next thread sets it, and the test took a pure ACK on the port for the order's start. The testbench has not been changed. |
+| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 got no `ord_status`. The engine never saw that arm: the testbench thread that hands over the arm lock clears `ord_arm_valid` in the same time step in which the next thread sets it, and the test took a pure ACK on the port for the order's start. The hand-over is unchanged, but an order whose arm is not on the port at its handshake now fails at once. The shortened test made all 80 replaces without it. |
 | Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
 | Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles per session in the large build. No figure in the specification states it. |
 | RST after the retry limit | The RST that closes a connection after the retry limit carries the ACK flag with an acknowledgement number of 0, because RCV.NXT is cleared at the close before the frame reads it. |
