@@ -101,10 +101,15 @@ The findings of the first review are listed in the following table.
        below the record and event rates of two ports.
      - The order table and session context use 1R1W RAMs or banks that
        retire one event per cycle.
-     - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``. Not closed
-       for the order table at two ports of 12-byte or 16-byte records with
-       back-to-back replace orders, which need 1.56 or 1.25 operations per
-       cycle (Gauley-TOE Interface Specification, section 3.5).
+     - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``,
+       ``ordtab_banks_large`` (two records per cycle from two ports with
+       keys in both banks, one per cycle with keys in one bank). The large
+       build's table has two banks of one operation per cycle each, which
+       covers the 1.56 operations per cycle of two ports of 12-byte records
+       with back-to-back replace orders when the IDs spread over both banks
+       (Gauley-TOE Interface Specification, section 3.5).
+       ``top_large_ordtab_mix`` still fails on segments refused for record
+       room (``dv/known_issues.txt``).
    * - DR-10
      - serious
      - The throttle ring is larger than 4,096 bits, so it maps to a

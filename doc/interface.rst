@@ -308,7 +308,15 @@ REJECT records and 1.25 with ACK records. A queued retire holds the records
 of both banks for one cycle, so a bank whose IDs take half of the mix is
 busy in 0.86 of its cycles with REJECT records (0.635 records, 0.073 inserts
 and 0.147 retire cycles). Sequential client order IDs alternate between the
-banks, so at that mix no segment is refused for record room.
+banks, so the table keeps up with that mix.
+
+The table rate does not remove the refusals of back-to-back 1,460-byte
+segments. A segment's records can be read from the application FIFO only
+after its commit (section 4.2), and the header of a segment that follows at
+the minimum gap is checked a few cycles later, while nearly all of the
+previous segment's 122 records still wait. That segment is refused by the
+rule of section 4.3 whatever the table rate, and its bytes are delivered on
+the venue's retransmission.
 
 When every ID of the mix falls in one bank, that bank needs 1.56 operations
 per cycle and takes one. The application FIFOs then fill. Because a

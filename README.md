@@ -270,8 +270,8 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Failing tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
 | Receive stall under loss in both directions | In `top_small_tx_loss_random` the cycle watchdog ends the run at 2,000,000 cycles with only 7 venue bytes of each of two sessions committed on the decoded stream. The stall has not been traced. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
-| Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
-| Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles per session in the large build. No figure in the specification states it. |
+| Order-table record rate | The large build splits the table by set bit 0 into two banks of one operation per cycle each, so it takes two operations per cycle when they fall in both banks and one when all keys fall in one bank (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank). `top_large_ordtab_mix` still refuses 16 segments for record room. A run with a temporary monitor bound to gy_ordtab (not kept) found the table taking at most 0.45 records per cycle in every 2,000-cycle window, and a presented record not taken in 54 port-cycles in all. The same run flags bytes drained from the out-of-order store, which follow from the refusals. The refused segments follow a 1,460-byte segment at the minimum gap, whose 122 records become readable only at its commit a few cycles before the next header (specification sections 3.5 and 4.3). |
+| Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
 | RST after the retry limit | The RST that closes a connection after the retry limit carries the ACK flag with an acknowledgement number of 0, because RCV.NXT is cleared at the close before the frame reads it. |
 | Template write during a frame | A header template write in the cycle that the assembler reads the same row trips the RAM collision assertion in gy_txspec_tpl. Software can do this on a live session. Whether the macro then returns the old word has not been checked. |
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
