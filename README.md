@@ -230,7 +230,7 @@ unit with two ports gives the worse port.
 | gy_rtx | 717 | 1,206.0 | input port to the staging state |
 | gy_rxparse | 1,280 | 1,269.7 | gy_mac to the IP checksum accumulator |
 
-Three units were then changed and synthesized alone from the same
+Three units were then changed, and gy_ordtab changed again, and synthesized alone from the same
 configuration and constraints. A unit alone sees every input arrive 768 ps
 into the cycle and every output leave 768 ps before its end, so these runs
 do not time the chip-level paths into the unit.
@@ -238,6 +238,7 @@ do not time the chip-level paths into the unit.
 | Unit and change | Before | After | Make target |
 |---|---|---|---|
 | gy_ordtab, set addresses registered one cycle ahead of the key RAM read, one read address register per way | -3,371 ps, 78,769 cells, 192 tiles | +648 ps, 85,765 cells, 256 tiles | `make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"` |
+| gy_ordtab, two banks by set bit 0 with record queues per port and bank | +648 ps, 85,765 cells, 256 tiles | +679 ps, 141,575 cells, 20,757 flops, 256 tiles. The worst path runs from the record input through the bank hash to the ready output, which is combinational | `make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"` |
 | gy_txspec, late-field sum restructured, shared recent-commit table | -32 ps (chip level) | +651.6 ps, 96,449 cells, 9,127 flops | `make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64"` |
 | gy_tcprx, the drain end's runs and held count registered one cycle before the end | -16.7 ps (small build) | +588.5 ps | `make synth SYNTH_TOP=gy_tcprx SYNTH_PARAMS="PORTS 1 SESSIONS 8 OOO_BYTES 4096"` |
 
