@@ -230,7 +230,7 @@ unit with two ports gives the worse port.
 | gy_rtx | 717 | 1,206.0 | input port to the staging state |
 | gy_rxparse | 1,280 | 1,269.7 | gy_mac to the IP checksum accumulator |
 
-Three units were then changed, and gy_ordtab changed again, and synthesized alone from the same
+Three units were then changed (gy_ordtab twice) and synthesized alone from the same
 configuration and constraints. A unit alone sees every input arrive 768 ps
 into the cycle and every output leave 768 ps before its end, so these runs
 do not time the chip-level paths into the unit.
