@@ -230,7 +230,7 @@ unit with two ports gives the worse port.
 | gy_rtx | 717 | 1,206.0 | input port to the staging state |
 | gy_rxparse | 1,280 | 1,269.7 | gy_mac to the IP checksum accumulator |
 
-Three units were then changed and synthesized alone from the same
+Three units were then changed (gy_ordtab twice) and synthesized alone from the same
 configuration and constraints. A unit alone sees every input arrive 768 ps
 into the cycle and every output leave 768 ps before its end, so these runs
 do not time the chip-level paths into the unit.
@@ -238,6 +238,7 @@ do not time the chip-level paths into the unit.
 | Unit and change | Before | After | Make target |
 |---|---|---|---|
 | gy_ordtab, set addresses registered one cycle ahead of the key RAM read, one read address register per way | -3,371 ps, 78,769 cells, 192 tiles | +648 ps, 85,765 cells, 256 tiles | `make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"` |
+| gy_ordtab, two banks by set bit 0 with record queues per port and bank | +648 ps, 85,765 cells, 256 tiles | +679 ps, 141,575 cells, 20,757 flops, 256 tiles. The worst path runs from the record input through the bank hash to the ready output, which is combinational | `make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"` |
 | gy_txspec, late-field sum restructured, shared recent-commit table | -32 ps (chip level) | +651.6 ps, 96,449 cells, 9,127 flops | `make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64"` |
 | gy_tcprx, the drain end's runs and held count registered one cycle before the end | -16.7 ps (small build) | +588.5 ps | `make synth SYNTH_TOP=gy_tcprx SYNTH_PARAMS="PORTS 1 SESSIONS 8 OOO_BYTES 4096"` |
 
@@ -270,8 +271,8 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Failing tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
 | Receive stall under loss in both directions | In `top_small_tx_loss_random` the cycle watchdog ends the run at 2,000,000 cycles with only 7 venue bytes of each of two sessions committed on the decoded stream. The stall has not been traced. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 got no `ord_status`. The engine never saw that arm: the testbench thread that hands over the arm lock clears `ord_arm_valid` in the same time step in which the next thread sets it, and the test took a pure ACK on the port for the order's start. The hand-over is unchanged, but an order whose arm is not on the port at its handshake now fails at once. The shortened test made all 80 replaces without it. |
-| Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
-| Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles per session in the large build. No figure in the specification states it. |
+| Order-table record rate | The large build splits the table by set bit 0 into two banks of one operation per cycle each, so it takes two operations per cycle when they fall in both banks and one when all keys fall in one bank (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank). `top_large_ordtab_mix` still refuses 16 segments for record room. A run with a temporary monitor bound to gy_ordtab (not kept) found the table taking at most 0.45 records per cycle in every 2,000-cycle window, and a presented record not taken in 54 port-cycles in all. The same run flags bytes drained from the out-of-order store, which follow from the refusals. The refused segments follow a 1,460-byte segment at the minimum gap, whose 122 records become readable only at its commit a few cycles before the next header (specification sections 3.5 and 4.3). |
+| Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
 | RST after the retry limit | The RST that closes a connection after the retry limit carries the ACK flag with an acknowledgement number of 0, because RCV.NXT is cleared at the close before the frame reads it. |
 | Message template write during an order | Software must not write a message template while an order that uses it is undecided (specification section 6.3). Only the RAM checker of gy_txspec_tpl flags a write that meets a read of the same word, and no test writes one under an order. |
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
