@@ -254,12 +254,9 @@ module gy_tcprx_ooo
   logic         [SESSIONS-1:0][PortW-1:0] sess_port_q;
   logic         [SESSIONS-1:0]            ready_q;
 
-  // per-port run writes, at most one per port and cycle
-  logic         [   PORTS-1:0]            run_we;
-  gy_sess_t     [   PORTS-1:0]            run_wsession;
-  gy_ooo_runs_t [   PORTS-1:0]            run_wdata;
-  logic         [   PORTS-1:0]            run_wset_port;
-  gy_ooo_held_t [   PORTS-1:0]            run_wheld;
+  // drain end runs, registered a cycle early
+  gy_ooo_runs_t [   PORTS-1:0]            end_runs_q;
+  gy_ooo_held_t [   PORTS-1:0]            end_held_q;
 
   // ---- Merge pipeline per port -------------------------------------------------
   // S1 takes distances from RCV.NXT, S2 compares them, S3 builds the new runs.
@@ -462,8 +459,6 @@ module gy_tcprx_ooo
 
     gy_ooo_runs_t end_runs;
     gy_ooo_held_t end_held;
-    gy_ooo_runs_t end_runs_q;
-    gy_ooo_held_t end_held_q;
 
     always_comb begin
       gy_ooo_runs_t cur;
@@ -487,8 +482,8 @@ module gy_tcprx_ooo
 
     always_ff @(posedge clk) begin
       if (drain_end_next[p]) begin
-        end_runs_q <= end_runs;
-        end_held_q <= end_held;
+        end_runs_q[p] <= end_runs;
+        end_held_q[p] <= end_held;
       end
     end
 
@@ -502,16 +497,13 @@ module gy_tcprx_ooo
         end
       end
     end
-
-    assign run_we[p]        = merge_we[p] || drain_end[p].valid;
-    assign run_wsession[p]  = merge_we[p] ? merge_session[p] : drain_end[p].session;
-    assign run_wdata[p]     = merge_we[p] ? merge_runs[p] : end_runs_q;
-    assign run_wheld[p]     = merge_we[p] ? merge_held[p] : end_held_q;
-    assign run_wset_port[p] = merge_we[p];
   end
 
   // ---- Run registers -----------------------------------------------------------
   // Sessions of different ports never share a write. A session reset wins.
+  // A merge and a drain end of one port each have their own write, so both
+  // land when they meet in one cycle on different sessions. On one session
+  // the merge would win, and the checker asserts that this never happens.
 
   logic [SESSIONS-1:0] run_written;
 
@@ -532,12 +524,20 @@ module gy_tcprx_ooo
       data     = runs_q[s];
       held     = held_q[s];
       for (int p = 0; p < PORTS; p++) begin
-        if (run_we[p] && (run_wsession[p] == GY_SESS_W'(s))) begin
+        if (drain_end[p].valid && (drain_end[p].session == GY_SESS_W'(s))) begin
+          hit  = 1'b1;
+          data = end_runs_q[p];
+          held = end_held_q[p];
+        end
+      end
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (merge_we[p] && (merge_session[p] == GY_SESS_W'(s))) begin
           hit      = 1'b1;
-          set_port = run_wset_port[p];
+          set_port = 1'b1;
           port     = PortW'(p);
-          data     = run_wdata[p];
-          held     = run_wheld[p];
+          data     = merge_runs[p];
+          held     = merge_held[p];
         end
       end
     end

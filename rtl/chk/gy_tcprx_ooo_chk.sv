@@ -32,7 +32,8 @@ module gy_tcprx_ooo_chk
     input logic             [   PORTS-1:0][BlockW-1:0] alloc_block,
     input logic             [   PORTS-1:0]        wr_overflow,
     input logic             [   PORTS-1:0]        drain_fault,
-    input logic             [   PORTS-1:0]        run_we,
+    input logic             [   PORTS-1:0]        merge_we,
+    input gy_sess_t         [   PORTS-1:0]        merge_session,
     input logic             [   PORTS-1:0]        rd_grant,
     input logic             [   PORTS-1:0]        rmw_grant
 );
@@ -215,8 +216,24 @@ module gy_tcprx_ooo_chk
   a_drain_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) drain_fault == '0);
 
-  a_one_run_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(run_we) <= PORTS);
+  // A merge and a drain end of one session never meet, because the end
+  // would be lost under the merge
+  function automatic bit merge_meets_end(input logic [PORTS-1:0] we,
+                                         input gy_sess_t [PORTS-1:0] session,
+                                         input gy_ooo_end_t [PORTS-1:0] ends);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int q = 0; q < PORTS; q++) begin
+        if (we[p] && ends[q].valid && (session[p] == ends[q].session)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  logic merge_end_same;
+  assign merge_end_same = merge_meets_end(merge_we, merge_session, ooo_end);
+
+  a_merge_end_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_end_same);
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -832,6 +832,65 @@ module tb_gy_rx_pair;
       end_test();
     end
 
+    if (want("rx_pair_ooo_merge_end")) begin
+      logic [31:0]                base;
+      logic [31:0]                other_base;
+      gy_tcprx_pkg::gy_ooo_runs_t other_runs;
+      int unsigned                waited;
+      test_name = "rx_pair_ooo_merge_end";
+      errors    = 0;
+      // The port's pipelines keep a merge and a drain end apart, so a merge
+      // that widens the held run of session 5 inside its block is forced
+      // into the cycle of session 3's drain end. Both writes must land.
+      make_stream(60);
+      base       = 32'hA000_0004;
+      other_base = 32'h0000_2000;
+      fresh(base);
+      open(other_base, 5);
+      send(other_base, 260, 40, 0, .sess(5));
+      step(12);
+      if (runs_held(5) != 1) fail($sformatf("%0d runs of session 5 held, want 1", runs_held(5)));
+      send(base, 200, stream.size() - 200, 3);
+      step(12);
+      send(base, 0, 200, 0);
+      waited = 0;
+      while (!u_tcprx.u_ooo.drain_end_next[0] && waited < 300) begin
+        step(1);
+        waited++;
+      end
+      if (waited >= 300) fail("no drain end");
+      other_runs          = '0;
+      other_runs[0].valid = 1'b1;
+      other_runs[0].seq   = other_base + 32'd260;
+      other_runs[0].fin   = other_base + 32'd320;
+      step(1);
+      if (!u_tcprx.u_ooo.drain_end[0].valid) fail("drain end not in the expected cycle");
+      force u_tcprx.u_ooo.merge_we      = 1'b1;
+      force u_tcprx.u_ooo.merge_session = GY_SESS_W'(5);
+      force u_tcprx.u_ooo.merge_runs    = other_runs;
+      force u_tcprx.u_ooo.merge_held    = gy_tcprx_pkg::GY_OOO_HELD_W'(60);
+      @(negedge clk);
+      release u_tcprx.u_ooo.merge_we;
+      release u_tcprx.u_ooo.merge_session;
+      release u_tcprx.u_ooo.merge_runs;
+      release u_tcprx.u_ooo.merge_held;
+      if (runs_held() != 0) fail($sformatf("%0d runs of session 3 kept over the drain end", runs_held()));
+      if (u_tcprx.u_ooo.held_q[SESSION] != '0) fail("held count of session 3 after the drain end");
+      if (u_tcprx.u_ooo.runs_q[5] != other_runs) fail("merge of session 5 not written");
+      step(300);
+      expect_all(base, "end");
+      if (u_tcprx.u_ooo.runs_q[5] != other_runs) fail("run of session 5 changed");
+
+      // session 5 reset frees its block
+      @(negedge clk);
+      idle();
+      session_tcprx_reset_valid   = 1'b1;
+      session_tcprx_reset_session = GY_SESS_W'(5);
+      step(40);
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
+      end_test();
+    end
+
     step(4);
     $finish;
   end
