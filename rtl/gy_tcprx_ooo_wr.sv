@@ -144,14 +144,15 @@ module gy_tcprx_ooo_wr
   assign word       = push_cur ? merged : flush_q;
 
   // ---- Allocation result -----------------------------------------------------
-  // A word that finds no block drops the whole frame at its merge. The flag
-  // is cleared by the first beat of the next frame.
+  // A word that finds no block drops the whole frame at its merge. The first
+  // beat of the next frame restarts the flag from its own word, because a
+  // frame of one beat pushes its only word in that cycle.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_fail <= 1'b0;
     end else if (ooo_beat.valid && ooo_beat.first) begin
-      alloc_fail <= 1'b0;
+      alloc_fail <= word_valid && !alloc_ok;
     end else if (word_valid && !alloc_ok) begin
       alloc_fail <= 1'b1;
     end

@@ -891,6 +891,42 @@ module tb_gy_rx_pair;
       end_test();
     end
 
+    if (want("rx_pair_ooo_full_short")) begin
+      logic [31:0] base;
+      int unsigned dropped_before;
+      test_name = "rx_pair_ooo_full_short";
+      errors    = 0;
+      // Four runs take all sixteen blocks. A segment of one beat that
+      // extends the last run into a new window finds no block and must be
+      // dropped, although its only word is written with its first beat.
+      make_stream(600);
+      base = 32'h4100_0000;
+      fresh(base);
+      send(base, 256, 1280, 0);
+      step(20);
+      send(base, 1792, 1280, 0);
+      step(20);
+      send(base, 3328, 1280, 0);
+      step(20);
+      send(base, 4864, 256, 0);
+      step(20);
+      if (blocks_used() != 16) fail($sformatf("%0d blocks used, want 16", blocks_used()));
+      if (runs_held() != 4) fail($sformatf("%0d runs held, want 4", runs_held()));
+      dropped_before = refused;
+      send(base, 5120, 5, 0);
+      step(20);
+      if (refused != dropped_before + 1) fail("the one-beat segment that found no block was kept");
+      if (u_tcprx.ooo_runs[SESSION][3].fin != base + 32'd5120) fail("last run moved");
+      for (int unsigned off = 0; off < stream.size(); off += 1000) begin
+        send(base, off, (off + 1000 > stream.size()) ? stream.size() - off : 1000, 4);
+        step(200);
+      end
+      step(400);
+      expect_all(base, "end");
+      if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
+      end_test();
+    end
+
     step(4);
     $finish;
   end
