@@ -440,7 +440,9 @@ merges them into a tail word held in flops, and passes on a word when a beat
 reaches its last lane or the segment ends. One word per cycle at most leaves
 the writer, because a last beat that spills into the next word hands that
 word over one cycle later. The word then finds its block or takes a free one
-and waits in a four-entry queue.
+and waits in a four-entry queue. A word that finds no block sets a failure
+flag that the merge reads. The first beat of a frame loads the flag from its
+own word, since a frame of one beat pushes its only word in that cycle.
 
 The RAM has no write mask, so each word is written by a read-modify-write
 that keeps the lanes not marked new. A killed frame therefore changes no
@@ -533,6 +535,11 @@ verdict after that header. A session reset in that cycle cancels the end.
 The bound checker asserts that the session is not written in that cycle
 unless the end is cancelled, and that the held count of every session
 equals the length of its runs.
+
+A merge and a drain end of one port have separate writes into the run
+registers. The same timing keeps them in different cycles, but if they met
+on two sessions both writes would land. On one session the merge would
+overwrite the end, and the bound checker asserts that this never happens.
 
 Delivered-segment commits of drained runs are spaced by timing as well.
 A drained run commits no earlier than 7 cycles after it starts, because its
