@@ -91,15 +91,20 @@ static void q_push(int port, gyp_frame_t *f, int impair) {
   f->id = ++p.next_id;
   f->port = port;
   if (f->ready < p.now + p.delay) f->ready = p.now + p.delay;
-  if (impair && p.loss_pm && gy_rng_chance(&p.rng, p.loss_pm)) return;
+  if (impair && p.loss_pm && gy_rng_chance(&p.rng, p.loss_pm)) {
+    if (f->session >= 0) p.s[f->session].rx_lost++;
+    return;
+  }
   if (impair && p.reorder_pm && q->has_held < p.reorder_depth &&
       gy_rng_chance(&p.rng, p.reorder_pm)) {
+    if (f->session >= 0) p.s[f->session].rx_reordered++;
     q->held[q->has_held] = *f;
     q->held_cycle[q->has_held++] = p.now;
     return;
   }
   q_put(port, f);
   if (impair && p.dup_pm && gy_rng_chance(&p.rng, p.dup_pm)) {
+    if (f->session >= 0) p.s[f->session].rx_duplicated++;
     f->id = ++p.next_id;
     q_put(port, f);
   }
@@ -1006,7 +1011,17 @@ void gyp_config(int si, const gyp_cfg_t *cfg) {
 
 gyp_sess_t *gyp_sess(int si) { return &p.s[si]; }
 
+// Rates are per mille. A larger figure would make every draw hit, so it is
+// reported rather than taken.
+static int rates_valid(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm) {
+  if (loss_pm <= 1000 && dup_pm <= 1000 && reorder_pm <= 1000) return 1;
+  peer_error(NULL, "peer: impairment rates %u %u %u per mille, at most 1000 allowed", loss_pm,
+             dup_pm, reorder_pm);
+  return 0;
+}
+
 void gyp_set_impair(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm) {
+  if (!rates_valid(loss_pm, dup_pm, reorder_pm)) return;
   p.loss_pm = loss_pm;
   p.dup_pm = dup_pm;
   p.reorder_pm = reorder_pm;
@@ -1045,6 +1060,7 @@ void gyp_set_reorder_depth(int depth) {
 }
 
 void gyp_set_tx_impair(uint32_t loss_pm, uint32_t dup_pm, uint32_t reorder_pm) {
+  if (!rates_valid(loss_pm, dup_pm, reorder_pm)) return;
   p.tx_loss_pm = loss_pm;
   p.tx_dup_pm = dup_pm;
   p.tx_reorder_pm = reorder_pm;

@@ -183,6 +183,11 @@ typedef struct {
   int      rtx_segs;
   int      rtx_len_first;
   int      rtx_len_max;
+
+  // impairment of the venue's own data segments
+  int      rx_lost;
+  int      rx_duplicated;
+  int      rx_reordered;
 } gyp_sess_t;
 
 typedef struct {

@@ -1167,6 +1167,9 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_RTX_LEN_FIRST: return p->rtx_len_first;
     case PEER_RTX_LEN_MAX: return p->rtx_len_max;
     case PEER_TCP_STATE: return p->state;
+    case PEER_RX_LOST: return p->rx_lost;
+    case PEER_RX_DUPLICATED: return p->rx_duplicated;
+    case PEER_RX_REORDERED: return p->rx_reordered;
     default: return 0;
   }
 }

@@ -11,7 +11,7 @@ PEER_SEND_BULLETIN      = 3,   // a fill byte
 PEER_SEND_REJECT        = 4,   // a client order ID, b reason
 PEER_SEND_CANCEL_ACK    = 5,   // a client order ID, b leaves, c cancelled
 PEER_SET_SEGMENTATION   = 6,   // a automatic, b least length, c greatest length
-PEER_SET_IMPAIR         = 7,   // a loss, b duplicate, c reorder, per million
+PEER_SET_IMPAIR         = 7,   // a loss, b duplicate, c reorder, per mille
 PEER_SET_RTO            = 8,   // a venue RTO in cycles
 PEER_SET_AUTO_REPLY     = 9,   // a on
 PEER_SET_WINDOW         = 10,  // a advertised window in bytes
@@ -20,14 +20,14 @@ PEER_SEND_LOGOUT        = 12,  // none
 PEER_SEND_RST           = 13,  // none
 PEER_SET_DELAY          = 14,  // a reply delay in cycles
 PEER_SET_SEG_SCRIPT     = 15,  // a length of every later segment, 0 ends it
-PEER_SET_RX_GAP         = 16,  // a least gap, b greatest gap, c lane-4 starts per million (s is the port)
+PEER_SET_RX_GAP         = 16,  // a least gap, b greatest gap, c lane-4 starts per mille (s is the port)
 PEER_SEND_FILL_LEAVES   = 17,  // a client order ID, b quantity, c leaves
 PEER_SEND_FOREIGN_FRAME = 18,  // a length of an ARP frame on port s
 PEER_SET_DEAF           = 19,  // a on, the peer ignores the engine's frames
 PEER_SET_FAST_RTX       = 40,  // a on, the venue's fast retransmit after three duplicate ACKs
 PEER_SET_REORDER_DEPTH  = 41,  // a frames the reorder impairment may hold at once
 PEER_CORRUPT_NEXT       = 42,  // the next data segment carries wrong payload under its old checksum
-PEER_SET_TX_IMPAIR      = 60,  // a loss, b duplicate, c reorder, per million, of the engine's data and pure ACKs
+PEER_SET_TX_IMPAIR      = 60,  // a loss, b duplicate, c reorder, per mille, of the engine's data and pure ACKs
 PEER_DROP_TX_DATA       = 61,  // a data segments of session s lost after b passed
 PEER_DROP_TX_ACKS       = 62,  // a pure ACKs of session s lost
 PEER_SET_REFUSE_SYN     = 80,  // a on, the venue answers every SYN with RST and ACK

@@ -47,3 +47,6 @@ PEER_RTX_LEN_FIRST      = 92,
 PEER_RTX_LEN_MAX        = 93,
 PEER_TCP_STATE          = 94,
 PEER_SEG_START_AT       = 43,
+PEER_RX_LOST            = 64,
+PEER_RX_DUPLICATED      = 65,
+PEER_RX_REORDERED       = 66,

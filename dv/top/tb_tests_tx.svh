@@ -314,10 +314,27 @@
 
   // ---- Random loss in both directions -----------------------------------------------------
 
+  // Impairment rates per mille, the same in both directions
+  localparam int TX_LOSS_PM    = 20;
+  localparam int TX_DUP_PM     = 10;
+  localparam int TX_REORDER_PM = 20;
+
+  // Run size and watchdog of each build
+  localparam int     TX_RANDOM_ORDERS_SMALL = 120;
+  localparam int     TX_RANDOM_ORDERS_LARGE = 120;
+  localparam longint TX_RANDOM_CYCLES_SMALL = 1_200_000;
+  localparam longint TX_RANDOM_CYCLES_LARGE = 900_000;
+
+  // Orders and venue messages run on every session while the venue loses,
+  // duplicates and reorders the engine's segments and pure ACKs and its own
+  // data. Once the impairments stop, each session that still has data in
+  // flight gets up to three more orders, so that a loss at the tail of the
+  // run is recovered by duplicate ACKs where cwnd allows rather than always
+  // by a 1 ms timeout.
   task automatic tx_random_run(input int sessions, input int orders);
     ord_res_t res;
     ord_req_t r;
-    int       sent = 0, refused = 0, aborted = 0;
+    int       sent = 0, refused = 0, aborted = 0, tail = 0;
     longint   t0;
     reset_and_wait();
     for (int s = 0; s < sessions; s++)
@@ -325,10 +342,14 @@
                32'h7000_0000 + 32'(s) * 32'h0100_0000);
     gy_env_peer(0, PEER_SET_DELAY, 400, 0, 0);
     for (int s = 0; s < sessions; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 400);
-    gy_env_peer(0, PEER_SET_RTO, 100000, 0, 0);
-    gy_env_peer(0, PEER_SET_IMPAIR, 6000, 4000, 6000);
-    gy_env_peer(0, PEER_SET_TX_IMPAIR, 6000, 4000, 6000);
+    // The venue times out after 102 us, above the engine's delayed ACK of
+    // at most 40 us plus two reply delays.
+    gy_env_peer(0, PEER_SET_RTO, 40000, 0, 0);
+    gy_env_peer(0, PEER_SET_IMPAIR, TX_LOSS_PM, TX_DUP_PM, TX_REORDER_PM);
+    gy_env_peer(0, PEER_SET_TX_IMPAIR, TX_LOSS_PM, TX_DUP_PM, TX_REORDER_PM);
     t0 = cycle;
+
+    // orders and venue traffic under loss
     for (int i = 0; sent + aborted < orders; i++) begin
       int s = i % sessions;
       r = new_order(s, 64'h0009_0000_0000 + 64'(i));
@@ -338,7 +359,7 @@
       if (res.cause != 0) begin
         // refused in RTO recovery or at the send limit
         refused++;
-        wait_cycles(1000);
+        wait_cycles(200);
         if (refused > 20000) begin
           fail("arms refused for too long");
           break;
@@ -350,34 +371,67 @@
         // a fill of every lot frees the order-table entry
         gy_env_peer(s, PEER_SEND_FILL_LEAVES, longint'(r.clid), longint'(r.qty), 0);
       end
-      if (i % 16 == 0) venue_mix(s, 2);
+      if (i % 8 == 0) venue_mix((i / 8) % sessions, 2);
     end
+    $display("MEASURE %s impaired_phase_cycles=%0d", run_name, cycle - t0);
     gy_env_peer(0, PEER_SET_TX_IMPAIR, 0, 0, 0);
     gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 0);
+
+    // tail orders without loss, once the last ACKs are back
+    wait_cycles(2000);
+    for (int k = 0; k < 3; k++)
+      for (int s = 0; s < sessions; s++) begin
+        if (gy_env_model_query(s, MODEL_TX_IN_FLIGHT) == 0) continue;
+        r = new_order(s, 64'h000A_0000_0000 + 64'(k * 64 + s));
+        r.expect_idle   = 1'b0;
+        r.expect_status = -1;
+        do_order(r, res);
+        tail++;
+        if (res.cause != 0) refused++;
+        else if (res.status != 0) aborted++;
+        else begin
+          sent++;
+          gy_env_peer(s, PEER_SEND_FILL_LEAVES, longint'(r.clid), longint'(r.qty), 0);
+        end
+      end
+
     for (int s = 0; s < sessions; s++) begin
-      tx_drain(s, 12 * TX_MS);
-      quiesce(s, 4000000);
+      tx_drain(s, 6 * TX_MS);
+      quiesce(s, 1000000);
     end
-    $display("MEASURE %s orders_sent=%0d refused=%0d aborted=%0d cycles=%0d", run_name, sent,
-             refused, aborted, cycle - t0);
+    $display("MEASURE %s orders_sent=%0d refused=%0d aborted=%0d tail_orders=%0d cycles=%0d",
+             run_name, sent, refused, aborted, tail, cycle - t0);
     for (int s = 0; s < sessions; s++) begin
-      $display("MEASURE %s session%0d venue_orders=%0d engine_lost=%0d dup=%0d reordered=%0d",
+      $display({"MEASURE %s session%0d venue_orders=%0d engine_lost=%0d dup=%0d reordered=%0d ",
+                "venue_bytes=%0d venue_lost=%0d dup=%0d reordered=%0d timeouts=%0d ",
+                "fast_retransmits=%0d"},
                run_name, s, gy_env_peer_query(s, PEER_ORDERS), gy_env_peer_query(s, PEER_TX_DROPPED),
-               gy_env_peer_query(s, PEER_TX_DUPLICATED), gy_env_peer_query(s, PEER_TX_REORDERED));
+               gy_env_peer_query(s, PEER_TX_DUPLICATED), gy_env_peer_query(s, PEER_TX_REORDERED),
+               gy_env_model_query(s, MODEL_COMMITTED), gy_env_peer_query(s, PEER_RX_LOST),
+               gy_env_peer_query(s, PEER_RX_DUPLICATED), gy_env_peer_query(s, PEER_RX_REORDERED),
+               gy_env_model_query(s, MODEL_TX_TIMEOUTS), gy_env_model_query(s, MODEL_TX_FAST_RTX));
       tx_expect_retransmit_counter(s);
       check_tcp_registers(s);
     end
     begin
-      longint total = 0;
-      for (int s = 0; s < sessions; s++) total += gy_env_peer_query(s, PEER_ORDERS);
+      longint total = 0, lost_tx = 0, lost_rx = 0;
+      for (int s = 0; s < sessions; s++) begin
+        total   += gy_env_peer_query(s, PEER_ORDERS);
+        lost_tx += gy_env_peer_query(s, PEER_TX_DROPPED);
+        lost_rx += gy_env_peer_query(s, PEER_RX_LOST);
+      end
       if (total != sent) fail($sformatf("venue received %0d orders, %0d sent", total, sent));
+      // loss that never hit one direction
+      if (lost_tx == 0) fail("the venue lost none of the engine's frames");
+      if (lost_rx == 0) fail("none of the venue's data segments was lost");
     end
     finish_test({TX_ALLOW, ",fast retransmission"});
   endtask
 
   task automatic t_tx_loss_random();
-    if (SMALL) tx_random_run(2, 600);
-    else tx_random_run(4, 600);
+    max_cycles = SMALL ? TX_RANDOM_CYCLES_SMALL : TX_RANDOM_CYCLES_LARGE;
+    if (SMALL) tx_random_run(2, TX_RANDOM_ORDERS_SMALL);
+    else tx_random_run(4, TX_RANDOM_ORDERS_LARGE);
   endtask
 
   // ---- RTO during a speculative send --------------------------------------------------------
