@@ -92,7 +92,7 @@ the large build.
 | `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
 | `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
 | `top_small_tx_loss_random` | pass (`make top_small_tx_loss_random`) | 66 s | 0.24 ms |
-| `top_large_tx_loss_random` | fail, wall-clock limit (`.ci/run`) | 2,400 s of wall time | not known |
+| `top_large_tx_loss_random` | pass (`make top_large_tx_loss_random`) | 195 s | 0.27 ms |
 
 ## Features
 
@@ -267,7 +267,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 |---|---|
 | CI time on 2 cores | Missed target, not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores, so 2 cores need over 4 hours, against the 120 minutes allowed. The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
 | Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
-| Failing tests | `top_large_tx_loss_random`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
+| Failing tests | `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
 | Drain held off by short frames | A drain starts only after 6 quiet cycles following the port's last verdict (specification section 4.9.2). Frames that arrive 1 to 3 cycles apart seldom leave that gap, so a ready run can wait as long as such a burst lasts, and later segments of its session fill the store meanwhile. In a run of `top_small_tx_loss_random` at 6, 4 and 6 per mille, RCV.NXT of session 0 stayed 1,319 bytes behind the model for the 564 cycles traced, with a ready run and the store full. No bound on the wait is specified. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
 | Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
