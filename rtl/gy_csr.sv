@@ -64,6 +64,9 @@ module gy_csr
     input gy_cnt_evt_t    [PORTS-1:0] tcprx_csr_cnt,
     input gy_tx_commit_t  [PORTS-1:0] txspec_commit,
 
+    // ---- Microsecond time base ---------------------------------------------
+    output gy_tick_step_t csr_time_tick_step,
+
     // ---- Host receive queue -------------------------------------------------
     input  gy_rx_beat_t      [PORTS-1:0] mac_rxparse_beat,
     input  gy_ts_t           [PORTS-1:0] time_frame_rx_ts,
@@ -202,6 +205,7 @@ module gy_csr
       .csr_rxparse_cam_wr       (csr_rxparse_cam_wr),
       .csr_time_rx_offset       (csr_time_rx_offset),
       .csr_time_tx_offset       (csr_time_tx_offset),
+      .csr_time_tick_step       (csr_time_tick_step),
       .irq                      (irq),
       .rxq_regs_queued          (rxq_cnt_queued),
       .rxq_regs_dropped         (rxq_cnt_dropped),

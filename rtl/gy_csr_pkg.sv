@@ -53,6 +53,7 @@ package gy_csr_pkg;
   localparam logic [15:0] GY_CSR_SESS_CNT_BASE = 16'h0118;
   localparam logic [15:0] GY_CSR_PORT_CNT_BASE = 16'h0200;
   localparam logic [15:0] GY_CSR_PORT_CNT_STRIDE = 16'h0040;
+  localparam logic [15:0] GY_CSR_TIME_TICK_STEP_ADDR = 16'h00F0;
 
   // Shadow set and SHADOW_COMMIT, held off while a commit is pending
   localparam logic [15:0] GY_CSR_SHADOW_FIRST = GY_CSR_SHADOW_PORT_ADDR;
@@ -120,7 +121,8 @@ package gy_csr_pkg;
     GY_CSR_REG_PORT_CNT,
     GY_CSR_REG_SHADOW_KEEPALIVE,
     GY_CSR_REG_SHADOW_CLOSE,
-    GY_CSR_REG_SHADOW_RECONNECT
+    GY_CSR_REG_SHADOW_RECONNECT,
+    GY_CSR_REG_TIME_TICK_STEP
   } gy_csr_reg_e;
 
   // Register, the port of a per-port register and the counter index
@@ -201,6 +203,7 @@ package gy_csr_pkg;
       GY_CSR_SESS_SND_NXT_ADDR: result.reg_id = GY_CSR_REG_SESS_SND_NXT;
       GY_CSR_SESS_OUT_VSEQ_ADDR: result.reg_id = GY_CSR_REG_SESS_OUT_VSEQ;
       GY_CSR_SESS_IN_VSEQ_ADDR: result.reg_id = GY_CSR_REG_SESS_IN_VSEQ;
+      GY_CSR_TIME_TICK_STEP_ADDR: result.reg_id = GY_CSR_REG_TIME_TICK_STEP;
       default: result.reg_id = GY_CSR_REG_NONE;
     endcase
 

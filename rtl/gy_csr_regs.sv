@@ -47,6 +47,9 @@ module gy_csr_regs
     output logic        [PORTS-1:0][OFFSET_W-1:0] csr_time_tx_offset,
     output logic                                  irq,
 
+    // ---- Microsecond time base ---------------------------------------------
+    output gy_tick_step_t csr_time_tick_step,
+
     // ---- Host queue events and port counters --------------------------------
     input logic         [PORTS-1:0] rxq_regs_queued,
     input logic         [PORTS-1:0] rxq_regs_dropped,
@@ -82,6 +85,7 @@ module gy_csr_regs
   logic        wr_cam;
   logic        wr_cam_ctrl;
   logic        wr_select;
+  logic        wr_tick_step;
   logic [31:0] wr_mask;
   logic [31:0] wr_value;
 
@@ -113,6 +117,7 @@ module gy_csr_regs
     wr_cam        = 1'b0;
     wr_cam_ctrl   = 1'b0;
     wr_select     = 1'b0;
+    wr_tick_step  = 1'b0;
     if (axil_regs_wr) begin
       unique case (axil_regs_wr_decode.reg_id)
         GY_CSR_REG_IRQ_STATUS: wr_irq_status = 1'b1;
@@ -143,6 +148,7 @@ module gy_csr_regs
         GY_CSR_REG_CAM_REMOTE_IP, GY_CSR_REG_CAM_LOCAL_IP, GY_CSR_REG_CAM_PORTS: wr_cam = 1'b1;
         GY_CSR_REG_CAM_CTRL: wr_cam_ctrl = 1'b1;
         GY_CSR_REG_SELECT: wr_select = 1'b1;
+        GY_CSR_REG_TIME_TICK_STEP: wr_tick_step = 1'b1;
         default: ;
       endcase
     end
@@ -220,6 +226,27 @@ module gy_csr_regs
     assign csr_time_rx_offset[p] = {rx_ns_q[p], rx_frac_q[p]};
     assign csr_time_tx_offset[p] = {tx_ns_q[p], tx_frac_q[p]};
   end : g_time
+
+  // ---- Microsecond tick step ------------------------------------------------
+  // A write of zero or of a step above the period is ignored, so the time
+  // base never stops and never owes two ticks in one cycle.
+
+  gy_tick_step_t tick_step_q;
+  gy_tick_step_t tick_step_new;
+  logic          tick_step_ok;
+
+  assign tick_step_new = wr_merged[GY_TICK_STEP_W-1:0];
+  assign tick_step_ok  = (tick_step_new != '0) && (32'(tick_step_new) <= GY_TICK_PERIOD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_step_q <= GY_TICK_STEP_RESET;
+    end else if (wr_tick_step && tick_step_ok) begin
+      tick_step_q <= tick_step_new;
+    end
+  end
+
+  assign csr_time_tick_step = tick_step_q;
 
   // ---- Shadow set and commit ------------------------------------------------
 
@@ -438,6 +465,7 @@ module gy_csr_regs
       GY_CSR_REG_CAM_REMOTE_IP: wr_view = cam_remote_ip_q;
       GY_CSR_REG_CAM_LOCAL_IP: wr_view = cam_local_ip_q;
       GY_CSR_REG_CAM_PORTS: wr_view = cam_ports_q;
+      GY_CSR_REG_TIME_TICK_STEP: wr_view = 32'(tick_step_q);
       GY_CSR_REG_SELECT: wr_view = 32'(select_q);
       default: wr_view = '0;
     endcase
@@ -514,6 +542,7 @@ module gy_csr_regs
       GY_CSR_REG_SESS_IN_VSEQ: rd_view = hot_q.in_vseq;
       GY_CSR_REG_PORT_CNT:
       rd_view = cnt_regs_port[axil_regs_rd_decode.port][axil_regs_rd_decode.index];
+      GY_CSR_REG_TIME_TICK_STEP: rd_view = 32'(tick_step_q);
       default: rd_view = '0;
     endcase
   end

@@ -96,6 +96,14 @@ package gy_pkg;
   localparam logic [GY_FRAC_W-1:0] GY_LANE4_FRAC = 16'd18350;
   localparam logic [GY_NS_W-1:0]   GY_NS_PER_SEC = 30'd1_000_000_000;
 
+  // Microsecond accumulator: TIME_TICK_STEP per cycle, one tick per 3125
+  localparam int unsigned GY_TICK_STEP_W = 12;
+  localparam int unsigned GY_TICK_PERIOD = 3125;
+
+  typedef logic [GY_TICK_STEP_W-1:0] gy_tick_step_t;
+
+  localparam gy_tick_step_t GY_TICK_STEP_RESET = 12'd8;
+
   // ---- Venue protocol --------------------------------------------------------
 
   typedef enum logic [7:0] {

@@ -12,8 +12,9 @@ module gy_time
     input logic   rst_n,
     input gy_ts_t time_in,
 
-    input logic [PORTS-1:0][OffW-1:0] csr_time_rx_offset,
-    input logic [PORTS-1:0][OffW-1:0] csr_time_tx_offset,
+    input logic          [PORTS-1:0][OffW-1:0] csr_time_rx_offset,
+    input logic          [PORTS-1:0][OffW-1:0] csr_time_tx_offset,
+    input gy_tick_step_t                       csr_time_tick_step,
 
     input logic [PORTS-1:0] mac_time_rx_start,
     input logic [PORTS-1:0] mac_time_rx_lane4,
@@ -27,10 +28,7 @@ module gy_time
     output logic                time_ms_tick
 );
 
-  // 390.625 cycles per microsecond is 3125 cycles per 8 microseconds
-  localparam int unsigned UsStep = 8;
-  localparam int unsigned UsPeriod = 3125;
-  localparam int unsigned UsAccW = 12;
+  localparam int unsigned UsAccW = GY_TICK_STEP_W;
   localparam int unsigned UsPerMs = 1000;
   localparam int unsigned MsCountW = 10;
 
@@ -172,8 +170,10 @@ module gy_time
   end
 
   // ---- Time bases -----------------------------------------------------------------------
-  // The accumulator gains 8 per cycle and ticks on every 3125, so the tick
-  // spacing is 390 or 391 cycles and the long-run rate is exactly 1 MHz.
+  // The accumulator gains TIME_TICK_STEP per cycle and ticks on every 3125,
+  // 390 or 391 cycles apart at the reset step of 8. The register holds the
+  // step within 1 to 3125, so at most one tick falls in a cycle. A new step
+  // applies from the next cycle and the accumulator keeps its phase.
 
   logic [  UsAccW-1:0] us_acc_q;
   logic [    UsAccW:0] us_acc_sum;
@@ -181,8 +181,8 @@ module gy_time
   logic [MsCountW-1:0] ms_count_q;
   logic                ms_wrap;
 
-  assign us_acc_sum = {1'b0, us_acc_q} + (UsAccW + 1)'(UsStep);
-  assign us_wrap    = us_acc_sum >= (UsAccW + 1)'(UsPeriod);
+  assign us_acc_sum = {1'b0, us_acc_q} + {1'b0, csr_time_tick_step};
+  assign us_wrap    = us_acc_sum >= (UsAccW + 1)'(GY_TICK_PERIOD);
   assign ms_wrap    = us_wrap && (ms_count_q == MsCountW'(UsPerMs - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,7 +192,8 @@ module gy_time
       time_us_tick <= 1'b0;
       time_ms_tick <= 1'b0;
     end else begin
-      us_acc_q <= us_wrap ? UsAccW'(us_acc_sum - (UsAccW + 1)'(UsPeriod)) : us_acc_sum[UsAccW-1:0];
+      us_acc_q <= us_wrap ? UsAccW'(us_acc_sum - (UsAccW + 1)'(GY_TICK_PERIOD))
+                          : us_acc_sum[UsAccW-1:0];
       time_us_tick <= us_wrap;
       time_ms_tick <= ms_wrap;
       if (us_wrap) begin

@@ -131,6 +131,7 @@ module gy_toe
   logic                                    time_ms_tick;
   logic [PORTS-1:0][GY_NS_W+GY_FRAC_W-1:0] csr_time_rx_offset;
   logic [PORTS-1:0][GY_NS_W+GY_FRAC_W-1:0] csr_time_tx_offset;
+  gy_tick_step_t                           csr_time_tick_step;
 
   // receive
   gy_rx_beat_t [PORTS-1:0]                 mac_rxparse_beat;
@@ -221,6 +222,7 @@ module gy_toe
     .time_in            (time_in),
     .csr_time_rx_offset (csr_time_rx_offset),
     .csr_time_tx_offset (csr_time_tx_offset),
+    .csr_time_tick_step (csr_time_tick_step),
     .mac_time_rx_start  (mac_time_rx_start),
     .mac_time_rx_lane4  (mac_time_rx_lane4),
     .mac_time_tx_start  (mac_time_tx_start),
@@ -550,6 +552,7 @@ module gy_toe
     .csr_rxparse_cam_wr        (csr_rxparse_cam_wr),
     .csr_time_rx_offset        (csr_time_rx_offset),
     .csr_time_tx_offset        (csr_time_tx_offset),
+    .csr_time_tick_step        (csr_time_tick_step),
     .mac_csr_rx_good           (mac_csr_rx_good),
     .mac_csr_rx_drop_valid     (mac_csr_rx_drop_valid),
     .mac_csr_rx_drop           (mac_csr_rx_drop),

@@ -19,6 +19,7 @@
 #define GY_REG_TIME_RX_FRAC(port)       (0x0024u + 0x10u * (port))
 #define GY_REG_TIME_TX_NS(port)         (0x0028u + 0x10u * (port))
 #define GY_REG_TIME_TX_FRAC(port)       (0x002Cu + 0x10u * (port))
+#define GY_REG_TIME_TICK_STEP           0x00F0u
 
 #define GY_REG_ID_VALUE                 0x4759544Fu
 #define GY_REG_VERSION_VALUE            0x00010000u

@@ -8,26 +8,25 @@ module gy_time_chk
     parameter  int unsigned PORTS = 2,
     localparam int unsigned OffW  = GY_NS_W + GY_FRAC_W
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input gy_ts_t                        time_in,
-    input logic    [PORTS-1:0][OffW-1:0] csr_time_rx_offset,
-    input logic    [PORTS-1:0][OffW-1:0] csr_time_tx_offset,
-    input logic    [PORTS-1:0]           mac_time_rx_start,
-    input logic    [PORTS-1:0]           mac_time_rx_lane4,
-    input logic    [PORTS-1:0]           mac_time_tx_start,
-    input logic    [PORTS-1:0]           mac_time_tx_lane4,
-    input gy_ts_t  [PORTS-1:0]           time_frame_rx_ts,
-    input gy_ts_t  [PORTS-1:0]           time_txsched_tx_ts,
-    input gy_cyc_t                       time_cycle,
-    input logic                          time_us_tick,
-    input logic                          time_ms_tick
+    input logic                                clk,
+    input logic                                rst_n,
+    input gy_ts_t                              time_in,
+    input logic          [PORTS-1:0][OffW-1:0] csr_time_rx_offset,
+    input logic          [PORTS-1:0][OffW-1:0] csr_time_tx_offset,
+    input gy_tick_step_t                       csr_time_tick_step,
+    input logic          [PORTS-1:0]           mac_time_rx_start,
+    input logic          [PORTS-1:0]           mac_time_rx_lane4,
+    input logic          [PORTS-1:0]           mac_time_tx_start,
+    input logic          [PORTS-1:0]           mac_time_tx_lane4,
+    input gy_ts_t        [PORTS-1:0]           time_frame_rx_ts,
+    input gy_ts_t        [PORTS-1:0]           time_txsched_tx_ts,
+    input gy_cyc_t                             time_cycle,
+    input logic                                time_us_tick,
+    input logic                                time_ms_tick
 );
 
-  localparam int unsigned UsShort = 390;
-  localparam int unsigned UsLong = 391;
-  localparam int unsigned MsCycles = 390625;
-  localparam int unsigned GapW = 20;
+  localparam longint MsPeriod = 1000 * longint'(GY_TICK_PERIOD);
+  localparam int unsigned GapW = 22;
 
   // ---- Inputs ----------------------------------------------------------------
 
@@ -103,42 +102,71 @@ module gy_time_chk
   ) + GY_CYC_W'(1)));
 
   // ---- Time bases ------------------------------------------------------------------
+  // With a steady step S, a gap of G cycles between ticks meets
+  // |G x S - period| < S, which at the reset step is 390 or 391 cycles a
+  // microsecond and exactly 390,625 a millisecond. A gap in which the step
+  // changed is not checked.
 
-  logic [GapW-1:0] us_gap_q;
-  logic [GapW-1:0] ms_gap_q;
-  logic            us_seen_q;
-  logic            ms_seen_q;
+  logic          [GapW-1:0] us_gap_q;
+  logic          [GapW-1:0] ms_gap_q;
+  logic                     us_seen_q;
+  logic                     ms_seen_q;
+  logic                     us_steady_q;
+  logic                     ms_steady_q;
+  gy_tick_step_t            step_q;
+  logic                     step_same;
+  longint                   step;
+  longint                   us_span;
+  longint                   ms_span;
+
+  assign step_same = (csr_time_tick_step == step_q);
+  assign step      = longint'(csr_time_tick_step);
+  assign us_span   = longint'(us_gap_q) * step;
+  assign ms_span   = longint'(ms_gap_q) * step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      us_gap_q  <= '0;
-      ms_gap_q  <= '0;
-      us_seen_q <= 1'b0;
-      ms_seen_q <= 1'b0;
+      us_gap_q    <= '0;
+      ms_gap_q    <= '0;
+      us_seen_q   <= 1'b0;
+      ms_seen_q   <= 1'b0;
+      us_steady_q <= 1'b1;
+      ms_steady_q <= 1'b1;
+      step_q      <= GY_TICK_STEP_RESET;
     end else begin
-      us_gap_q  <= time_us_tick ? GapW'(1) : us_gap_q + GapW'(1);
-      ms_gap_q  <= time_ms_tick ? GapW'(1) : ms_gap_q + GapW'(1);
-      us_seen_q <= us_seen_q || time_us_tick;
-      ms_seen_q <= ms_seen_q || time_ms_tick;
+      us_gap_q    <= time_us_tick ? GapW'(1) : us_gap_q + GapW'(1);
+      ms_gap_q    <= time_ms_tick ? GapW'(1) : ms_gap_q + GapW'(1);
+      us_seen_q   <= us_seen_q || time_us_tick;
+      ms_seen_q   <= ms_seen_q || time_ms_tick;
+      us_steady_q <= step_same && (us_steady_q || time_us_tick);
+      ms_steady_q <= step_same && (ms_steady_q || time_ms_tick);
+      step_q      <= csr_time_tick_step;
     end
   end
 
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (csr_time_tick_step != '0) && (32'(csr_time_tick_step) <= GY_TICK_PERIOD));
+
   a_us_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (time_us_tick && us_seen_q) |-> (us_gap_q == GapW'(UsShort) || us_gap_q == GapW'(UsLong)));
+    (time_us_tick && us_seen_q && us_steady_q) |->
+      (us_span > longint'(GY_TICK_PERIOD) - step) && (us_span < longint'(GY_TICK_PERIOD) + step));
 
   a_us_not_late :
-  assert property (@(posedge clk) disable iff (!rst_n) us_gap_q <= GapW'(UsLong));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    us_steady_q |-> (us_span < longint'(GY_TICK_PERIOD) + step));
 
   a_ms_on_us :
   assert property (@(posedge clk) disable iff (!rst_n) time_ms_tick |-> time_us_tick);
 
   a_ms_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (time_ms_tick && ms_seen_q) |-> (ms_gap_q == GapW'(MsCycles)));
+    (time_ms_tick && ms_seen_q && ms_steady_q) |->
+      (ms_span > MsPeriod - step) && (ms_span < MsPeriod + step));
 
   a_ms_not_late :
-  assert property (@(posedge clk) disable iff (!rst_n) ms_gap_q <= GapW'(MsCycles));
+  assert property (@(posedge clk) disable iff (!rst_n) ms_steady_q |-> (ms_span < MsPeriod + step));
 
 endmodule
 

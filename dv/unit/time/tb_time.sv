@@ -14,11 +14,11 @@ module tb_time;
   // 2.56 ns per cycle in 2^-16 ns, 167772.16 rounded down
   localparam longint StepFrac = 167772;
   localparam longint UsCycles = 3125;
-  localparam longint UsPerStep = 8;
 
   typedef enum int {
     TimeStamps,
-    TimeBases
+    TimeBases,
+    TimeBasesFast
   } test_e;
 
   string test_name;
@@ -26,6 +26,8 @@ module tb_time;
   int    errors;
   int    cycle;
   int    run_cycles;
+  // Accumulator gain, set before reset is released and held for the run
+  int    tick_step;
 
   function automatic void error(input string message);
     errors++;
@@ -36,20 +38,21 @@ module tb_time;
 
   // ---- Unit under test -----------------------------------------------------------
 
-  logic                          clk;
-  logic                          rst_n;
-  gy_ts_t                        time_in;
-  logic    [Ports-1:0][OffW-1:0] csr_time_rx_offset;
-  logic    [Ports-1:0][OffW-1:0] csr_time_tx_offset;
-  logic    [Ports-1:0]           mac_time_rx_start;
-  logic    [Ports-1:0]           mac_time_rx_lane4;
-  logic    [Ports-1:0]           mac_time_tx_start;
-  logic    [Ports-1:0]           mac_time_tx_lane4;
-  gy_ts_t  [Ports-1:0]           time_frame_rx_ts;
-  gy_ts_t  [Ports-1:0]           time_txsched_tx_ts;
-  gy_cyc_t                       time_cycle;
-  logic                          time_us_tick;
-  logic                          time_ms_tick;
+  logic                                clk;
+  logic                                rst_n;
+  gy_ts_t                              time_in;
+  logic          [Ports-1:0][OffW-1:0] csr_time_rx_offset;
+  logic          [Ports-1:0][OffW-1:0] csr_time_tx_offset;
+  gy_tick_step_t                       csr_time_tick_step;
+  logic          [Ports-1:0]           mac_time_rx_start;
+  logic          [Ports-1:0]           mac_time_rx_lane4;
+  logic          [Ports-1:0]           mac_time_tx_start;
+  logic          [Ports-1:0]           mac_time_tx_lane4;
+  gy_ts_t        [Ports-1:0]           time_frame_rx_ts;
+  gy_ts_t        [Ports-1:0]           time_txsched_tx_ts;
+  gy_cyc_t                             time_cycle;
+  logic                                time_us_tick;
+  logic                                time_ms_tick;
 
   gy_time #(
       .PORTS(Ports)
@@ -59,6 +62,7 @@ module tb_time;
       .time_in           (time_in),
       .csr_time_rx_offset(csr_time_rx_offset),
       .csr_time_tx_offset(csr_time_tx_offset),
+      .csr_time_tick_step(csr_time_tick_step),
       .mac_time_rx_start (mac_time_rx_start),
       .mac_time_rx_lane4 (mac_time_rx_lane4),
       .mac_time_tx_start (mac_time_tx_start),
@@ -292,7 +296,7 @@ module tb_time;
       error($sformatf("cycle counter %0d", time_cycle));
     end
     tick_index = longint'(us_count);
-    next_us    = ((tick_index + 1) * UsCycles + UsPerStep - 1) / UsPerStep;
+    next_us    = ((tick_index + 1) * UsCycles + longint'(tick_step) - 1) / longint'(tick_step);
     if (time_us_tick != (longint'(cycle) == next_us)) begin
       error($sformatf(
             "microsecond tick %0d, tick %0d due in cycle %0d", time_us_tick, us_count + 1, next_us
@@ -322,23 +326,26 @@ module tb_time;
     end
     unique case (test_name)
       "time_stamps": test_id = TimeStamps;
-      "time_bases":  test_id = TimeBases;
+      "time_bases": test_id = TimeBases;
+      "time_bases_fast": test_id = TimeBasesFast;
       default: begin
         $display("FAIL: %s (unknown test)", test_name);
         $finish;
       end
     endcase
-    run_cycles   = (test_id == TimeBases) ? 2 * 390625 + 1000 : 50000;
+    tick_step = (test_id == TimeBasesFast) ? 64 : 8;
+    csr_time_tick_step = gy_tick_step_t'(tick_step);
+    run_cycles   = (test_id == TimeStamps) ? 50000 : int'(2000 * UsCycles / longint'(tick_step)) + 1000;
 
-    errors       = 0;
-    cycle        = 0;
-    rx_count     = 0;
-    tx_count     = 0;
-    us_count     = 0;
-    ms_count     = 0;
+    errors = 0;
+    cycle = 0;
+    rx_count = 0;
+    tx_count = 0;
+    us_count = 0;
+    ms_count = 0;
     offset_quiet = 0;
-    sec_now      = 64'h0000_7FFF_FFFF_FFF0;
-    frac_now     = (64'd1_000_000_000 - 2000) * FracPerNs;
+    sec_now = 64'h0000_7FFF_FFFF_FFF0;
+    frac_now = (64'd1_000_000_000 - 2000) * FracPerNs;
     for (int p = 0; p < Ports; p++) begin
       rx_expect[p] = '0;
       tx_expect[p] = '0;
@@ -380,7 +387,7 @@ module tb_time;
       if (cycle == run_cycles) begin
         $display("INFO: %0d receive and %0d transmit stamps, %0d us and %0d ms ticks", rx_count,
                  tx_count, us_count, ms_count);
-        if (test_id == TimeBases && ms_count != 2) begin
+        if (test_id != TimeStamps && ms_count != 2) begin
           error($sformatf("%0d millisecond ticks in two milliseconds", ms_count));
         end
         if (errors == 0) begin
