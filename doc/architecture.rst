@@ -1156,10 +1156,21 @@ the start pulse of gy_mac. A transmit stamp is formed the same way from the
 cycle in which the start character is on ``xgmii_tx``. Each offset is held in
 registers together with its lane-4 sum and its value less one second, so a
 stamp is one add per candidate and a select on the sign. The microsecond tick
-comes from an accumulator that gains 8 per cycle and wraps at 3,125, so ticks
-are 390 or 391 cycles apart and exactly 1 MHz on average. The millisecond tick
-counts 1,000 microsecond ticks, and the 48-bit cycle counter feeds the
-throttle.
+comes from an accumulator that gains ``TIME_TICK_STEP`` per cycle and wraps at
+3,125. At the reset step of 8 the ticks are 390 or 391 cycles apart and exactly
+1 MHz on average. The step is a 12-bit register in gy_csr that refuses 0 and
+values above 3,125, so the sum needs 13 bits and at most one tick falls in a
+cycle. The millisecond tick counts 1,000 microsecond ticks, and the 48-bit
+cycle counter feeds the throttle.
+
+No consumer of the ticks relies on a minimum spacing. The session counts
+``now_us`` and ``now_ms`` by one per tick, the timer sweep compares deadlines
+by the sign of the difference, gy_tcprx_ack counts 20 ticks per delayed-ACK
+epoch, and gy_time counts 1,000 microsecond ticks per millisecond. Each of
+these handles a tick in every cycle. The software limit on the step in the
+Gauley-TOE Interface Specification, section 6.1, keeps the tick spacing above
+the timer latency of 2 x SESSIONS + 32 cycles, so that timers stay exact to
+one microsecond.
 
 7.2 Registers and shadow set
 ----------------------------

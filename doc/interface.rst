@@ -898,9 +898,31 @@ Offset  Name                 Type Fields
 0x0034  TIME_RX_FRAC_1       RW
 0x0038  TIME_TX_NS_1         RW
 0x003C  TIME_TX_FRAC_1       RW
+0x00F0  TIME_TICK_STEP       RW   [11:0] microsecond tick step, reset value 8
 ======= ==================== ==== =============================================
 
 Time offsets must be below one second.
+
+Every session timer and the delayed-ACK epoch count the microsecond time
+base. It comes from an accumulator that gains TIME_TICK_STEP in every cycle
+of ``clk`` and gives one tick each time the sum reaches 3,125, and the
+millisecond tick falls on every 1,000th microsecond tick. At the reset value
+of 8 the ticks are 390 or 391 cycles apart, which is exactly 1 MHz at
+390.625 MHz, and the millisecond ticks are exactly 390,625 cycles apart. A
+block clocked at another frequency keeps its timers in microseconds when
+software writes 8 x 390.625 MHz / f_clk, rounded. A new step applies from the
+cycle after the write, and the accumulator keeps its value, so the tick
+interval in progress is made of both steps.
+
+Steps of 1 to 3,125 are accepted. A write of 0 or of a value above 3,125 is
+ignored and answers OKAY, and the register keeps its value. Software must
+also keep the shorter tick spacing, floor(3,125 / TIME_TICK_STEP) cycles, at
+or above the timer latency of 2 x SESSIONS + 32 cycles (section 5.4), so that
+every expiry is acted on before the next microsecond tick. The largest step
+is 19 in the large build and 65 in the small build, and the hardware does not
+enforce it. Above that step, up to 3,125, a timer can be acted on more than
+one microsecond after its deadline. Timestamps (section 4.8) and the throttle
+window, which counts cycles, do not depend on the step.
 
 6.2 Session configuration
 -------------------------
