@@ -145,6 +145,7 @@ static struct {
   int        port_wait[GYM_PORTS];
   uint32_t   off_ns[GYM_PORTS][2];
   uint32_t   off_frac[GYM_PORTS][2];
+  uint32_t   tick_step;
 } m;
 
 // ---- Timestamps ---------------------------------------------------------------------
@@ -504,6 +505,7 @@ void gym_init(int small) {
   m.orders = small ? 512 : 4096;
   m.ot_cap = m.orders;
   m.ot = calloc(m.ot_cap, sizeof(ot_entry_t));
+  m.tick_step = GYM_TICK_STEP_RESET;
   rx_clear_all();
   for (i = 0; i < GYM_SESSIONS; i++) m.s[i].out_vseq = 1;
 }
@@ -534,6 +536,7 @@ void gym_reset(void) {
   memset(m.port_wait, 0, sizeof(m.port_wait));
   memset(m.off_ns, 0, sizeof(m.off_ns));
   memset(m.off_frac, 0, sizeof(m.off_frac));
+  m.tick_step = GYM_TICK_STEP_RESET;
   rx_clear_all();
 }
 
@@ -561,6 +564,11 @@ void gym_set_session(int s, int port, int vlan, uint32_t iss, int throttle_n,
 void gym_set_time_offset(int port, int tx, uint32_t ns, uint32_t frac) {
   m.off_ns[port][tx] = ns;
   m.off_frac[port][tx] = frac;
+}
+
+// Steps outside 1 to 3125 are ignored, as the register ignores them.
+void gym_set_tick_step(uint32_t step) {
+  if (step >= 1 && step <= GYM_TICK_PERIOD) m.tick_step = step;
 }
 
 // The outbound venue sequence is kept until the login accept loads it.
@@ -1237,7 +1245,7 @@ static uint64_t tx_rto_us(const tx_t *t) {
   return rto > GYM_RTO_MAX_US ? GYM_RTO_MAX_US : rto;
 }
 
-static uint64_t us_to_cycles(uint64_t us) { return us * 3125u / 8u; }
+static uint64_t us_to_cycles(uint64_t us) { return us * GYM_TICK_PERIOD / m.tick_step; }
 
 static uint32_t tx_limit(const tx_t *t) {
   return t->una + min_u32(min_u32(t->cwnd, t->wnd), GYM_RING_LIMIT);
@@ -1281,7 +1289,7 @@ static void tx_open(tx_t *t, uint32_t iss) {
 }
 
 static void tx_sample(tx_t *t, uint64_t cycles) {
-  int64_t r = (int64_t)(cycles * 8u / 3125u);
+  int64_t r = (int64_t)(cycles * m.tick_step / GYM_TICK_PERIOD);
   int64_t err;
   t->samples++;
   if (!t->have_sample) {

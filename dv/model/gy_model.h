@@ -131,6 +131,7 @@ void gym_set_template(int tpl, const uint8_t *bytes, int len);
 void gym_set_session(int s, int port, int vlan, uint32_t iss, int throttle_n,
                      uint32_t throttle_w);
 void gym_set_time_offset(int port, int tx, uint32_t ns, uint32_t frac);
+void gym_set_tick_step(uint32_t step);
 
 void gym_conn_open(int s);
 void gym_conn_close(int s);
@@ -229,6 +230,8 @@ uint32_t gym_rx_syncs(void);
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
 
 #define GYM_CYCLES_PER_MS  390625ull
+#define GYM_TICK_PERIOD    3125u
+#define GYM_TICK_STEP_RESET 8u
 #define GYM_SMSS_CAP       230
 #define GYM_RTX_SEG_MAX    198
 #define GYM_RTX_SEG_TAGGED 194

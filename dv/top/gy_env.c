@@ -1095,6 +1095,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SEND_FIN: gyp_send_fin(s); break;
     case PEER_RESEND_FIN: gyp_resend_fin(s); break;
     case PEER_SET_WSCALE: gyp_sess(s)->cfg.wscale = (int)a; break;
+    case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
     case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
       uint8_t f[GY_FRAME_MAX];

@@ -38,3 +38,4 @@ PEER_SEND_FIN           = 84,  // none, active close or the held FIN
 PEER_RESEND_FIN         = 85,  // none, the last FIN again
 PEER_SET_WSCALE         = 86,  // a window scale offered in the next SYN-ACK
 PEER_DROP_TX_NEW        = 63,  // a on, new data of session s lost while retransmissions pass
+PEER_SET_TICK_STEP      = 120, // a TIME_TICK_STEP written, the model's cycle and microsecond conversions follow it

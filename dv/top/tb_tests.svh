@@ -909,14 +909,15 @@
     while (gy_env_peer_query(s, PEER_HEARTBEATS_RX) < count && cycle < deadline) wait_cycles(1000);
   endtask
 
-  // One millisecond is 390,625 cycles. A timer kept in whole milliseconds can
+  // One millisecond is ms_cycles() cycles. A timer kept in whole milliseconds can
   // be early or late by one tick, which the specification does not bound, so
   // the test takes half to twice the interval.
   task automatic t_heartbeat();
-    localparam longint MS = 390625;
+    let MS = ms_cycles();
     bit     ok;
     longint gap_min, gap_max;
     reset_and_wait();
+    set_tick_step(64);
     note_session(0, 0, 1'b0);
     configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, 0, 0, 1);
     open_session(0, ok);
@@ -940,7 +941,7 @@
   // be held off until the commit completes, and the commit must apply the
   // values written before it.
   task automatic t_config_live();
-    localparam longint MS = 390625;
+    let MS = ms_cycles();
     localparam int          N0 = 2;
     localparam int unsigned W0 = 400;
     localparam int          N1 = 4;
@@ -957,6 +958,7 @@
 
     max_cycles = 8_000_000;
     reset_and_wait();
+    set_tick_step(64);
     note_session(0, 0, 1'b0);
     configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000, N0, W0);
     open_session(0, ok);

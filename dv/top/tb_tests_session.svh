@@ -4,7 +4,7 @@
 
   // ---- Timing helpers --------------------------------------------------------------
 
-  localparam longint SES_MS = 390625;
+  let SES_MS = ms_cycles();
 
   // A timer of T ms expires between T - 1 and T ms after its start and is
   // acted on within 2 x SESSIONS + 32 cycles. Measured at the venue, the
@@ -198,6 +198,7 @@
 
     max_cycles = 6_000_000;
     reset_and_wait();
+    set_tick_step(64);
 
     // reset values and reserved addresses
     csr_expect(R_SHADOW_PORT, 32'h0);
@@ -299,6 +300,7 @@
   task automatic reconnect_setup(input int first_ms, input int max_ms);
     bit ok;
     reset_and_wait();
+    set_tick_step(64);
     note_session(0, 0, 1'b0);
     gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
     // retry limit 1, minimum RTO 1 ms, FIN-WAIT-2 and TIME-WAIT 1 ms
@@ -433,6 +435,7 @@
     max_cycles = 6_000_000;
     word = 32'(F) | (32'd4 << 16);
     reset_and_wait();
+    set_tick_step(64);
     note_session(0, 0, 1'b0);
     gy_env_peer(0, PEER_SET_LOGOUT_REPLY, 0, 0, 0);
 
@@ -632,6 +635,7 @@
     end
     max_cycles = 4_000_000;
     reset_and_wait();
+    set_tick_step(16);
     note_session(0, 0, 1'b0);
     note_session(1, 1, 1'b0);
     gy_env_peer(1, PEER_SET_LOGOUT_REPLY, 0, 0, 0);

@@ -5,7 +5,7 @@
   // ---- Helpers ---------------------------------------------------------------------
 
   localparam int unsigned TX_RTO_DEFAULT = 32'h0008_0001;
-  localparam longint      TX_MS          = 390625;
+  let TX_MS = ms_cycles();
 
   task automatic tx_setup(input int s, input int port = 0,
                           input int unsigned rto_reg = TX_RTO_DEFAULT,
@@ -127,6 +127,8 @@
     longint   rto_us;
     max_cycles = 1_500_000;
     reset_and_wait();
+    set_tick_step(64);
+    delay = delay * longint'(GY_TICK_STEP_RESET) / longint'(tick_step);
     tx_setup(0);
     gy_env_peer(0, PEER_SET_RTO, 40_000_000, 0, 0);
     gy_env_peer(0, PEER_SET_DELAY, delay, 0, 0);
@@ -270,6 +272,7 @@
     longint      rst_cycle = -1, rtx_cycle;
     logic [31:0] state;
     reset_and_wait();
+    set_tick_step(64);
     tx_setup(0, 0, 32'h0001_0001);
     tx_order(0, 64'd50000, res);
     tx_drain(0, 20000);
@@ -399,6 +402,7 @@
     longint unsigned filled[$];
     int unsigned     qty[$];
     reset_and_wait();
+    set_tick_step(64);
     tx_setup(0);
     for (int k = 0; k < PASSES; k++) begin
       longint due;
@@ -512,6 +516,7 @@
     ord_res_t res;
     int       outcome[3];
     reset_and_wait();
+    set_tick_step(64);
     tx_setup(0);
     outcome = '{0, 0, 0};
     for (int k = 0; k < 48; k++) begin

@@ -58,6 +58,7 @@ module tb_top;
   localparam logic [15:0] R_CNT_DROP       = 16'h0120;
   localparam logic [15:0] R_CNT_CSUM_ERR   = 16'h0124;
   localparam logic [15:0] R_PORT_BASE      = 16'h0200;
+  localparam logic [15:0] R_TIME_TICK_STEP = 16'h00F0;
 
   localparam logic [1:0] RESP_OKAY   = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -458,12 +459,32 @@ module tb_top;
     s_axil_wstrb   <= '0;
   endtask
 
+  // ---- Microsecond tick step -------------------------------------------------------
+
+  int tick_step = int'(GY_TICK_STEP_RESET);
+
+  // Cycles in one millisecond of the time base, rounded down
+  function automatic longint ms_cycles();
+    return 1000 * longint'(GY_TICK_PERIOD) / longint'(tick_step);
+  endfunction
+
+  // Writes TIME_TICK_STEP and hands the same step to the model, so that its
+  // conversions and every ms_cycles() figure follow the engine's time base.
+  // Reset returns the step to 8, so this is called after reset_and_wait.
+  task automatic set_tick_step(input int step);
+    csr_write(R_TIME_TICK_STEP, 32'(step));
+    csr_expect(R_TIME_TICK_STEP, 32'(step));
+    tick_step = step;
+    gy_env_peer(0, PEER_SET_TICK_STEP, longint'(step), 0, 0);
+  endtask
+
   // Asserts rst_n for the given cycles and returns once it is released
   task automatic apply_reset(input int cycles);
     feed_pcs = 1'b0;
     rst_n <= 1'b0;
     @(posedge clk);
     gy_env_reset(cycle, 1);
+    tick_step = int'(GY_TICK_STEP_RESET);
     in_startup = 1'b1;
     late_sched.delete();
     go_sched.delete();
