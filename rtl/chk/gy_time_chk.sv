@@ -105,7 +105,9 @@ module gy_time_chk
   // With a steady step S, a gap of G cycles between ticks meets
   // |G x S - period| < S, which at the reset step is 390 or 391 cycles a
   // microsecond and exactly 390,625 a millisecond. A gap in which the step
-  // changed is not checked.
+  // changed is not checked. The span takes the step of the previous cycle,
+  // because a new step is visible in its first cycle while the gap so far
+  // was built with the old one.
 
   logic          [GapW-1:0] us_gap_q;
   logic          [GapW-1:0] ms_gap_q;
@@ -120,7 +122,7 @@ module gy_time_chk
   longint                   ms_span;
 
   assign step_same = (csr_time_tick_step == step_q);
-  assign step      = longint'(csr_time_tick_step);
+  assign step      = longint'(step_q);
   assign us_span   = longint'(us_gap_q) * step;
   assign ms_span   = longint'(ms_gap_q) * step;
 

@@ -18,7 +18,8 @@ module tb_time;
   typedef enum int {
     TimeStamps,
     TimeBases,
-    TimeBasesFast
+    TimeBasesFast,
+    TimeBasesChange
   } test_e;
 
   string test_name;
@@ -26,8 +27,11 @@ module tb_time;
   int    errors;
   int    cycle;
   int    run_cycles;
-  // Accumulator gain, set before reset is released and held for the run
+  // Accumulator gain from reset, and the gain after the end of cycle
+  // change_cycle
   int    tick_step;
+  int    new_step;
+  int    change_cycle;
 
   function automatic void error(input string message);
     errors++;
@@ -289,6 +293,18 @@ module tb_time;
   int us_count;
   int ms_count;
 
+  // Tick k is due in the first cycle by which the summed steps reach k x 3125
+  function automatic longint tick_due(input longint k);
+    longint need;
+    longint summed;
+    need   = k * UsCycles;
+    summed = longint'(change_cycle) * longint'(tick_step);
+    if (need <= summed) begin
+      return (need + longint'(tick_step) - 1) / longint'(tick_step);
+    end
+    return longint'(change_cycle) + (need - summed + longint'(new_step) - 1) / longint'(new_step);
+  endfunction
+
   task automatic check_bases();
     longint next_us;
     longint tick_index;
@@ -296,7 +312,7 @@ module tb_time;
       error($sformatf("cycle counter %0d", time_cycle));
     end
     tick_index = longint'(us_count);
-    next_us    = ((tick_index + 1) * UsCycles + longint'(tick_step) - 1) / longint'(tick_step);
+    next_us    = tick_due(tick_index + 1);
     if (time_us_tick != (longint'(cycle) == next_us)) begin
       error($sformatf(
             "microsecond tick %0d, tick %0d due in cycle %0d", time_us_tick, us_count + 1, next_us
@@ -328,6 +344,7 @@ module tb_time;
       "time_stamps": test_id = TimeStamps;
       "time_bases": test_id = TimeBases;
       "time_bases_fast": test_id = TimeBasesFast;
+      "time_bases_change": test_id = TimeBasesChange;
       default: begin
         $display("FAIL: %s (unknown test)", test_name);
         $finish;
@@ -336,6 +353,13 @@ module tb_time;
     tick_step = (test_id == TimeBasesFast) ? 64 : 8;
     csr_time_tick_step = gy_tick_step_t'(tick_step);
     run_cycles   = (test_id == TimeStamps) ? 50000 : int'(2000 * UsCycles / longint'(tick_step)) + 1000;
+    new_step = tick_step;
+    change_cycle = run_cycles + 1;
+    if (test_id == TimeBasesChange) begin
+      new_step     = 64;
+      change_cycle = 200000;
+      run_cycles   = 300000;
+    end
 
     errors = 0;
     cycle = 0;
@@ -378,6 +402,9 @@ module tb_time;
       apply_due();
       check_stamps();
       check_bases();
+      if (cycle == change_cycle) begin
+        csr_time_tick_step = gy_tick_step_t'(new_step);
+      end
       time_prev = time_in;
       advance_time();
       drive_offsets();

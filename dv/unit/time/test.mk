@@ -2,7 +2,7 @@
 # test.mk : gy_time unit tests
 # =============================================================================
 
-TIME_TESTS   := time_stamps time_bases time_bases_fast
+TIME_TESTS   := time_stamps time_bases time_bases_fast time_bases_change
 TIME_DIR     := $(BUILD_DIR)/dv_unit_time
 TIME_SIM     := $(TIME_DIR)/tb_time
 TIME_SEED    ?= 5
