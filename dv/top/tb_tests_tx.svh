@@ -402,7 +402,6 @@
     longint unsigned filled[$];
     int unsigned     qty[$];
     reset_and_wait();
-    set_tick_step(64);
     tx_setup(0);
     for (int k = 0; k < PASSES; k++) begin
       longint due;

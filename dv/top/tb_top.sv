@@ -468,9 +468,7 @@ module tb_top;
     return 1000 * longint'(GY_TICK_PERIOD) / longint'(tick_step);
   endfunction
 
-  // Writes TIME_TICK_STEP and hands the same step to the model, so that its
-  // conversions and every ms_cycles() figure follow the engine's time base.
-  // Reset returns the step to 8, so this is called after reset_and_wait.
+  // Reset returns the step to 8, so a test calls this after reset_and_wait
   task automatic set_tick_step(input int step);
     csr_write(R_TIME_TICK_STEP, 32'(step));
     csr_expect(R_TIME_TICK_STEP, 32'(step));
