@@ -162,30 +162,61 @@ sequence number.
 | Go or abort accepted | at least 2 cycles before the FCS beat | F - 2 | `tx_go_deadline_lane0`, `tx_go_deadline_lane4` |
 | Abort in the last allowed cycle with an ACK queued | no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
 | Orders deciding while the peer window closes | sent, aborted or refused by the window in force | 24 sent, 12 aborted, 12 refused over a 48-cycle sweep | `top_small_tx_window_armed` |
-| Retry limit of one | RST one doubled RTO after the retransmission, lost order reported | timeout 390,438 cycles (model 390,625), RST 781,161 cycles later (model 781,250), lost order reported after the reopen | `top_small_tx_retry_limit` |
+| Retry limit of one | RST one doubled RTO after the retransmission, lost order reported | at tick step 64, timeout 48,835 cycles (model 48,828), RST 97,566 cycles later (model 97,656), lost order reported after the reopen | `top_small_tx_retry_limit` |
 | Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
-| RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | 427,931 cycles (model 426,953, RTO 1,093 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
+| RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | at tick step 64, with the venue delay scaled to the same 589 us, 53,648 cycles (model 53,515, RTO 1,096 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
 | RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | 21 orders sent near the expiry, 1 aborted with ABORT_SEND_LIMIT, arms refused in recovery in both passes | `top_small_tx_rto_spec` |
 | Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
 | Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | matched the model | `top_small_tx_fast_rtx` |
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
-| Heartbeat interval of 1 ms | 390,625 cycles | 390,624 cycles between heartbeats | `top_small_heartbeat` |
-| Reconnect backoff | waits of F, 2F and F again after LIVE (F = 2 ms, M = 4 ms), each between T - 1 and T ms | 765,434, 1,562,496 and 765,331 cycles from the close to the SYN, as the model gave | `top_small_reconnect` |
+| Heartbeat interval of 1 ms | 390,625 cycles at the reset tick step, 48,828 at step 64 | 48,824 to 48,832 cycles between heartbeats at step 64 | `top_small_heartbeat` |
+| Reconnect backoff | waits of F, 2F and F again after LIVE (F = 2 ms, M = 4 ms), each between T - 1 and T ms | at tick step 64, 95,483, 195,312 and 95,430 cycles from the close to the SYN, as the model gave | `top_small_reconnect` |
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
-| TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | CLOSED 960,583 cycles after the FIN sent again and 1,546,519 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
-| Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | SYN 375,000 and 781,177 cycles after the two closes for a 1 ms first wait, 25 replayed messages matched the model | `top_small_reconnect_loss` |
-| Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | three rounds with 889 to 1,709 bytes held back at the close, 25 and 101 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
+| TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
+| Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
+| Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
 test did not cause, and every FCS matched zlib's crc32, in every top-level
 test that passed.
+
+### Timer tests at a larger tick step
+
+The timer tests write TIME_TICK_STEP after reset, 64 in the small build (a
+millisecond is 48,828 cycles) and 16 in the large build (195,312 cycles),
+which is the largest power of two within the step limit of the
+specification, section 6.1. The model and the tests' millisecond figures
+follow the step, and every check is kept. The table below gives the CPU time
+that Verilator reported, before from the last CI run at the reset step and
+after from runs of the make target named, two at a time on a shared machine.
+
+| Make target | Step | CPU before | CPU after | Result |
+|---|---|---|---|---|
+| `top_small_reconnect` | 64 | 1,750 s | 242 s | pass |
+| `top_small_reconnect_disabled` | 64 | 1,772 s | 237 s | pass |
+| `top_small_reconnect_loss` | 64 | 1,488 s | 223 s | pass |
+| `top_large_reconnect_replay` | 16 | 1,776 s | 1,099 s | pass |
+| `top_small_timer_regs` | 64 | 1,437 s | 222 s | pass |
+| `top_small_config_live` | 64 | 805 s | 136 s | pass |
+| `top_small_tx_retry_limit` | 64 | 594 s | 91 s | pass |
+| `top_small_heartbeat` | 64 | 559 s | 91 s | pass |
+| `top_small_tx_rto` | 64 | 455 s | 83 s | pass |
+| `top_small_tx_rto_spec` | 8 | 420 s | 516 s | pass |
+| `top_small_tx_window_armed` | 64 | 364 s | 65 s | pass |
+
+`top_small_tx_rto` scales its venue delay, given in cycles, so that the RTT
+stays 589 us at the new step. `top_small_tx_rto_spec` stays at the reset
+step. At step 64 it failed its abort check twice (no order was still
+undecided when the timer fired), once as written and once with its arms
+started 1.28 us instead of 500 cycles before the model's expiry, and the
+cause has not been found.
 
 ### Synthesis and timing
 
@@ -265,8 +296,8 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time on 2 cores | Missed target, not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores, so 2 cores need over 4 hours, against the 120 minutes allowed. The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
-| Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
+| CI time on 2 cores | Not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores at the reset tick step, so 2 cores needed over 4 hours, against the 120 minutes allowed. The ten timer tests that run at a larger step in the table of "Timer tests at a larger tick step" now take 2,489 s of CPU in all against 11,000 s, measured with the make targets named there. The whole suite has not been run again, on 2 cores or otherwise, so whether CI fits 120 minutes is not known. Other tests that wait for millisecond timers still run at the reset step. |
+| Cost of timer tests | At the reset tick step every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. At TIME_TICK_STEP 64 the small-build timer tests took 65 to 242 s of CPU (`make top_small_reconnect` and the others listed in "Timer tests at a larger tick step"), and `make top_large_reconnect_replay` at step 16 took 1,099 s against 1,776 s. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
 | Failing tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
 | Receive stall under loss in both directions | In `top_small_tx_loss_random` the cycle watchdog ends the run at 2,000,000 cycles with only 7 venue bytes of each of two sessions committed on the decoded stream. The stall has not been traced. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
