@@ -793,12 +793,22 @@
 
   // ---- Session events at their worst rate ------------------------------------------------
 
-  // The worst case of the specification's event-rate bound: every received
-  // frame is a 64-byte segment holding one complete heartbeat, at the 5-byte
-  // gap on both ports, while one session per port sends back-to-back new
-  // orders and cancels of 41 and 19 bytes and the other 62 sessions send
-  // heartbeats every millisecond, so their timers expire throughout. The
-  // bound checker's queue assertion stays armed for the whole run.
+  // Every session sends a heartbeat each millisecond, so one tick of the
+  // millisecond time base expires the heartbeat timers of all sessions in
+  // the same cycle. The venue floods both ports with one-heartbeat segments
+  // at the 5-byte gap from shortly before that tick until every session has
+  // sent its heartbeat, while sessions 0 and 1 send new orders and cancels
+  // back to back. The bound checker's queue assertions stay armed for the
+  // whole run.
+  localparam int EVENT_LEAD   = 8_000;
+  localparam int EVENT_TAIL   = 3_000;
+  localparam int EVENT_POLL   = 100;
+  localparam int EVENT_REPORT = 4_000;
+  localparam int EVENT_REFILL = 8;
+  localparam int EVENT_STOCK  = 24;
+  localparam int EVENT_RATE   = 95;
+  localparam int EVENT_RAMP   = 2_000;
+
   task automatic order_cancel_loop(input int s, input longint unsigned base, ref bit done,
                                    output int pairs);
     ord_req_t r;
@@ -833,73 +843,156 @@
     end
   endtask
 
+  function automatic longint heartbeats_seen();
+    longint total = 0;
+    for (int s = 0; s < SESSIONS; s++) total += gy_env_peer_query(s, PEER_HEARTBEATS_RX);
+    return total;
+  endfunction
+
   task automatic t_event_worst();
-    localparam int HEARTBEATS = 1100;
-    longint t0, t1, frames0[2], tx0[2];
-    int     drops = 0, hb_min = 1 << 30, pairs[2];
+    longint tick, flood_start, flood_end, wave_first = -1, wave_last = -1;
+    longint frames_start[2], frames_wave[2], frames_end[2], tx_start[2], tx_end[2];
+    longint heartbeats_before[SESSIONS];
+    bit     beat[SESSIONS];
+    int     beaten = 0, drops = 0, pairs[2];
     bit     ok, done = 1'b0;
+
     if (PORTS < 2) begin
       fail("event_worst needs the large build");
       return;
     end
-    max_cycles = 3_000_000;
+    max_cycles = 3 * SES_MS;
     reset_and_wait();
+
+    // Configure and open
     for (int s = 0; s < SESSIONS; s++) begin
       note_session(s, s % 2, 1'b0);
       configure_session(s, s % 2, 1'b0, 32'h1000_0000 + 32'(s) * 32'h0100_0000,
-                        32'h7000_0000 + 32'(s) * 32'h0010_0000, 0, 0, s < 2 ? 16'hFFFF : 1);
+                        32'h7000_0000 + 32'(s) * 32'h0010_0000, 0, 0, 1);
       open_session(s, ok);
       if (!ok) finish_test("");
     end
     for (int s = 0; s < SESSIONS; s++) quiesce(s);
+
+    // Wait for the tick
+    // The millisecond time base starts counting at reset release. A
+    // heartbeat seen before the flood moves the estimate to one
+    // millisecond after it.
+    tick = reset_release_cycle + SES_MS;
+    if (heartbeats_seen() != 0) tick = cycle + SES_MS - timer_slack();
+    while (cycle < tick - EVENT_LEAD) begin
+      longint step = tick - EVENT_LEAD - cycle;
+      wait_cycles(int'(step < 20_000 ? step : 20_000));
+      $display("PROGRESS %s cycle=%0d idle, flood starts near cycle %0d", run_name, cycle,
+               tick - EVENT_LEAD);
+      if (heartbeats_seen() != 0 && tick == reset_release_cycle + SES_MS) begin
+        tick = cycle + SES_MS - timer_slack();
+        $display("PROGRESS %s heartbeats before the flood, tick taken near cycle %0d", run_name,
+                 tick);
+      end
+    end
+
+    // Flood at line rate across the tick
     for (int p = 0; p < 2; p++) begin
       gy_env_peer(p, PEER_SET_RX_GAP, 5, 5, 500);
-      frames0[p] = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p);
-      tx0[p] = gy_env_model_query(0, MODEL_TX_GOOD_0 + p);
+      frames_start[p] = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p);
+      tx_start[p] = gy_env_model_query(0, MODEL_TX_GOOD_0 + p);
     end
     for (int s = 0; s < SESSIONS; s++) begin
       gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 3, 3);
-      for (int i = 0; i < HEARTBEATS; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+      heartbeats_before[s] = gy_env_peer_query(s, PEER_HEARTBEATS_RX);
+      beat[s] = 1'b0;
+      for (int i = 0; i < EVENT_STOCK; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
     end
+    flood_start = cycle;
 
-    t0 = cycle;
     fork
       order_cancel_loop(0, 64'd26000, done, pairs[0]);
       order_cancel_loop(1, 64'd46000, done, pairs[1]);
       begin
-        int busy;
-        do begin
-          wait_cycles(500);
-          busy = 0;
-          for (int s = 2; s < SESSIONS; s++) busy += int'(gy_env_peer_query(s, PEER_UNSENT));
-        end while (busy != 0);
+        longint unsent;
+        while (1) begin
+          wait_cycles(EVENT_POLL);
+
+          // Heartbeats of the tick
+          for (int s = 0; s < SESSIONS; s++) begin
+            if (beat[s] || gy_env_peer_query(s, PEER_HEARTBEATS_RX) == heartbeats_before[s])
+              continue;
+            beat[s] = 1'b1;
+            beaten++;
+            if (wave_first < 0) begin
+              wave_first = cycle;
+              for (int p = 0; p < 2; p++)
+                frames_wave[p] = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p);
+            end
+            if (beaten == SESSIONS) wave_last = cycle;
+          end
+          if (wave_last >= 0 && cycle >= wave_last + EVENT_TAIL) break;
+          if (cycle - flood_start > EVENT_LEAD + SES_MS + 4 * timer_slack()) begin
+            fail($sformatf("%0d of %0d sessions sent a heartbeat in the flood", beaten,
+                           SESSIONS));
+            break;
+          end
+
+          // Keep every session stocked
+          unsent = 0;
+          for (int s = 0; s < SESSIONS; s++) begin
+            longint left = gy_env_peer_query(s, PEER_UNSENT);
+            unsent += left;
+            if (left < EVENT_REFILL * 3)
+              for (int i = 0; i < EVENT_STOCK; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+          end
+
+          if ((cycle - flood_start) % EVENT_REPORT < EVENT_POLL)
+            $display("PROGRESS %s cycle=%0d unsent_bytes=%0d rx_frames=%0d/%0d heartbeats=%0d/%0d",
+                     run_name, cycle, unsent,
+                     gy_env_model_query(0, MODEL_RX_GOOD_SENT_0) - frames_start[0],
+                     gy_env_model_query(0, MODEL_RX_GOOD_SENT_1) - frames_start[1], beaten,
+                     SESSIONS);
+        end
+        flood_end = cycle;
+        for (int p = 0; p < 2; p++) begin
+          frames_end[p] = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p);
+          tx_end[p] = gy_env_model_query(0, MODEL_TX_GOOD_0 + p);
+        end
         done = 1'b1;
       end
     join
-    t1 = cycle;
-    for (int s = 0; s < SESSIONS; s++) quiesce(s, 2_000_000);
+
+    // Drain and report
+    for (int s = 0; s < SESSIONS; s++) quiesce(s, 400_000);
+    if (wave_last < 0) finish_test("");
     for (int p = 0; p < 2; p++) begin
-      longint frames = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p) - frames0[p];
-      longint tx = gy_env_model_query(0, MODEL_TX_GOOD_0 + p) - tx0[p];
-      $display("MEASURE %s port%0d rx_frames=%0d tx_frames=%0d order_cancel_pairs=%0d flood_cycles=%0d rx_frames_per_kilocycle=%0d",
-               run_name, p, frames, tx, pairs[p], t1 - t0, frames * 1000 / (cycle - t0));
+      longint rate = (frames_end[p] - frames_start[p]) * 1000 / (flood_end - flood_start);
+      longint wave_rate = (frames_end[p] - frames_wave[p]) * 1000 / (flood_end - wave_first);
+      $display({"MEASURE %s port%0d rx_frames=%0d tx_frames=%0d order_cancel_pairs=%0d ",
+                "rx_frames_per_kilocycle=%0d rx_frames_per_kilocycle_from_first_heartbeat=%0d"},
+               run_name, p, frames_end[p] - frames_start[p], tx_end[p] - tx_start[p], pairs[p],
+               rate, wave_rate);
+      if (rate < EVENT_RATE || wave_rate < EVENT_RATE)
+        fail($sformatf("port %0d received %0d and %0d frames per 1,000 cycles, below line rate",
+                       p, rate, wave_rate));
+      if (pairs[p] == 0) fail($sformatf("no order and cancel sent on port %0d", p));
     end
+    $display({"MEASURE %s flood_cycles=%0d first_heartbeat_after_flood_start=%0d ",
+              "heartbeat_wave_cycles=%0d line_rate_after_last_heartbeat=%0d"}, run_name,
+             flood_end - flood_start, wave_first - flood_start, wave_last - wave_first,
+             flood_end - wave_last);
+    if (wave_first - flood_start < EVENT_RAMP)
+      fail($sformatf("the first heartbeat came %0d cycles into the flood, before line rate",
+                     wave_first - flood_start));
+
     for (int s = 0; s < SESSIONS; s++) begin
       logic [31:0] d;
       csr_write(R_SESSION_SELECT, 32'(s));
       csr_read(R_CNT_DROP, d);
       drops += int'(d);
-      if (s >= 2 && gy_env_peer_query(s, PEER_HEARTBEATS_RX) < hb_min)
-        hb_min = int'(gy_env_peer_query(s, PEER_HEARTBEATS_RX));
       if (gy_env_peer_query(s, PEER_RETRANSMITS) != 0)
         fail($sformatf("session %0d: the venue retransmitted %0d times", s,
                        gy_env_peer_query(s, PEER_RETRANSMITS)));
     end
-    $display("MEASURE %s sessions=%0d segments_dropped=%0d fewest_engine_heartbeats=%0d", run_name,
-             SESSIONS, drops, hb_min);
+    $display("MEASURE %s sessions=%0d segments_dropped=%0d", run_name, SESSIONS, drops);
     if (drops != 0) fail($sformatf("%0d received segments dropped", drops));
-    if (hb_min == 0) fail("a session sent no heartbeat, so its timer never expired");
-    if (t1 - t0 < SES_MS) fail("the flood lasted less than one heartbeat interval");
     for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 5, 16, 500);
     finish_test("");
   endtask
