@@ -804,40 +804,47 @@
   localparam int EVENT_TAIL   = 3_000;
   localparam int EVENT_POLL   = 100;
   localparam int EVENT_REPORT = 4_000;
-  localparam int EVENT_REFILL = 8;
-  localparam int EVENT_STOCK  = 24;
+  localparam int EVENT_QUEUE  = 40;
   localparam int EVENT_RATE   = 95;
   localparam int EVENT_RAMP   = 2_000;
 
+  // The venue's ACKs wait behind its own flood, so the orders soon reach
+  // the send limit. A SEND_LIMIT refusal is retried after 64 cycles.
   task automatic order_cancel_loop(input int s, input longint unsigned base, ref bit done,
-                                   output int pairs);
+                                   output int pairs, output int limited);
     ord_req_t r;
     ord_res_t res;
     pairs = 0;
+    limited = 0;
     for (int k = 0; !done && k < 9000; k++) begin
-      r = new_order(s, base + k);
-      r.expect_idle = 1'b0;
-      r.check_frame = 1'b0;
-      r.late_mode = LATE_FROM_ARM;
-      r.late_off = 1;
-      r.go_mode = GO_FROM_ARM;
-      r.go_off = 2;
-      do_order(r, res);
-      if (res.cause != 0 || res.status != 0) begin
-        fail($sformatf("session %0d order %0d: cause %0d status %0d", s, k, res.cause, res.status));
-        return;
-      end
-      r = new_order(s, base + 10000 + k, 1);
-      r.orig = base + k;
-      r.expect_idle = 1'b0;
-      r.check_frame = 1'b0;
-      r.go_mode = GO_FROM_ARM;
-      r.go_off = 2;
-      do_order(r, res);
-      if (res.cause != 0 || res.status != 0) begin
-        fail($sformatf("session %0d cancel %0d: cause %0d status %0d", s, k, res.cause,
-                       res.status));
-        return;
+      for (int step = 0; step < 2; step++) begin
+        if (step == 0) begin
+          r = new_order(s, base + k);
+          r.late_mode = LATE_FROM_ARM;
+          r.late_off = 1;
+        end else begin
+          r = new_order(s, base + 10000 + k, 1);
+          r.orig = base + k;
+        end
+        r.expect_idle = 1'b0;
+        r.check_frame = 1'b0;
+        r.go_mode = GO_FROM_ARM;
+        r.go_off = 2;
+
+        do begin
+          do_order(r, res);
+          if (res.cause == int'(GY_REFUSE_SEND_LIMIT)) begin
+            limited++;
+            wait_cycles(64);
+          end
+        end while (res.cause == int'(GY_REFUSE_SEND_LIMIT) && !done);
+
+        if (res.cause == int'(GY_REFUSE_SEND_LIMIT)) return;
+        if (res.cause != 0 || res.status != 0) begin
+          fail($sformatf("session %0d %s %0d: cause %0d status %0d", s,
+                         step == 0 ? "order" : "cancel", k, res.cause, res.status));
+          return;
+        end
       end
       pairs++;
     end
@@ -854,7 +861,7 @@
     longint frames_start[2], frames_wave[2], frames_end[2], tx_start[2], tx_end[2];
     longint heartbeats_before[SESSIONS];
     bit     beat[SESSIONS];
-    int     beaten = 0, drops = 0, pairs[2];
+    int     beaten = 0, drops = 0, pairs[2], limited[2];
     bit     ok, done = 1'b0;
 
     if (PORTS < 2) begin
@@ -902,15 +909,16 @@
       gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 3, 3);
       heartbeats_before[s] = gy_env_peer_query(s, PEER_HEARTBEATS_RX);
       beat[s] = 1'b0;
-      for (int i = 0; i < EVENT_STOCK; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+      gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+      gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
     end
     flood_start = cycle;
 
     fork
-      order_cancel_loop(0, 64'd26000, done, pairs[0]);
-      order_cancel_loop(1, 64'd46000, done, pairs[1]);
+      order_cancel_loop(0, 64'd26000, done, pairs[0], limited[0]);
+      order_cancel_loop(1, 64'd46000, done, pairs[1], limited[1]);
       begin
-        longint unsent;
+        longint backlog[2];
         while (1) begin
           wait_cycles(EVENT_POLL);
 
@@ -934,21 +942,23 @@
             break;
           end
 
-          // Keep every session stocked
-          unsent = 0;
-          for (int s = 0; s < SESSIONS; s++) begin
-            longint left = gy_env_peer_query(s, PEER_UNSENT);
-            unsent += left;
-            if (left < EVENT_REFILL * 3)
-              for (int i = 0; i < EVENT_STOCK; i++) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+          // Keep both port queues short but never empty
+          // A long queue would hold back the venue's ACKs and stop the orders.
+          for (int p = 0; p < 2; p++) backlog[p] = gy_env_peer_query(p, PEER_QUEUED);
+          for (int s = 0; s < SESSIONS; s++)
+            backlog[s % 2] += gy_env_peer_query(s, PEER_UNSENT) / 3;
+          for (int p = 0; p < 2; p++) begin
+            if (backlog[p] >= EVENT_QUEUE) continue;
+            for (int s = p; s < SESSIONS; s += 2) gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
           end
 
           if ((cycle - flood_start) % EVENT_REPORT < EVENT_POLL)
-            $display("PROGRESS %s cycle=%0d unsent_bytes=%0d rx_frames=%0d/%0d heartbeats=%0d/%0d",
-                     run_name, cycle, unsent,
+            $display({"PROGRESS %s cycle=%0d backlog_frames=%0d/%0d rx_frames=%0d/%0d ",
+                      "order_cancel_pairs=%0d/%0d heartbeats=%0d/%0d"},
+                     run_name, cycle, backlog[0], backlog[1],
                      gy_env_model_query(0, MODEL_RX_GOOD_SENT_0) - frames_start[0],
-                     gy_env_model_query(0, MODEL_RX_GOOD_SENT_1) - frames_start[1], beaten,
-                     SESSIONS);
+                     gy_env_model_query(0, MODEL_RX_GOOD_SENT_1) - frames_start[1], pairs[0],
+                     pairs[1], beaten, SESSIONS);
         end
         flood_end = cycle;
         for (int p = 0; p < 2; p++) begin
@@ -966,9 +976,10 @@
       longint rate = (frames_end[p] - frames_start[p]) * 1000 / (flood_end - flood_start);
       longint wave_rate = (frames_end[p] - frames_wave[p]) * 1000 / (flood_end - wave_first);
       $display({"MEASURE %s port%0d rx_frames=%0d tx_frames=%0d order_cancel_pairs=%0d ",
-                "rx_frames_per_kilocycle=%0d rx_frames_per_kilocycle_from_first_heartbeat=%0d"},
+                "send_limit_refusals=%0d rx_frames_per_kilocycle=%0d ",
+                "rx_frames_per_kilocycle_from_first_heartbeat=%0d"},
                run_name, p, frames_end[p] - frames_start[p], tx_end[p] - tx_start[p], pairs[p],
-               rate, wave_rate);
+               limited[p], rate, wave_rate);
       if (rate < EVENT_RATE || wave_rate < EVENT_RATE)
         fail($sformatf("port %0d received %0d and %0d frames per 1,000 cycles, below line rate",
                        p, rate, wave_rate));
