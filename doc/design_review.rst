@@ -101,7 +101,8 @@ The findings of the first review are listed in the following table.
        below the record and event rates of two ports.
      - The order table and session context use 1R1W RAMs or banks that
        retire one event per cycle.
-     - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``. Not closed
+     - ``session_b2b``, ``session_aba``, ``ordtab_rate_large``,
+       ``top_large_event_worst`` for the session context. Not closed
        for the order table at two ports of 12-byte or 16-byte records with
        back-to-back replace orders, which need 1.56 or 1.25 operations per
        cycle (Gauley-TOE Interface Specification, section 3.5).

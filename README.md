@@ -181,6 +181,7 @@ sequence number.
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | CLOSED 960,583 cycles after the FIN sent again and 1,546,519 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | SYN 375,000 and 781,177 cycles after the two closes for a 1 ms first wait, 25 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | three rounds with 889 to 1,709 bytes held back at the close, 25 and 101 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
+| Session events at the worst rate of section 5.3 | no event queue overflow with 64-byte segments at the 5-byte gap on both ports, orders sent and every session's timer expiring | 11,700-cycle flood at 99 and 100 frames per 1,000 cycles on each port, 141 order and cancel pairs per port (98 arms refused at the send limit and retried), the heartbeats of all 64 sessions within 500 cycles starting 8,200 cycles into the flood, no segment dropped, queue assertions armed throughout, 774 s of CPU | `top_large_event_worst` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
@@ -267,7 +268,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 |---|---|
 | CI time on 2 cores | Missed target, not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores, so 2 cores need over 4 hours, against the 120 minutes allowed. The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
 | Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
-| Failing tests | `top_small_tx_loss_random`, `top_large_tx_loss_random`, `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
+| Failing tests | `top_small_tx_loss_random`, `top_large_tx_loss_random` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
 | Receive stall under loss in both directions | In `top_small_tx_loss_random` the cycle watchdog ends the run at 2,000,000 cycles with only 7 venue bytes of each of two sessions committed on the decoded stream. The stall has not been traced. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
 | Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
