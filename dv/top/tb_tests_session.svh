@@ -953,12 +953,11 @@
           end
 
           if ((cycle - flood_start) % EVENT_REPORT < EVENT_POLL)
-            $display({"PROGRESS %s cycle=%0d backlog_frames=%0d/%0d rx_frames=%0d/%0d ",
-                      "order_cancel_pairs=%0d/%0d heartbeats=%0d/%0d"},
+            $display("%s", $sformatf("PROGRESS %s cycle=%0d backlog_frames=%0d/%0d rx_frames=%0d/%0d order_cancel_pairs=%0d/%0d heartbeats=%0d/%0d",
                      run_name, cycle, backlog[0], backlog[1],
                      gy_env_model_query(0, MODEL_RX_GOOD_SENT_0) - frames_start[0],
                      gy_env_model_query(0, MODEL_RX_GOOD_SENT_1) - frames_start[1], pairs[0],
-                     pairs[1], beaten, SESSIONS);
+                     pairs[1], beaten, SESSIONS));
         end
         flood_end = cycle;
         for (int p = 0; p < 2; p++) begin
@@ -975,20 +974,17 @@
     for (int p = 0; p < 2; p++) begin
       longint rate = (frames_end[p] - frames_start[p]) * 1000 / (flood_end - flood_start);
       longint wave_rate = (frames_end[p] - frames_wave[p]) * 1000 / (flood_end - wave_first);
-      $display({"MEASURE %s port%0d rx_frames=%0d tx_frames=%0d order_cancel_pairs=%0d ",
-                "send_limit_refusals=%0d rx_frames_per_kilocycle=%0d ",
-                "rx_frames_per_kilocycle_from_first_heartbeat=%0d"},
+      $display("%s", $sformatf("MEASURE %s port%0d rx_frames=%0d tx_frames=%0d order_cancel_pairs=%0d send_limit_refusals=%0d rx_frames_per_kilocycle=%0d rx_frames_per_kilocycle_from_first_heartbeat=%0d",
                run_name, p, frames_end[p] - frames_start[p], tx_end[p] - tx_start[p], pairs[p],
-               limited[p], rate, wave_rate);
+               limited[p], rate, wave_rate));
       if (rate < EVENT_RATE || wave_rate < EVENT_RATE)
         fail($sformatf("port %0d received %0d and %0d frames per 1,000 cycles, below line rate",
                        p, rate, wave_rate));
       if (pairs[p] == 0) fail($sformatf("no order and cancel sent on port %0d", p));
     end
-    $display({"MEASURE %s flood_cycles=%0d first_heartbeat_after_flood_start=%0d ",
-              "heartbeat_wave_cycles=%0d line_rate_after_last_heartbeat=%0d"}, run_name,
+    $display("%s", $sformatf("MEASURE %s flood_cycles=%0d first_heartbeat_after_flood_start=%0d heartbeat_wave_cycles=%0d line_rate_after_last_heartbeat=%0d", run_name,
              flood_end - flood_start, wave_first - flood_start, wave_last - wave_first,
-             flood_end - wave_last);
+             flood_end - wave_last));
     if (wave_first - flood_start < EVENT_RAMP)
       fail($sformatf("the first heartbeat came %0d cycles into the flood, before line rate",
                      wave_first - flood_start));
