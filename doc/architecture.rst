@@ -835,11 +835,15 @@ records and the flag candidate share the free cycles round robin. A full fast
 queue drops a new entry, which the bound checker reports. The fast queues have
 no backpressure, because their sources cannot stall. Their depth rests on the
 rate bound of the specification (section "Session event rate"): each fast
-source posts at most one event in any 10 cycles, so the six sources of the
-large build give at most 0.6 events per cycle, and round robin service keeps
-every queue at one entry or less. The bound is checked by the assertions
-``a_seg_queue``, ``a_commit_queue`` and ``a_frame_queue``, which stay armed in
-every test.
+source posts at most one event in any 9 cycles, so the six sources of the
+large build give at most 6 events in any 9 cycles, and round robin service
+keeps every queue at one entry or less. The frame commit queue can hold a
+second entry when a drained run stopped by a live frame commits shortly
+before that frame. The fill levels are checked by ``a_seg_fill``,
+``a_commit_fill`` and ``a_frame_fill``, and overflow by ``a_seg_queue``,
+``a_commit_queue`` and ``a_frame_queue``. The overflow assertions stay armed
+in every test, and the fill assertions in every test that keeps to the
+specified rate.
 
 .. table:: Event sources
 

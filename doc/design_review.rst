@@ -283,7 +283,10 @@ stand in the README's known issues.
      - Bound checker of gy_frame (``a_drain_commit_gap``) in the tests that
        drain, ``rx_pair_ooo_*``, ``top_small_rx_ooo_*`` and
        ``top_large_rx_ooo_random``.
-       ``top_large_event_worst`` does not drive drains.
+       ``top_large_event_worst`` does not drive drains. The session
+       checker holds the frame commit queue at two entries
+       (``a_frame_fill``), and ``session_event_burst`` drives the pair
+       every 9 cycles.
    * - NR-03
      - serious
      - Run offsets taken as 12 bits from SEG.SEQ would alias for a run more

@@ -789,16 +789,49 @@ The session state machine retires one event per cycle. Three kinds of event
 arrive without backpressure, each at most once per frame of a port: a
 received segment of a session, the commit of a delivered segment, and the
 commit of a sent order or session message (pure ACKs and retransmissions
-make none). A received frame with its preamble and the shortest receive gap
-takes at least 77 bytes (64 + 8 + 5), a sent frame at least 81 bytes
-(64 + 8 + 9), and a start falls only in lane 0 or 4. Each kind therefore
-arrives at most once in any 10 cycles per port, and both ports together give
-at most 0.6 events per cycle. Each kind has its own queue per port, of 4
-entries (8 for delivered-segment commits), and the queues are served round
-robin in every cycle in which one of them holds an event, so no queue holds
-more than one entry under this bound. Drained runs of the out-of-order
-store are spaced as section 4.9.2 states, and the one exception there lets a
-port post two delivered-segment commits within 10 cycles.
+make none). Each kind has its own queue per port, of 4 entries (8 for
+delivered-segment commits), and the queues are served round robin in every
+cycle in which one of them holds an event.
+
+A received frame with its preamble and the shortest receive gap takes at
+least 77 bytes (64 + 8 + 5), a sent frame at least 81 bytes (64 + 8 + 9),
+and a start falls only in lane 0 or 4, so the frames of one port end at
+least 10 cycles apart. The events do not all follow the frame end at a fixed
+distance, and the closest spacing of two events of one kind on one port is
+given below, with ``t`` the cycle of the frame's terminate character.
+
+.. table:: Event spacing on one port
+
+   ============================ ================================== ==========
+   Event                        Posted                             Spacing
+   ============================ ================================== ==========
+   Received segment             At the frame's verdict, a fixed    10 cycles
+                                time after ``t``
+   Delivered-segment commit     ``t + 4``, or ``t + 5`` when the   9 cycles
+   (live frame)                 last payload byte is in the
+                                terminate beat
+   Transmit commit              Order: the cycle after its go      9 cycles
+                                deadline. Other frames: a fixed
+                                time after their start
+   ============================ ================================== ==========
+
+Two live commits are 9 cycles apart when the first frame ends with payload
+in its terminate beat and the second, a minimum frame, does not. Two
+transmit commits are 9 cycles apart when an order is followed at the
+minimum gap by a session message. The offset is one cycle and does not add
+up over frames, so k events of one kind span at least 10(k - 1) - 1 cycles.
+Drained runs of the out-of-order store add delivered-segment commits as
+section 4.9.2 states, and a run stopped by a live frame is followed within
+10 cycles by that frame's commit.
+
+Each kind therefore arrives at most once in any 9 consecutive cycles per
+port, apart from that drained-run pair. Both ports together give at most 6
+events in any 9 cycles (0.67 events per cycle) and 0.6 events per cycle on
+average. Round robin serves a queue that holds an event within 3 x PORTS
+cycles (6 cycles in the large build), which is sooner than the next event of
+its kind. No queue holds more than one entry, and the delivered-segment
+commit queue holds at most two, the drained run and the live frame. The
+bound checker asserts both fill levels.
 
 Timer expiries, commands, configuration commits, sweep completions and
 venue session records are not counted in the bound. They wait as

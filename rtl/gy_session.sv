@@ -114,34 +114,42 @@ module gy_session
 
   // ---- Pending flags and timers ----------------------------------------------
 
-  logic                            flag_in_valid;
-  gy_ss_ev_t                       flag_in_ev;
-  logic                            flag_in_take;
-  logic                            timer_flag_post_valid;
-  logic         [     INDEX_W-1:0] timer_flag_post_index;
-  logic         [GY_SS_TIMERS-1:0] timer_flag_post_mask;
-  gy_ss_epoch_t [GY_SS_TIMERS-1:0] timer_flag_post_epoch;
+  logic                                                   flag_in_valid;
+  gy_ss_ev_t                                              flag_in_ev;
+  logic                                                   flag_in_take;
+  logic                                                   timer_flag_post_valid;
+  logic         [     INDEX_W-1:0]                        timer_flag_post_index;
+  logic         [GY_SS_TIMERS-1:0]                        timer_flag_post_mask;
+  gy_ss_epoch_t [GY_SS_TIMERS-1:0]                        timer_flag_post_epoch;
 
-  logic                            fb_rtx_valid_s7;
-  logic                            fb_cmd_retry_s7;
-  logic                            fb_cfg_done_s7;
-  logic                            fb_cfg_retry_s7;
-  logic         [GY_SS_TIMERS-1:0] fb_tmr_write_s7;
+  logic                                                   fb_rtx_valid_s7;
+  logic                                                   fb_cmd_retry_s7;
+  logic                                                   fb_cfg_done_s7;
+  logic                                                   fb_cfg_retry_s7;
+  logic         [GY_SS_TIMERS-1:0]                        fb_tmr_write_s7;
 
   // ---- Event queues and arbiter ----------------------------------------------
 
-  logic                            in_pipe_valid;
-  gy_ss_ev_t                       in_pipe_ev;
-  logic         [       PORTS-1:0] seg_overflow;
-  logic         [       PORTS-1:0] txc_overflow;
-  logic         [       PORTS-1:0] frc_overflow;
-  logic                            unused_overflow;
+  logic                                                   in_pipe_valid;
+  gy_ss_ev_t                                              in_pipe_ev;
+  logic         [       PORTS-1:0]                        seg_overflow;
+  logic         [       PORTS-1:0]                        txc_overflow;
+  logic         [       PORTS-1:0]                        frc_overflow;
+  logic                                                   unused_overflow;
+
+  logic         [       PORTS-1:0][GY_SS_SEG_COUNT_W-1:0] seg_count;
+  logic         [       PORTS-1:0][GY_SS_TXC_COUNT_W-1:0] txc_count;
+  logic         [       PORTS-1:0][GY_SS_FRC_COUNT_W-1:0] frc_count;
 
   // Watched by the bound checker
-  assign unused_overflow = ^{seg_overflow, txc_overflow, frc_overflow};
+  assign unused_overflow = ^{seg_overflow, txc_overflow, frc_overflow, seg_count, txc_count,
+                             frc_count};
 
   gy_session_in #(
-      .PORTS(PORTS)
+      .PORTS    (PORTS),
+      .SEG_DEPTH(GY_SS_SEG_DEPTH),
+      .TXC_DEPTH(GY_SS_TXC_DEPTH),
+      .FRC_DEPTH(GY_SS_FRC_DEPTH)
   ) u_in (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -159,7 +167,10 @@ module gy_session
       .in_pipe_ev             (in_pipe_ev),
       .seg_overflow           (seg_overflow),
       .txc_overflow           (txc_overflow),
-      .frc_overflow           (frc_overflow)
+      .frc_overflow           (frc_overflow),
+      .seg_count              (seg_count),
+      .txc_count              (txc_count),
+      .frc_count              (frc_count)
   );
 
   // ---- Pipeline registers ------------------------------------------------------

@@ -33,9 +33,12 @@ module gy_session_in
     output gy_ss_ev_t in_pipe_ev,
 
     // ---- Queue status for the checker ------------------------------------------------
-    output logic [PORTS-1:0] seg_overflow,
-    output logic [PORTS-1:0] txc_overflow,
-    output logic [PORTS-1:0] frc_overflow
+    output logic [PORTS-1:0]                      seg_overflow,
+    output logic [PORTS-1:0]                      txc_overflow,
+    output logic [PORTS-1:0]                      frc_overflow,
+    output logic [PORTS-1:0][$clog2(SEG_DEPTH):0] seg_count,
+    output logic [PORTS-1:0][$clog2(TXC_DEPTH):0] txc_count,
+    output logic [PORTS-1:0][$clog2(FRC_DEPTH):0] frc_count
 );
 
   // Queues 3p, 3p+1 and 3p+2 are segment, commit and frame commit of port p.
@@ -68,18 +71,14 @@ module gy_session_in
   gy_ss_frc_t [PORTS-1:0]                      frc_entry;
   gy_ss_frc_t [PORTS-1:0]                      frc_head;
 
-  logic       [PORTS-1:0][$clog2(SEG_DEPTH):0] seg_count;
   logic       [PORTS-1:0][$clog2(SEG_DEPTH):0] seg_committed;
-  logic       [PORTS-1:0][$clog2(TXC_DEPTH):0] txc_count;
   logic       [PORTS-1:0][$clog2(TXC_DEPTH):0] txc_committed;
-  logic       [PORTS-1:0][$clog2(FRC_DEPTH):0] frc_count;
   logic       [PORTS-1:0][$clog2(FRC_DEPTH):0] frc_committed;
   logic       [PORTS-1:0][$clog2(REC_DEPTH):0] rec_count;
   logic       [PORTS-1:0][$clog2(REC_DEPTH):0] rec_committed;
   logic                                        unused_count;
 
-  assign unused_count = ^{seg_count, seg_committed, txc_count, txc_committed, frc_count,
-                          frc_committed, rec_count, rec_committed};
+  assign unused_count = ^{seg_committed, txc_committed, frc_committed, rec_count, rec_committed};
 
   logic     [PORTS-1:0] rec_push;
   logic     [PORTS-1:0] rec_empty;

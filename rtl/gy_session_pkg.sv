@@ -20,6 +20,16 @@ package gy_session_pkg;
   localparam int unsigned GY_SS_TIMERS = 4;
   localparam int unsigned GY_SS_REQS = 8;
 
+  // Event queue depths per port and the fill that the event rate allows
+  localparam int unsigned GY_SS_SEG_DEPTH = 4;
+  localparam int unsigned GY_SS_TXC_DEPTH = 4;
+  localparam int unsigned GY_SS_FRC_DEPTH = 8;
+  localparam int unsigned GY_SS_SEG_COUNT_W = $clog2(GY_SS_SEG_DEPTH) + 1;
+  localparam int unsigned GY_SS_TXC_COUNT_W = $clog2(GY_SS_TXC_DEPTH) + 1;
+  localparam int unsigned GY_SS_FRC_COUNT_W = $clog2(GY_SS_FRC_DEPTH) + 1;
+  localparam int unsigned GY_SS_QUEUE_FILL = 1;
+  localparam int unsigned GY_SS_FRC_FILL = 2;
+
   localparam logic [GY_SS_RTO_W-1:0] GY_SS_RTO_MAX_US = 26'd60_000_000;
   localparam logic [GY_SS_RTO_W-1:0] GY_SS_RTO_FLOOR_US = 26'd1_000;
   localparam logic [GY_SS_CWND_W-1:0] GY_SS_RING_LIMIT = GY_SS_CWND_W'(GY_RING_LIMIT);

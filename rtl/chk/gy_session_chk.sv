@@ -10,37 +10,40 @@ module gy_session_chk
     parameter  int unsigned SESSIONS = GY_LARGE_SESSIONS,
     localparam int unsigned INDEX_W  = (SESSIONS > 1) ? $clog2(SESSIONS) : 1
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input gy_sess_cfg_wr_t                 csr_session_cfg,
-    input gy_sess_cmd_t                    csr_session_cmd,
-    input logic                            session_csr_cfg_done,
-    input logic                            session_csr_event_valid,
-    input gy_sess_t                        session_csr_event_session,
-    input gy_sess_hot_t     [SESSIONS-1:0] session_hot,
-    input logic             [SESSIONS-1:0] session_csr_wait,
-    input logic                            write_s7,
-    input gy_ss_stage_t                    pipe_s7,
-    input gy_rx_seg_t       [   PORTS-1:0] tcprx_session_seg,
-    input gy_frame_commit_t [   PORTS-1:0] frame_session_commit,
-    input logic             [   PORTS-1:0] frame_session_rec_valid,
-    input gy_vrec_t         [   PORTS-1:0] frame_session_rec,
-    input logic             [   PORTS-1:0] session_frame_rec_ready,
-    input gy_tx_commit_t    [   PORTS-1:0] txspec_commit,
-    input logic             [SESSIONS-1:0] session_txsched_req_valid,
-    input gy_txk_e          [SESSIONS-1:0] session_txsched_req_kind,
-    input logic                            session_tcprx_reset_valid,
-    input gy_sess_t                        session_tcprx_reset_session,
-    input gy_rtx_cmd_t                     session_rtx_cmd,
-    input logic                            rtx_session_cmd_ready,
-    input gy_rtx_free_t                    session_rtx_free,
-    input gy_ot_sweep_t                    session_ordtab_sweep,
-    input logic                            ordtab_session_sweep_done_valid,
-    input gy_sess_t                        ordtab_session_sweep_done_session,
-    input logic                            session_init_done,
-    input logic             [   PORTS-1:0] seg_overflow,
-    input logic             [   PORTS-1:0] txc_overflow,
-    input logic             [   PORTS-1:0] frc_overflow
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input gy_sess_cfg_wr_t                                        csr_session_cfg,
+    input gy_sess_cmd_t                                           csr_session_cmd,
+    input logic                                                   session_csr_cfg_done,
+    input logic                                                   session_csr_event_valid,
+    input gy_sess_t                                               session_csr_event_session,
+    input gy_sess_hot_t     [SESSIONS-1:0]                        session_hot,
+    input logic             [SESSIONS-1:0]                        session_csr_wait,
+    input logic                                                   write_s7,
+    input gy_ss_stage_t                                           pipe_s7,
+    input gy_rx_seg_t       [   PORTS-1:0]                        tcprx_session_seg,
+    input gy_frame_commit_t [   PORTS-1:0]                        frame_session_commit,
+    input logic             [   PORTS-1:0]                        frame_session_rec_valid,
+    input gy_vrec_t         [   PORTS-1:0]                        frame_session_rec,
+    input logic             [   PORTS-1:0]                        session_frame_rec_ready,
+    input gy_tx_commit_t    [   PORTS-1:0]                        txspec_commit,
+    input logic             [SESSIONS-1:0]                        session_txsched_req_valid,
+    input gy_txk_e          [SESSIONS-1:0]                        session_txsched_req_kind,
+    input logic                                                   session_tcprx_reset_valid,
+    input gy_sess_t                                               session_tcprx_reset_session,
+    input gy_rtx_cmd_t                                            session_rtx_cmd,
+    input logic                                                   rtx_session_cmd_ready,
+    input gy_rtx_free_t                                           session_rtx_free,
+    input gy_ot_sweep_t                                           session_ordtab_sweep,
+    input logic                                                   ordtab_session_sweep_done_valid,
+    input gy_sess_t                                               ordtab_session_sweep_done_session,
+    input logic                                                   session_init_done,
+    input logic             [   PORTS-1:0]                        seg_overflow,
+    input logic             [   PORTS-1:0]                        txc_overflow,
+    input logic             [   PORTS-1:0]                        frc_overflow,
+    input logic             [   PORTS-1:0][GY_SS_SEG_COUNT_W-1:0] seg_count,
+    input logic             [   PORTS-1:0][GY_SS_TXC_COUNT_W-1:0] txc_count,
+    input logic             [   PORTS-1:0][GY_SS_FRC_COUNT_W-1:0] frc_count
 );
 
   localparam gy_seq_t RingLimit = gy_seq_t'(GY_RING_LIMIT);
@@ -88,6 +91,13 @@ module gy_session_chk
   a_cfg_done_pending :
   assert property (@(posedge clk) disable iff (!rst_n) session_csr_cfg_done |-> cfg_pending_q);
 
+  // Unit tests that drive one kind of event in consecutive cycles, above the
+  // specified rate, pass +session_overdrive to turn the fill checks off. The
+  // overflow checks stay on.
+  bit fill_check;
+
+  initial fill_check = !$test$plusargs("session_overdrive");
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_seg_session :
     assert property (@(posedge clk) disable iff (!rst_n) tcprx_session_seg[p].valid |-> in_range(
@@ -124,6 +134,21 @@ module gy_session_chk
 
     a_frame_queue :
     assert property (@(posedge clk) disable iff (!rst_n) !frc_overflow[p]);
+
+    // Round robin serves a queue within 3 x PORTS cycles, sooner than the
+    // next event of its kind. Only a drained run followed closely by a live
+    // frame puts a second entry in the frame commit queue.
+    a_seg_fill :
+    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+      32'(seg_count[p]) <= GY_SS_QUEUE_FILL);
+
+    a_commit_fill :
+    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+      32'(txc_count[p]) <= GY_SS_QUEUE_FILL);
+
+    a_frame_fill :
+    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+      32'(frc_count[p]) <= GY_SS_FRC_FILL);
 
     a_rec_held :
     assert property (@(posedge clk) disable iff (!rst_n)

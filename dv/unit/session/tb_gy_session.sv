@@ -1820,6 +1820,56 @@ module tb_gy_session;
           "TIME-WAIT held %0d cycles after the FIN again, expected %0d", gap, 15 * MsCycles));
   endtask
 
+  // All fast queues of every port take an event in one cycle, and the
+  // frame commit queue takes a second one 2 cycles later, as a drained run
+  // stopped by a live frame gives. Rounds repeat every 9 cycles, the closest
+  // spacing of one kind. The bound checker holds the fill levels, and the
+  // sequence counts show that no event was lost.
+  task automatic test_event_burst();
+    localparam int Rounds = 60;
+    int          order_session [PORTS];
+    int          frame_session [PORTS];
+    int          second_session[PORTS];
+    int unsigned order_nxt     [PORTS];
+    for (int p = 0; p < PORTS; p++) begin
+      order_session[p]  = p % SESSIONS;
+      frame_session[p]  = (PORTS + p) % SESSIONS;
+      second_session[p] = (2 * PORTS + p) % SESSIONS;
+      order_nxt[p]      = 0;
+    end
+
+    for (int round = 0; round < Rounds; round++) begin
+      @(negedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        set_seg(p, (3 * PORTS + p) % SESSIONS, 1'b0, 1'b1, 1'b0, 1'b0, 32'h100, 32'h200, 1000);
+        set_commit(p, order_session[p], GY_TXK_ORDER, order_nxt[p], GY_VLEN_NEW_ORDER, 1'b1);
+        set_frame(p, frame_session[p], 1, 1'b1, 1'b0);
+        order_nxt[p] += GY_VLEN_NEW_ORDER;
+      end
+      end_pulse();
+
+      @(negedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        set_frame(p, second_session[p], 1, 1'b1, 1'b0);
+      end
+      end_pulse();
+
+      tick(5);
+    end
+    settle();
+
+    for (int p = 0; p < PORTS; p++) begin
+      check_eq(session_hot[order_session[p]].out_vseq, Rounds, $sformatf(
+               "port %0d: sequenced commits taken", p));
+      check_eq(session_hot[order_session[p]].snd_nxt, order_nxt[p], $sformatf(
+               "port %0d: SND.NXT after the commits", p));
+      check_eq(session_hot[frame_session[p]].in_vseq, Rounds, $sformatf(
+               "port %0d: frame commits taken", p));
+      check_eq(session_hot[second_session[p]].in_vseq, Rounds, $sformatf(
+               "port %0d: second frame commits taken", p));
+    end
+  endtask
+
   // ---- Run ----------------------------------------------------------------------------
 
   initial begin
@@ -1861,6 +1911,7 @@ module tb_gy_session;
       "session_reconnect":     test_reconnect();
       "session_reconnect_cmds": test_reconnect_cmds();
       "session_timers":        test_timers();
+      "session_event_burst":   test_event_burst();
       default: begin
         errors++;
         $display("ERROR: unknown test %s", case_name);

@@ -9,6 +9,14 @@ SESSION_CASES   := session_open session_ack_window session_dupack session_rto \
                    session_aba session_zwp session_keepalive session_rtx_busy \
                    session_silence session_reset_traffic \
                    session_reconnect session_reconnect_cmds session_timers
+SESSION_CASES   += session_event_burst
+
+# These cases drive events of one kind in consecutive cycles, above the rate
+# that the specification allows, to exercise forwarding and reset in
+# traffic. The bound checker's queue fill assertions are off in them, and its
+# overflow assertions stay on.
+SESSION_ARGS_session_b2b           := +session_overdrive
+SESSION_ARGS_session_reset_traffic := +session_overdrive
 SESSION_DIR     := $(BUILD_DIR)/dv_session
 SESSION_SOURCES := rtl/gy_pkg.sv rtl/gy_session_pkg.sv rtl/gy_ram_1r1w.sv \
                    rtl/gy_ram_1r1w_chk.sv rtl/gy_fifo.sv rtl/gy_fifo_chk.sv \
@@ -32,7 +40,9 @@ $(SESSION_DIR)/%/Vtb_gy_session: $(SESSION_SOURCES) dv/unit/session/test.mk
 	  || echo "FAIL: dv/unit/session $* build, see $(@D)/build.log"
 
 $(SESSION_LARGE): %_large: $(SESSION_DIR)/large/Vtb_gy_session
-	@$(RUN_TEST) $@ $(RESULT_DIR) 600 $< +test=$@ +case=$* +verilator+rand+reset+2
+	@$(RUN_TEST) $@ $(RESULT_DIR) 600 $< +test=$@ +case=$* +verilator+rand+reset+2 \
+	  $(SESSION_ARGS_$*)
 
 $(SESSION_SMALL): %_small: $(SESSION_DIR)/small/Vtb_gy_session
-	@$(RUN_TEST) $@ $(RESULT_DIR) 600 $< +test=$@ +case=$* +verilator+rand+reset+2
+	@$(RUN_TEST) $@ $(RESULT_DIR) 600 $< +test=$@ +case=$* +verilator+rand+reset+2 \
+	  $(SESSION_ARGS_$*)

@@ -279,7 +279,6 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. Races between frames of unequal length are not modelled or tested. |
 | Drain end and merge | The drain end's new runs are registered one cycle before the end, which is correct only while no merge writes that session in that cycle. This rests on the verdict and quiet-cycle timing and is checked by an assertion only (`a_end_runs_current`, never fired). A merge and a drain end of one port in the same cycle would also drop the end's update of the runs. |
 | Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
-| Live commit spacing | A draft assertion that every delivered-segment commit of a port follows the previous one by 10 cycles fired in `top_small_rx_deframe` near cycle 62,836, where no drain runs. Two live commits therefore came fewer than 10 cycles apart, below the spacing that the session event rate bound of section 5.3 assumes. The cause has not been found. |
 | Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
 | Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
@@ -287,7 +286,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Repeated venue FIN | A FIN sent again restarts TIME-WAIT only when it sits at RCV.NXT - 1. Older duplicates are acknowledged and leave the timer running, as the specification states. |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
 | Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
-| Session event queues | No backpressure. Their depth rests on the 0.6 events per cycle bound of the specification (section 5.3), and an overflow is caught only by the bound checker. |
+| Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The 9-cycle figures come from reasoning on the RTL, and no test measures the spacing itself. |
 | Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
 | Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time. `top_small_reconnect` and `top_small_reconnect_disabled` took 2,269 s and 2,304 s under `.ci/run` on 8 busy cores, so a slower or busier machine can fail them on time alone. |
 | Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. The chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the new tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
