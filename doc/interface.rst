@@ -702,6 +702,14 @@ own FIN, as without reconnect. The loss then takes effect when the session
 reaches CLOSED, by whichever route it gets there (final ACK, FIN-WAIT-2 or
 TIME-WAIT expiry, RST or retry limit).
 
+Every RST that the engine sends is the abort segment of RFC 9293 (section
+3.10.4): SEQ is SND.NXT of the connection it closes, the RST flag is set
+alone, and the acknowledgment field is zero. The session resets its receive
+side (RCV.NXT, ACK state, out-of-order blocks and deframer state) in the
+cycle of the close, before the RST is built, so a pending ACK, a live
+segment and a drain of that session end there. SND.UNA and SND.NXT keep
+their values until the next open.
+
 SESSION_CMD close, SESSION_CMD reset, a LOGIN_REJECT, a LOGOUT from the
 venue received in venue state LOGIN_SENT, SWEEP or LIVE, and a committed
 framing error disarm the session, and a connection that ends after any of

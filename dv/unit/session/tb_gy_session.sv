@@ -1820,6 +1820,53 @@ module tb_gy_session;
           "TIME-WAIT held %0d cycles after the FIN again, expected %0d", gap, 15 * MsCycles));
   endtask
 
+  // Retry limit with reconnect armed, the RST held back by the port past
+  // the end of the wait. The receive side is reset once, at the close, and
+  // SND.NXT stays that of the closed connection until the RST has gone,
+  // because the RST frame takes its SEQ from it.
+  task automatic test_rst_abort();
+    RefSession   r = new();
+    int          s = 5 % SESSIONS;
+    int          waited;
+    int          held;
+    int          bad_request;
+    int          bad_nxt;
+    int unsigned iss = 32'h0050_0000;
+    int unsigned last_nxt;
+    bring_up(s, 0, iss, r, 0, 0, 1, 1000, 3, 2, 4);
+
+    commit(0, s, GY_TXK_ORDER, r.nxt, GY_VLEN_NEW_ORDER, 1'b1);
+    r.commit(r.nxt, GY_VLEN_NEW_ORDER, 1'b0, 1'b0);
+    last_nxt = r.nxt;
+    tcprx_reset_log.delete();
+    wait_req(s, GY_TXK_RST, 4 * RtoFloorUs, waited);
+    tick(2);
+    check_hot(s, GY_TCP_CLOSED, GY_VEN_IDLE, 1'b0, "after the retry limit");
+    check(tcprx_reset_log.size() == 1, "receive side reset at the close");
+    check_eq(session_hot[s].snd_una, last_nxt, "SND.UNA at the close");
+    check_eq(session_hot[s].snd_nxt, last_nxt, "SND.NXT at the close");
+
+    // Wait of 2 ms, extended while the RST is pending
+    bad_request = 0;
+    bad_nxt     = 0;
+    for (held = 0; held < 10 * MsCycles; held++) begin
+      tick();
+      if (!req_is(s, GY_TXK_RST)) bad_request++;
+      if (session_hot[s].snd_nxt != last_nxt) bad_nxt++;
+    end
+    check_eq(bad_request, 0, "cycles without the RST request while it waits");
+    check_eq(bad_nxt, 0, "cycles with SND.NXT moved while the RST waits");
+    check(session_csr_wait[s], "wait still running while the RST waits");
+    check_eq(session_hot[s].tcp_state, GY_TCP_CLOSED, "state while the RST waits");
+    check(tcprx_reset_log.size() == 1, "no second receive side reset while the RST waits");
+
+    commit(0, s, GY_TXK_RST, last_nxt, 0);
+    wait_req(s, GY_TXK_SYN, 2 * MsCycles + 2 * TimerSlack, waited);
+    check(!session_csr_wait[s], "wait over once the RST has gone");
+    check_eq(session_hot[s].snd_nxt, iss + IssStep, "ISS of the reconnect");
+    check(tcprx_reset_log.size() == 1, "no receive side reset at the RST commit or the open");
+  endtask
+
   // All fast queues of every port take an event in one cycle, and the
   // frame commit queue takes a second one 2 cycles later, as a drained run
   // stopped by a live frame gives. Rounds repeat every 9 cycles, the closest
@@ -1911,6 +1958,7 @@ module tb_gy_session;
       "session_reconnect":     test_reconnect();
       "session_reconnect_cmds": test_reconnect_cmds();
       "session_timers":        test_timers();
+      "session_rst_abort":     test_rst_abort();
       "session_event_burst":   test_event_burst();
       default: begin
         errors++;

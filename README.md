@@ -272,7 +272,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
 | Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
 | Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles per session in the large build. No figure in the specification states it. |
-| RST after the retry limit | The RST that closes a connection after the retry limit carries the ACK flag with an acknowledgement number of 0, because RCV.NXT is cleared at the close before the frame reads it. |
+| RST after the retry limit | The RST that closes a connection carries the ACK flag with an acknowledgement number of 0, because the session resets RCV.NXT at the close, before the frame reads it. The specification (section 5.2) now requires the RFC 9293 abort segment, SEQ = SND.NXT with the RST flag alone. The session side is tested by `session_rst_abort`, and gy_txspec still sets the ACK flag. |
 | Template write during a frame | A header template write in the cycle that the assembler reads the same row trips the RAM collision assertion in gy_txspec_tpl. Software can do this on a live session. Whether the macro then returns the old word has not been checked. |
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
 | Random store test | `top_small_rx_ooo_random` passes at seed 1. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the model moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those disagreements were not traced to their segments, so the test cannot show a segment stored where the specification drops it. Seed 2, which showed two tshark partial-acknowledgement flags on an earlier tree, was not run again. |
