@@ -336,10 +336,10 @@ module gy_frame_rec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_tcprx_room.app <= 8'(GY_FR_APP_DEPTH);
+      frame_tcprx_room.app <= GY_ROOM_APP_W'(GY_FR_APP_DEPTH);
       frame_tcprx_room.ses <= 4'(GY_FR_SES_DEPTH);
     end else begin
-      frame_tcprx_room.app <= 8'(GY_FR_APP_DEPTH - app_count);
+      frame_tcprx_room.app <= GY_ROOM_APP_W'(GY_FR_APP_DEPTH - app_count);
       frame_tcprx_room.ses <= 4'(GY_FR_SES_DEPTH - ses_count);
     end
   end

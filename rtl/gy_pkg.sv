@@ -343,11 +343,12 @@ package gy_pkg;
   // gy_frame commit FIFO room, free entries after every record already
   // written, registered. gy_tcprx accepts a segment only when the most
   // records its payload can make fit both counts.
-  localparam int unsigned GY_FRAME_APP_RECS  = 128;
+  localparam int unsigned GY_FRAME_APP_RECS  = 256;
   localparam int unsigned GY_FRAME_SES_RECS  = 8;
+  localparam int unsigned GY_ROOM_APP_W      = $clog2(GY_FRAME_APP_RECS + 1);
 
   typedef struct packed {
-    logic [7:0] app;
+    logic [GY_ROOM_APP_W-1:0] app;
     logic [3:0] ses;
   } gy_room_t;
 

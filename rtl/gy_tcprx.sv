@@ -152,7 +152,7 @@ module gy_tcprx
   gy_ooo_seg_t  [   PORTS-1:0]      ooo_seg;
   logic         [   PORTS-1:0]      lane_quiet;
   logic         [   PORTS-1:0]      lane_hdr_pulse;
-  logic         [   PORTS-1:0][8:0] lane_room_app;
+  logic         [   PORTS-1:0][GY_ROOM_APP_W:0] lane_room_app;
   logic         [   PORTS-1:0][4:0] lane_room_ses;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_lane

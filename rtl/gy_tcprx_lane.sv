@@ -37,7 +37,7 @@ module gy_tcprx_lane
     output gy_ooo_seg_t                 ooo_seg,
     output logic                        hdr_pulse,
     output logic                        quiet,
-    output logic         [         8:0] room_app,
+    output logic         [GY_ROOM_APP_W:0] room_app,
     output logic         [         4:0] room_ses,
 
     output gy_acc_beat_t tcprx_frame_beat,
@@ -75,7 +75,7 @@ module gy_tcprx_lane
     logic [15:0]   mss;
     logic [7:0]    need_app;
     logic [3:0]    need_ses;
-    logic [8:0]    avail_app;
+    logic [GY_ROOM_APP_W:0] avail_app;
     logic [4:0]    avail_ses;
     logic          clear_wait;
     gy_seq_t       pay_end;
@@ -144,7 +144,7 @@ module gy_tcprx_lane
   logic [GY_TRX_ROOM_LAG-1:0] sent_hist_q;
   logic [           LagW-1:0] lag_beats;
   logic [                4:0] hold_ses;
-  logic [                8:0] avail_app;
+  logic [    GY_ROOM_APP_W:0] avail_app;
   logic [                4:0] avail_ses;
   logic                       beat_sent;
 
@@ -157,7 +157,7 @@ module gy_tcprx_lane
 
   assign hold_ses  = (5'(lag_beats) * 5'd3 > 5'(GY_TRX_SES_SEG)) ? 5'(GY_TRX_SES_SEG)
                                                                    : 5'(lag_beats) * 5'd3;
-  assign avail_app = {1'b0, frame_tcprx_room.app} - 9'(lag_beats);
+  assign avail_app = {1'b0, frame_tcprx_room.app} - (GY_ROOM_APP_W + 1)'(lag_beats);
   assign avail_ses = {1'b0, frame_tcprx_room.ses} - hold_ses;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,7 +260,8 @@ module gy_tcprx_lane
   // New data is taken only when every record its payload can make fits the
   // deframer FIFOs and the session's deframer clear has gone out. Otherwise
   // it is dropped and acknowledged, so the venue retransmits it.
-  assign room_ok = !hdr_q.avail_app[8] && (hdr_q.avail_app[7:0] >= hdr_q.need_app)
+  assign room_ok = !hdr_q.avail_app[GY_ROOM_APP_W]
+                && (hdr_q.avail_app[GY_ROOM_APP_W-1:0] >= GY_ROOM_APP_W'(hdr_q.need_app))
                 && !hdr_q.avail_ses[4] && (hdr_q.avail_ses[3:0] >= hdr_q.need_ses)
                 && !hdr_q.clear_wait;
 

@@ -18,7 +18,7 @@ module gy_tcprx_ooo
     input  gy_ooo_seg_t  [PORTS-1:0] ooo_seg,
     input  logic         [PORTS-1:0] lane_quiet,
     input  logic         [PORTS-1:0] lane_hdr_pulse,
-    input  logic         [PORTS-1:0][8:0] lane_room_app,
+    input  logic         [PORTS-1:0][GY_ROOM_APP_W:0] lane_room_app,
     input  logic         [PORTS-1:0][4:0] lane_room_ses,
     output gy_acc_beat_t [PORTS-1:0] drain_beat,
 

@@ -20,7 +20,7 @@ module gy_tcprx_ooo_drain
     // acceptance lane of the port
     input logic       quiet,
     input logic       hdr_pulse,
-    input logic [8:0] room_app,
+    input logic [GY_ROOM_APP_W:0] room_app,
     input logic [4:0] room_ses,
     input logic       wr_busy,
     input logic       reset_valid,
@@ -129,7 +129,7 @@ module gy_tcprx_ooo_drain
   assign fresh   = (reset_hist_q == '0) && !reset_valid;
   assign discard = engine_idle && need_valid_q && fresh && quiet && !wr_busy && need_discard_q;
   assign start   = engine_idle && need_valid_q && fresh && quiet && !wr_busy && !need_discard_q
-                && !room_app[8] && (room_app[7:0] >= need_app_q)
+                && !room_app[GY_ROOM_APP_W] && (room_app[GY_ROOM_APP_W-1:0] >= GY_ROOM_APP_W'(need_app_q))
                 && !room_ses[4] && (room_ses[3:0] >= need_ses_q);
 
   // ---- Run state -------------------------------------------------------------

@@ -352,7 +352,7 @@ module gy_frame_chk
 
   a_room_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (frame_tcprx_room.app <= 8'(GY_FR_APP_DEPTH)) && (frame_tcprx_room.ses <= 4'(GY_FR_SES_DEPTH)));
+    (frame_tcprx_room.app <= GY_ROOM_APP_W'(GY_FR_APP_DEPTH)) && (frame_tcprx_room.ses <= 4'(GY_FR_SES_DEPTH)));
 
   // ---- Session FIFO ------------------------------------------------------------
 

@@ -8,7 +8,7 @@ module tb_gy_frame_smoke #(
 
   import gy_pkg::*;
 
-  localparam int unsigned APP_DEPTH = 128;
+  localparam int unsigned APP_DEPTH = GY_FRAME_APP_RECS;
   localparam int unsigned SES_DEPTH = 8;
   // Session records one segment may make, from the specification
   localparam int unsigned SES_SEG = 4;
@@ -936,23 +936,22 @@ module tb_gy_frame_smoke #(
       clear_session(0);
       ordtab_frame_rec_ready = 1'b0;
       session_frame_rec_ready = 1'b0;
-      q = {};
-      repeat (60) add_msg(8'h55, q);
-      segment(0, q, 6);
-      check_room("60 records held");
-      q = {};
-      repeat (60) add_msg(8'h55, q);
-      segment(0, q, 6);
-      check_room("120 records held");
+      for (int held = 0; held < int'(APP_DEPTH) - 8; held += 60) begin
+        q = {};
+        repeat ((int'(APP_DEPTH) - 8 - held > 60) ? 60 : int'(APP_DEPTH) - 8 - held)
+          add_msg(8'h55, q);
+        segment(0, q, 6);
+        check_room("records held");
+      end
       q = {};
       repeat (10) add_msg(8'h55, q);
       if (room_fits(q.size())) begin
-        fail("room for 10 records with 120 held");
+        fail("room for 10 records with all but 8 held");
       end
       q = {};
       repeat (8) add_msg(8'h55, q);
       segment(0, q, 6);
-      check_room("128 records held");
+      check_room("full FIFO held");
       // four session records per segment, two segments fill the FIFO
       q = {};
       add_msg(8'h41, q);
@@ -963,7 +962,7 @@ module tb_gy_frame_smoke #(
         fail("room with the application FIFO full");
       end
       ordtab_frame_rec_ready = 1'b1;
-      step(140);
+      step(APP_DEPTH + 12);
       check_room("application FIFO drained");
       segment(0, q, 3);
       check_room("4 session records held");

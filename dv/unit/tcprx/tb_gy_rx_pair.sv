@@ -407,15 +407,16 @@ module tb_gy_rx_pair;
     if (want("rx_pair_lag")) begin
       logic [31:0] base;
       int unsigned held;
+      localparam int unsigned pre = GY_FRAME_APP_RECS - 13;
       test_name = "rx_pair_lag";
       errors    = 0;
-      // With the reader stopped, 115 records are held. A (48 bytes) makes
+      // With the reader stopped, all but 13 records are held. A (48 bytes) makes
       // four more, two of them in its last two beats, which are not yet in
       // the room when B's header follows two cycles after A's verdict. B (120
       // bytes) may make ten, one more than the nine entries left, so it must
       // be refused. A gap lets its retransmission through once read.
       make_stream(0);
-      for (int unsigned i = 0; i < 200; i++) begin
+      for (int unsigned i = 0; i < GY_FRAME_APP_RECS + 72; i++) begin
         msg_at.push_back(stream.size());
         stream.push_back(8'h00);
         stream.push_back(8'(MSG_BYTES - 2));
@@ -428,21 +429,23 @@ module tb_gy_rx_pair;
       base = 32'h0100_0000;
       open(base);
       ordtab_frame_rec_ready = 1'b0;
-      send(base, 0, 115 * MSG_BYTES, 0);
-      step(12);
-      send(base, 115 * MSG_BYTES, 4 * MSG_BYTES, 0);
+      for (int unsigned done = 0; done < pre; done += 100) begin
+        send(base, done * MSG_BYTES, ((pre - done > 100) ? 100 : pre - done) * MSG_BYTES, 0);
+        step(12);
+      end
+      send(base, pre * MSG_BYTES, 4 * MSG_BYTES, 0);
       step(1);
-      send(base, 119 * MSG_BYTES, 10 * MSG_BYTES, 0);
+      send(base, (pre + 4) * MSG_BYTES, 10 * MSG_BYTES, 0);
       step(12);
       held = GY_FRAME_APP_RECS - int'(frame_tcprx_room[0].app);
-      if (held != 119) fail($sformatf("%0d records held, want 119", held));
-      if (rcv_nxt() != base + 119 * MSG_BYTES) fail("B was not refused");
+      if (held != pre + 4) fail($sformatf("%0d records held, want %0d", held, pre + 4));
+      if (rcv_nxt() != base + (pre + 4) * MSG_BYTES) fail("B was not refused");
       ordtab_frame_rec_ready = 1'b1;
-      step(150);
-      send(base, 119 * MSG_BYTES, 10 * MSG_BYTES, 0);
+      step(GY_FRAME_APP_RECS + 40);
+      send(base, (pre + 4) * MSG_BYTES, 10 * MSG_BYTES, 0);
       step(40);
-      if (rcv_nxt() != base + 129 * MSG_BYTES) fail("B's retransmission not delivered");
-      check_records(0, 129, "end");
+      if (rcv_nxt() != base + (pre + 14) * MSG_BYTES) fail("B's retransmission not delivered");
+      check_records(0, pre + 14, "end");
       if (kills != 0) fail($sformatf("%0d frames killed", kills));
       end_test();
     end

@@ -240,7 +240,7 @@ module tb_gy_tcprx;
     txspec_commit             = '0;
     time_us_tick              = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
-      frame_tcprx_room[p].app = 8'(APP_RECS);
+      frame_tcprx_room[p].app = GY_ROOM_APP_W'(APP_RECS);
       frame_tcprx_room[p].ses = 4'(SES_RECS);
     end
   endtask
@@ -647,7 +647,7 @@ module tb_gy_tcprx;
   endtask
 
   task automatic set_room(input int unsigned port, input int unsigned app, input int unsigned ses);
-    frame_tcprx_room[port].app = 8'(app);
+    frame_tcprx_room[port].app = GY_ROOM_APP_W'(app);
     frame_tcprx_room[port].ses = 4'(ses);
   endtask
 
