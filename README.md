@@ -286,7 +286,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Repeated venue FIN | A FIN sent again restarts TIME-WAIT only when it sits at RCV.NXT - 1. Older duplicates are acknowledged and leave the timer running, as the specification states. |
 | Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
 | Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
-| Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The 9-cycle figures come from reasoning on the RTL, and no test measures the spacing itself. |
+| Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. `top_small_rx_deframe`, where an earlier 10-cycle spacing assertion had fired, passes with them armed. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The 9-cycle figures come from reasoning on the RTL, and no test measures the spacing itself. |
 | Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
 | Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time. `top_small_reconnect` and `top_small_reconnect_disabled` took 2,269 s and 2,304 s under `.ci/run` on 8 busy cores, so a slower or busier machine can fail them on time alone. |
 | Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. The chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the new tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
