@@ -337,9 +337,10 @@ LOGIN_REJECT, LOGOUT) can end three to a beat, and a segment may make four
 session records, a fifth being a framing error at its last byte. Heartbeats and
 BULLETIN make no record. Every sequenced message advances the inbound count,
 and each record carries its inbound sequence number. The application commit
-FIFO holds 128 records for gy_ordtab, one 1460-byte segment of 12-byte
-messages, and the session FIFO eight records for gy_session. Both mark their
-write pointer at the first beat of a segment. Their free entries, counting
+FIFO holds 256 records for gy_ordtab, two 1460-byte segments of 12-byte
+messages, because a segment's records wait there from its commit until after
+the next segment's header. The session FIFO holds eight records for
+gy_session. Both mark their write pointer at the first beat of a segment. Their free entries, counting
 every record written, are registered on ``frame_tcprx_room``. A record that
 still finds no room marks the segment unfit, and an unfit segment is killed at
 its close.
@@ -1204,9 +1205,11 @@ cycles, so one port sends at most 0.073 replace orders per cycle. Each
 costs the records two cycles, the commit insert and the retire that follows
 the venue's ACK, which is 0.147 cycles per cycle per port. Two ports then need
 1.27 + 0.29 = 1.56 operations per cycle with REJECT records and
-0.95 + 0.29 = 1.25 with ACK records, against one. The application FIFO of a port holds 128 records, and
-a 1,460-byte segment is accepted only with 122 of them free at its header,
-so any backlog above six records on a port refuses its next segment.
+0.95 + 0.29 = 1.25 with ACK records. The application FIFO of a port holds 256
+records, and a 1,460-byte segment is accepted only with 122 of them free at
+its header, so the previous segment's 122 records, which become readable at
+its commit, leave room for the next one when the backlog of older records is
+at most 12.
 
 7 Time, configuration and host
 ==============================
@@ -1348,7 +1351,7 @@ port means one per port.
    ========== ================== ===== ==== ===================== ===================== ======
    gy_frame   Deframer state     1R1W  71   64, 2 x RF 64x64      8, flops              port
    gy_frame   Field buffer       1R1W  192  64, 3 x RF 64x64      8, flops              port
-   gy_frame   Application FIFO   1R1W  241  128, 4 x RF 128x64    128, 4 x RF 128x64    port
+   gy_frame   Application FIFO   1R1W  241  256, 8 x RF 128x64    256, 8 x RF 128x64    port
    gy_frame   Session FIFO       flops 49   8, flops              8, flops              port
    gy_session Context            1R1W  512  64, 8 x RF 64x64      8, flops              1
    gy_session Context extension  1R1W  61   64, 1 x RF 64x64      8, flops              1

@@ -311,18 +311,19 @@ busy in 0.86 of its cycles with REJECT records (0.635 records, 0.073 inserts
 and 0.147 retire cycles). Sequential client order IDs alternate between the
 banks, so the table keeps up with that mix.
 
-The table rate does not remove the refusals of back-to-back 1,460-byte
-segments. A segment's records can be read from the application FIFO only
-after its commit (section 4.2), and the header of a segment that follows at
-the minimum gap is checked a few cycles later, while nearly all of the
-previous segment's 122 records still wait. That segment is refused by the
-rule of section 4.3 whatever the table rate, and its bytes are delivered on
-the venue's retransmission.
+A segment's records can be read from the application FIFO only after its
+commit (section 4.2), and the header of a segment that follows at the
+minimum gap is checked a few cycles later, while nearly all of the previous
+segment's 122 records still wait. The application FIFO therefore holds two
+such segments (256 records), so that header still finds room for its own
+122 records whenever the table has taken the records of the segment before
+the previous one, which at 0.635 records per cycle per port takes 191.5
+cycles of a segment.
 
 When every ID of the mix falls in one bank, that bank needs 1.56 operations
 per cycle and takes one. The application FIFOs then fill. Because a
-1,460-byte segment needs room for 122 of the 128 records at its header
-(section 4.3), it is refused whenever more than six records of its port
+1,460-byte segment needs room for 122 of the 256 records at its header
+(section 4.3), it is refused whenever more than 134 records of its port
 still wait in the FIFO, and its bytes are delivered on the venue's
 retransmission, so no record is lost. One port at the same mix needs 0.78
 operations per cycle with REJECT records and 0.62 with ACK records, which
@@ -356,7 +357,7 @@ session reset carries its kill mark on a null transfer.
 4.3 Record room and refusal
 ---------------------------
 
-The deframer keeps two commit FIFOs per port, one of 128 application
+The deframer keeps two commit FIFOs per port, one of 256 application
 records and one of 8 session records. A segment with payload length L
 delivers new data only when, at its header, the application FIFO has room
 for ceil(L/12) records and the session FIFO room for min(4, ceil(L/3))
