@@ -86,6 +86,7 @@
     s_axil_wdata   <= 32'h7;
     s_axil_wstrb   <= 4'hF;
     s_axil_bready  <= 1'b1;
+    arm_owned      = 1'b1;
     ord_arm_valid  <= 1'b1;
     ord_arm        <= '{session: 6'd0, tpl: 4'd0, clid: 64'd1, orig_clid: 64'd0};
     apply_reset(8);
@@ -98,6 +99,7 @@
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
     ord_arm_valid  <= 1'b0;
+    arm_owned      = 1'b0;
     feed_pcs = 1'b1;
     $display("MEASURE %s reset_release_to_ready_cycles=%0d", run_name, r - reset_release_cycle);
 

@@ -525,6 +525,7 @@
     longint a;
     int     n = 0;
     arm_lock.get(1);
+    arm_owned = 1'b1;
     ord_arm_valid <= 1'b1;
     ord_arm <= '{session: 6'(s), tpl: 4'd3, clid: clid, orig_clid: 64'd0};
     do begin
@@ -532,7 +533,7 @@
       if (++n > 10000) break;
     end while (!ord_arm_ready);
     a = cycle;
-    ord_arm_valid <= 1'b0;
+    arm_owned = 1'b0;
     arm_lock.put(1);
     cause = 0;
     while (cycle < a + 3) begin

@@ -694,6 +694,15 @@ module tb_top;
   int  session_port[64];
   bit  session_vlan[64];
   semaphore arm_lock = new(1);
+  bit       arm_owned;
+
+  // The owner of the arm lock drives the arm. A thread that releases the
+  // lock leaves ord_arm_valid alone and this process clears it half a cycle
+  // later unless the next owner took the lock in the same time step, so two
+  // nonblocking writes of ord_arm_valid never meet.
+  always @(negedge clk) begin : arm_release
+    if (!arm_owned) ord_arm_valid <= 1'b0;
+  end
 
   function automatic ord_req_t new_order(input int s, input longint unsigned clid,
                                          input int tpl = 0);
@@ -733,6 +742,7 @@ module tb_top;
     res = '{cause: -1, status: -1, arm_cycle: -1, start_cycle: -1, lane4: 0, fcs_cycle: -1,
             status_cycle: -1, late_cycle: -1, go_cycle: -1};
     arm_lock.get(1);
+    arm_owned = 1'b1;
 
     // arm handshake
     ord_arm_valid <= 1'b1;
@@ -742,19 +752,18 @@ module tb_top;
       @(posedge clk);
       if (++n > 10000) begin
         fail("arm never accepted");
-        ord_arm_valid <= 1'b0;
+        arm_owned = 1'b0;
         arm_lock.put(1);
         return;
       end
     end while (!ord_arm_ready);
-    // Another order thread clears ord_arm_valid when it hands over the lock,
-    // so check that the engine saw this arm at all.
+    // The engine must have seen this arm at its handshake
     if (ord_arm_valid !== 1'b1 || ord_arm.clid !== r.clid)
       fail($sformatf("session %0d clid %0d: arm not on the port at its handshake", r.session,
                      r.clid));
     a = cycle;
     res.arm_cycle = a;
-    ord_arm_valid <= 1'b0;
+    arm_owned = 1'b0;
     arm_lock.put(1);
     gy_env_arm_predict(a, r.session, r.tpl, r.clid, r.orig, pred_cause, pred_alt);
     if (r.late_mode == LATE_FROM_ARM) begin
