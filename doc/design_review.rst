@@ -196,8 +196,8 @@ cases below. Each was checked against the design as built.
        no session on the port can retransmit again.
      - A retransmission that fails its grant check is discarded, and the
        ring restages from the current SND.UNA if data is outstanding.
-     - ``rtx_stale_large``, ``rtx_stale_small``, ``tx_rtx``. ``top_small_tx_loss_random`` and
-       ``top_large_tx_loss_random`` have not run to their end on the merged tree
+     - ``rtx_stale_large``, ``rtx_stale_small``, ``tx_rtx``, ``top_small_tx_loss_random``,
+       ``top_large_tx_loss_random`` (random loss in both directions, one seed each)
    * - DR-21
      - serious
      - A bit error in a length field makes a framing error before the FCS

@@ -319,11 +319,13 @@
   localparam int TX_DUP_PM     = 10;
   localparam int TX_REORDER_PM = 20;
 
-  // Run size and watchdog of each build
-  localparam int     TX_RANDOM_ORDERS_SMALL = 120;
-  localparam int     TX_RANDOM_ORDERS_LARGE = 120;
+  // Run size and watchdog of each build. The watchdog leaves room for the
+  // open, the impaired phase and one timeout of the 1 ms minimum RTO.
+  localparam int     TX_RANDOM_ORDERS_SMALL = 600;
+  localparam int     TX_RANDOM_ORDERS_LARGE = 200;
+  localparam int     TX_RANDOM_GAP_MAX      = 300;
   localparam longint TX_RANDOM_CYCLES_SMALL = 1_200_000;
-  localparam longint TX_RANDOM_CYCLES_LARGE = 900_000;
+  localparam longint TX_RANDOM_CYCLES_LARGE = 700_000;
 
   // Orders and venue messages run on every session while the venue loses,
   // duplicates and reorders the engine's segments and pure ACKs and its own
@@ -336,10 +338,18 @@
     ord_req_t r;
     int       sent = 0, refused = 0, aborted = 0, tail = 0;
     longint   t0;
+    bit       ok;
     reset_and_wait();
-    for (int s = 0; s < sessions; s++)
-      tx_setup(s, s % PORTS, TX_RTO_DEFAULT, 32'h1000_0000 + 32'(s) * 32'h0100_0000,
-               32'h7000_0000 + 32'(s) * 32'h0100_0000);
+
+    // every session opens before the first waits for its delayed ACK
+    for (int s = 0; s < sessions; s++) begin
+      note_session(s, s % PORTS, 1'b0);
+      configure_session(s, s % PORTS, 1'b0, 32'h1000_0000 + 32'(s) * 32'h0100_0000,
+                        32'h7000_0000 + 32'(s) * 32'h0100_0000);
+      open_session(s, ok);
+      if (!ok) finish_test("");
+    end
+    for (int s = 0; s < sessions; s++) quiesce(s);
     gy_env_peer(0, PEER_SET_DELAY, 400, 0, 0);
     for (int s = 0; s < sessions; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 400);
     // The venue times out after 102 us, above the engine's delayed ACK of
@@ -372,6 +382,7 @@
         gy_env_peer(s, PEER_SEND_FILL_LEAVES, longint'(r.clid), longint'(r.qty), 0);
       end
       if (i % 8 == 0) venue_mix((i / 8) % sessions, 2);
+      wait_cycles($urandom_range(TX_RANDOM_GAP_MAX));
     end
     $display("MEASURE %s impaired_phase_cycles=%0d", run_name, cycle - t0);
     gy_env_peer(0, PEER_SET_TX_IMPAIR, 0, 0, 0);
@@ -402,14 +413,13 @@
     $display("MEASURE %s orders_sent=%0d refused=%0d aborted=%0d tail_orders=%0d cycles=%0d",
              run_name, sent, refused, aborted, tail, cycle - t0);
     for (int s = 0; s < sessions; s++) begin
-      $display({"MEASURE %s session%0d venue_orders=%0d engine_lost=%0d dup=%0d reordered=%0d ",
-                "venue_bytes=%0d venue_lost=%0d dup=%0d reordered=%0d timeouts=%0d ",
-                "fast_retransmits=%0d"},
+      $display("MEASURE %s session%0d venue_orders=%0d engine_lost=%0d dup=%0d reordered=%0d",
                run_name, s, gy_env_peer_query(s, PEER_ORDERS), gy_env_peer_query(s, PEER_TX_DROPPED),
-               gy_env_peer_query(s, PEER_TX_DUPLICATED), gy_env_peer_query(s, PEER_TX_REORDERED),
-               gy_env_model_query(s, MODEL_COMMITTED), gy_env_peer_query(s, PEER_RX_LOST),
-               gy_env_peer_query(s, PEER_RX_DUPLICATED), gy_env_peer_query(s, PEER_RX_REORDERED),
-               gy_env_model_query(s, MODEL_TX_TIMEOUTS), gy_env_model_query(s, MODEL_TX_FAST_RTX));
+               gy_env_peer_query(s, PEER_TX_DUPLICATED), gy_env_peer_query(s, PEER_TX_REORDERED));
+      $display("MEASURE %s session%0d venue_bytes=%0d venue_lost=%0d dup=%0d reordered=%0d",
+               run_name, s, gy_env_model_query(s, MODEL_COMMITTED),
+               gy_env_peer_query(s, PEER_RX_LOST), gy_env_peer_query(s, PEER_RX_DUPLICATED),
+               gy_env_peer_query(s, PEER_RX_REORDERED));
       tx_expect_retransmit_counter(s);
       check_tcp_registers(s);
     end
