@@ -91,8 +91,8 @@ the large build.
 | `top_small_tx_rto` | pass | 512 s | 2.4 ms |
 | `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
 | `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
-| `top_small_tx_loss_random` | pass, 600 orders, with the `rxd` store fix | 143 s | 0.56 ms |
-| `top_large_tx_loss_random` | pass, 203 orders, one timeout, before the `rxd` store fix | 834 s | 1.2 ms |
+| `top_small_tx_loss_random` | pass, 600 orders, after the one-beat store frame fix | 143 s | 0.56 ms |
+| `top_large_tx_loss_random` | pass, 203 orders, one timeout, before the one-beat store frame fix | 834 s | 1.2 ms |
 
 ## Features
 
@@ -269,7 +269,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | CI time on 2 cores | Missed target, not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores, so 2 cores need over 4 hours, against the 120 minutes allowed. The top-level tests are timer-bound, and the 1 ms floors of the heartbeat interval and of the minimum RTO (specification sections 6.2 and 5.4) keep them long. |
 | Cost of timer tests | `top_small_reconnect_inflight` simulated about 1 ms in 257 s of CPU and `top_small_reconnect` about 8 ms in 1,723 s, so every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. No test that checks a millisecond timer stays under 300 s of CPU. |
 | Failing tests | `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
-| Random loss runs | Each random loss test runs one seed. The large run saw one timeout and the small run none, so recovery by timeout under random loss rests on a single event, and a lost retransmission with its doubled RTO was not drawn. The large run with the store fix merged has not been run. The 1 ms RTO floor costs about 700 s of CPU per timeout in the large build, so a seed that draws two timeouts in a row ends at the 700,000-cycle watchdog. |
+| Random loss runs | Each random loss test runs one seed. The large run saw one timeout and the small run none, so recovery by timeout under random loss rests on a single event, and a lost retransmission with its doubled RTO was not drawn. The large test has not been run since the one-beat store frame fix. The 1 ms RTO floor costs about 700 s of CPU per timeout in the large build, so a seed that draws two timeouts in a row ends at the 700,000-cycle watchdog. |
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 was accepted and got no `ord_status` in the next 2,000 cycles, under the REJECT flood on both ports. Its frame started one cycle after a replace of session 1 on port 1, so the statuses of the two ports may have met in one cycle. The cause has not been found. |
 | Order-table record rate | The table takes one operation per cycle. At the worst mix of section 3.5 (REJECT records and back-to-back replace orders on both ports) it needs 1.56 operations per cycle, so segments are refused for record room until the venue retransmits them. The planned fix splits the table by set bit 0 into two banks with their own update pipelines and gives the order events one port per bank, because one event per cycle cannot carry that record rate either. |
 | Lost-order sweep | One session at a time, one set every three cycles, about 3,072 cycles per session in the large build. No figure in the specification states it. |
