@@ -690,12 +690,7 @@ The assembler counts steps from the grant. The header template of a session is
 read as rows of two 32-bit words, one row per cycle, and the tag, TCI, TOS and
 TTL are also copied into flops, because beat 1 needs them before a row read
 could return. Beats 0 and 1 are driven straight from the rows read in steps 0
-and 1, and every later beat k is formed in step k and registered.
-A header template write to the row read in the same cycle is forwarded from a
-register in gy_txspec_tpl (write-first), because the fakeregfile macros do not
-define a read of the word being written. Every row is read once per frame and
-the checksums are summed from the words read, so a frame built across a
-template write stays consistent. Beat k is on
+and 1, and every later beat k is formed in step k and registered. Beat k is on
 the wire in cycle s + 1 + k for a lane-0 start. The steps are listed below,
 with N the frame length without the FCS.
 
@@ -733,6 +728,12 @@ zero-window probe. A SYN carries MSS and window scale from header template word
 10, and a login carries the user from words 8 and 9 and the inbound count plus
 one. The IP identification counts the frames of the port. Host frames pass
 through unchanged and commit with their last beat.
+
+A header template write to the row read in the same cycle is forwarded from a
+register in gy_txspec_tpl (write-first), because the fakeregfile macros do not
+define a read of the word being written. Every row is read once per frame and
+the checksums are summed from the words read, so a frame built across a
+template write stays consistent.
 
 4.5 Checksums
 -------------
