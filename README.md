@@ -167,6 +167,7 @@ sequence number.
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
 | RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | at tick step 64, with the venue delay scaled to the same 589 us, 53,648 cycles (model 53,515, RTO 1,096 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
 | RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | 21 orders sent near the expiry, 1 aborted with ABORT_SEND_LIMIT, arms refused in recovery in both passes | `top_small_tx_rto_spec` |
+| Random loss in both directions | every venue byte once and in order, no new data outside the send limit, every byte sent again equal to the first copy | 20, 10 and 20 per mille loss, duplication and reordering of venue data, engine data and pure ACKs, 600 orders on 2 sessions and 203 on 4 sessions over 2 ports, all matched the model, with 11 fast retransmissions in the small run and 3 fast retransmissions and 1 timeout in the large run | `top_small_tx_loss_random`, `top_large_tx_loss_random` |
 | Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
 | Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | matched the model | `top_small_tx_fast_rtx` |
@@ -305,6 +306,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 got no `ord_status`. The engine never saw that arm: the testbench thread that hands over the arm lock clears `ord_arm_valid` in the same time step in which the next thread sets it, and the test took a pure ACK on the port for the order's start. The hand-over is unchanged, but an order whose arm is not on the port at its handshake now fails at once. The shortened test made all 80 replaces without it. |
 | Order-table record rate | The large build splits the table by set bit 0 into two banks of one operation per cycle each, so it takes two operations per cycle when they fall in both banks and one when all keys fall in one bank (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank). `top_large_ordtab_mix` still refuses 16 segments for record room. A run with a temporary monitor bound to gy_ordtab (not kept) found the table taking at most 0.45 records per cycle in every 2,000-cycle window, and a presented record not taken in 54 port-cycles in all. The same run flags bytes drained from the out-of-order store, which follow from the refusals. The refused segments follow a 1,460-byte segment at the minimum gap, whose 122 records become readable only at its commit a few cycles before the next header (specification sections 3.5 and 4.3). |
 | Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
+| Random loss runs | Each random loss test runs one seed. The large run saw one timeout and the small run none, so recovery by timeout under random loss rests on a single event, and a lost retransmission with its doubled RTO was not drawn. The large test has not been run since the one-beat store frame fix. The 1 ms RTO floor costs about 700 s of CPU per timeout in the large build, so a seed that draws two timeouts in a row ends at the 700,000-cycle watchdog. |
 | RST after the retry limit | The RST that closes a connection carries the ACK flag with an acknowledgement number of 0, because the session resets RCV.NXT at the close, before the frame reads it. The specification (section 5.2) now requires the RFC 9293 abort segment, SEQ = SND.NXT with the RST flag alone. The session side is tested by `session_rst_abort`, and gy_txspec still sets the ACK flag. |
 | Message template write during an order | Software must not write a message template while an order that uses it is undecided (specification section 6.3). Only the RAM checker of gy_txspec_tpl flags a write that meets a read of the same word, and no test writes one under an order. |
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
