@@ -245,7 +245,7 @@ module gy_txspec_asm
         base_sum = 16'h0307;
       end
       GY_TXK_FIN: flags = GY_TCP_ACK | GY_TCP_FIN;
-      GY_TXK_RST: flags = GY_TCP_ACK | GY_TCP_RST;
+      GY_TXK_RST: flags = GY_TCP_RST;
       default: begin
       end
     endcase

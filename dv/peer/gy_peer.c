@@ -638,6 +638,9 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
 
   if (rst) {
     s->rst_rx++;
+    if (ack || f.ack != 0)
+      peer_error(s, "peer %d: engine RST with flags %02x and Ack %08x, want RST alone and Ack 0", si,
+                 f.flags, f.ack);
     if (s->state != GYP_CLOSED) {
       s->closed_at = cycle;
       s->closes++;

@@ -510,7 +510,7 @@ task automatic test_exempt();
   idle(10);
   request_msg(s, GY_TXK_RST);
   expect_msg(s, GY_TXK_RST, 30, f);
-  if (!f.ok || f.flags != 8'h14 || f.seq != nxt) begin
+  if (!f.ok || f.flags != 8'h04 || f.seq != nxt) begin
     fail($sformatf("RST flags %02h seq %08h", f.flags, f.seq));
   end
   idle(10);
