@@ -233,6 +233,7 @@ module tb_tx;
       .time_in           (time_in),
       .csr_time_rx_offset('0),
       .csr_time_tx_offset('0),
+      .csr_time_tick_step(gy_tick_step_t'(8)),
       .mac_time_rx_start ('0),
       .mac_time_rx_lane4 ('0),
       .mac_time_tx_start (mac_time_tx_start),
