@@ -108,8 +108,9 @@ The findings of the first review are listed in the following table.
        covers the 1.56 operations per cycle of two ports of 12-byte records
        with back-to-back replace orders when the IDs spread over both banks
        (Gauley-TOE Interface Specification, section 3.5).
-       ``top_large_ordtab_mix`` still fails on segments refused for record
-       room (``dv/known_issues.txt``). ``top_large_event_worst`` for the
+       ``top_large_ordtab_mix`` still refuses 2 of its 20 segments for
+       record room with the 256-record application FIFO
+       (``dv/known_issues.txt``). ``top_large_event_worst`` for the
        session context.
    * - DR-10
      - serious

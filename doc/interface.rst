@@ -309,7 +309,7 @@ REJECT records and 1.25 with ACK records. A queued retire holds the records
 of both banks for one cycle, so a bank whose IDs take half of the mix is
 busy in 0.86 of its cycles with REJECT records (0.635 records, 0.073 inserts
 and 0.147 retire cycles). Sequential client order IDs alternate between the
-banks, so the table keeps up with that mix.
+banks.
 
 A segment's records can be read from the application FIFO only after its
 commit (section 4.2), and the header of a segment that follows at the

@@ -301,18 +301,17 @@ review findings (NR-xx) in `doc/design_review.rst`.
 |---|---|
 | CI time on 2 cores | Not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores at the reset tick step, so 2 cores needed over 4 hours, against the 120 minutes allowed. The ten timer tests that run at a larger step in the table of "Timer tests at a larger tick step" now take 2,489 s of CPU in all against 11,000 s, measured with the make targets named there. The whole suite has not been run again, on 2 cores or otherwise, so whether CI fits 120 minutes is not known. Other tests that wait for millisecond timers still run at the reset step. |
 | Cost of timer tests | At the reset tick step every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. At TIME_TICK_STEP 64 the small-build timer tests took 65 to 242 s of CPU (`make top_small_reconnect` and the others listed in "Timer tests at a larger tick step"), and `make top_large_reconnect_replay` at step 16 took 1,099 s against 1,776 s. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
-| Failing tests | `top_large_event_worst` and `top_large_ordtab_mix`, with the reason of each in `dv/known_issues.txt`. |
+| Failing tests | `top_large_ordtab_mix`, with its reason in `dv/known_issues.txt`. |
 | Drain held off by short frames | A drain starts only after 6 quiet cycles following the port's last verdict (specification section 4.9.2). Frames that arrive 1 to 3 cycles apart seldom leave that gap, so a ready run can wait as long as such a burst lasts, and later segments of its session fill the store meanwhile. In a run of `top_small_tx_loss_random` at 6, 4 and 6 per mille, RCV.NXT of session 0 stayed 1,319 bytes behind the model for the 564 cycles traced, with a ready run and the store full. No bound on the wait is specified. |
-| Accepted arm without status | In `top_large_ordtab_mix` replace 88 of session 0 got no `ord_status`. The engine never saw that arm: the testbench thread that hands over the arm lock clears `ord_arm_valid` in the same time step in which the next thread sets it, and the test took a pure ACK on the port for the order's start. The hand-over is unchanged, but an order whose arm is not on the port at its handshake now fails at once. The shortened test made all 80 replaces without it. |
-| Order-table record rate | The large build splits the table by set bit 0 into two banks of one operation per cycle each, so it takes two operations per cycle when they fall in both banks and one when all keys fall in one bank (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank). `top_large_ordtab_mix` still refuses 16 segments for record room. A run with a temporary monitor bound to gy_ordtab (not kept) found the table taking at most 0.45 records per cycle in every 2,000-cycle window, and a presented record not taken in 54 port-cycles in all. The same run flags bytes drained from the out-of-order store, which follow from the refusals. The refused segments follow a 1,460-byte segment at the minimum gap, whose 122 records become readable only at its commit a few cycles before the next header (specification sections 3.5 and 4.3). |
+| Order-table record rate | Missed target after two attempts. The issue asks that the worst mix of section 3.5 (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports, with back-to-back replace orders) refuse no segment for record room. The large build now splits the table by set bit 0 into two banks of one operation per cycle each (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank), and the application FIFO holds 256 records, two full segments, because a segment's records become readable only at its commit a few cycles before the next header. Best figure: `make top_large_ordtab_mix` refuses 2 of 20 segments (the last of each port), against 16 with either table and a 128-record FIFO. The cause of the last two has not been traced. With all IDs in one bank the table takes one operation per cycle and the mix refuses more. |
 | Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
 | Random loss runs | Each random loss test runs one seed. The large run saw one timeout and the small run none, so recovery by timeout under random loss rests on a single event, and a lost retransmission with its doubled RTO was not drawn. The large test has not been run since the one-beat store frame fix. The 1 ms RTO floor costs about 700 s of CPU per timeout in the large build, so a seed that draws two timeouts in a row ends at the 700,000-cycle watchdog. |
-| RST after the retry limit | The RST that closes a connection carries the ACK flag with an acknowledgement number of 0, because the session resets RCV.NXT at the close, before the frame reads it. The specification (section 5.2) now requires the RFC 9293 abort segment, SEQ = SND.NXT with the RST flag alone. The session side is tested by `session_rst_abort`, and gy_txspec still sets the ACK flag. |
+| RST form | Every RST of the engine is the RFC 9293 abort segment, RST alone with Ack 0 (specification section 5.2). The venue peer fails a test on any other RST, and `top_small_tx_retry_limit` and the unit test `tx_exempt` send one. No test sends an RST on a connection in another state than ESTABLISHED. |
 | Message template write during an order | Software must not write a message template while an order that uses it is undecided (specification section 6.3). Only the RAM checker of gy_txspec_tpl flags a write that meets a read of the same word, and no test writes one under an order. |
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
 | Random store test | `top_small_rx_ooo_random` passes at seed 1. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the model moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those disagreements were not traced to their segments, so the test cannot show a segment stored where the specification drops it. Seed 2, which showed two tshark partial-acknowledgement flags on an earlier tree, was not run again. |
 | Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. Races between frames of unequal length are not modelled or tested. |
-| Drain end and merge | The drain end's new runs are registered one cycle before the end, which is correct only while no merge writes that session in that cycle. This rests on the verdict and quiet-cycle timing and is checked by an assertion only (`a_end_runs_current`, never fired). A merge and a drain end of one port in the same cycle would also drop the end's update of the runs. |
+| Drain end and merge | A merge and a drain end of one port in one cycle now write the runs separately (`rx_pair_ooo_merge_end`, which forces the merge because the pipelines never bring them together). On the same session the merge would still win, which the assertion `a_merge_end_apart` flags. The drain end's new runs are registered one cycle before the end, which rests on the verdict and quiet-cycle timing (`a_end_runs_current`). |
 | Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
 | Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. |
 | Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
@@ -323,8 +322,8 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
 | Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. `top_small_rx_deframe`, where an earlier 10-cycle spacing assertion had fired, passes with them armed. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The 9-cycle figures come from reasoning on the RTL, and no test measures the spacing itself. |
 | Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
-| Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time. `top_small_reconnect` and `top_small_reconnect_disabled` took 2,269 s and 2,304 s under `.ci/run` on 8 busy cores, so a slower or busier machine can fail them on time alone. |
-| Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. The chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the new tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
+| Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time, so a slower or busier machine can fail a long test on time alone. |
+| Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. gy_ordtab alone at the large size with two banks gives +679 ps (`make synth SYNTH_TOP=gy_ordtab` with the large parameters, 141,575 cells), but its record ready now depends on the record's bank hash, and that loop through the gy_frame FIFO pop is timed only at chip level, which was not run. The 256-record application FIFO, the chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port, not at 64 sessions. |
