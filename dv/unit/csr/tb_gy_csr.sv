@@ -22,6 +22,7 @@ module tb_gy_csr;
   localparam logic [15:0] EVENT_LO = 16'h0018;
   localparam logic [15:0] EVENT_HI = 16'h001C;
   localparam logic [15:0] TIME_RX_NS_0 = 16'h0020;
+  localparam logic [15:0] TIME_TICK_STEP = 16'h00F0;
   localparam logic [15:0] SHADOW_PORT = 16'h0040;
   localparam logic [15:0] SHADOW_ISS = 16'h0044;
   localparam logic [15:0] RESERVED_0 = 16'h0048;
@@ -105,6 +106,7 @@ module tb_gy_csr;
   gy_cam_wr_t                                    csr_rxparse_cam_wr;
   logic             [   PORTS-1:0][OFFSET_W-1:0] csr_time_rx_offset;
   logic             [   PORTS-1:0][OFFSET_W-1:0] csr_time_tx_offset;
+  gy_tick_step_t                                 csr_time_tick_step;
   logic             [   PORTS-1:0]               mac_csr_rx_good = '0;
   logic             [   PORTS-1:0]               mac_csr_rx_drop_valid = '0;
   gy_rxdrop_e       [   PORTS-1:0]               mac_csr_rx_drop = '0;
@@ -171,6 +173,7 @@ module tb_gy_csr;
       .csr_rxparse_cam_wr       (csr_rxparse_cam_wr),
       .csr_time_rx_offset       (csr_time_rx_offset),
       .csr_time_tx_offset       (csr_time_tx_offset),
+      .csr_time_tick_step       (csr_time_tick_step),
       .mac_csr_rx_good          (mac_csr_rx_good),
       .mac_csr_rx_drop_valid    (mac_csr_rx_drop_valid),
       .mac_csr_rx_drop          (mac_csr_rx_drop),
@@ -458,6 +461,19 @@ module tb_gy_csr;
       if (csr_time_rx_offset[p] !== {rx_ns[29:0], rx_frac[15:0]}) fail("receive offset output");
       if (csr_time_tx_offset[p] !== {tx_ns[29:0], tx_frac[15:0]}) fail("transmit offset output");
     end
+
+    // Tick step: reset value, a write, and writes out of range ignored
+    if (csr_time_tick_step !== gy_tick_step_t'(8)) fail("tick step reset value");
+    rd_check(TIME_TICK_STEP, 32'd8);
+    wr(TIME_TICK_STEP, 32'd64);
+    rd_check(TIME_TICK_STEP, 32'd64);
+    if (csr_time_tick_step !== gy_tick_step_t'(64)) fail("tick step output");
+    wr(TIME_TICK_STEP, 32'd0);
+    rd_check(TIME_TICK_STEP, 32'd64);
+    wr(TIME_TICK_STEP, 32'd3126);
+    rd_check(TIME_TICK_STEP, 32'd64);
+    wr(TIME_TICK_STEP, 32'd8);
+    rd_check(TIME_TICK_STEP, 32'd8);
 
     // Write-only registers read as zero
     rd_check(SESSION_CMD, 32'h0);
