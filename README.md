@@ -91,8 +91,8 @@ the large build.
 | `top_small_tx_rto` | pass | 512 s | 2.4 ms |
 | `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
 | `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
-| `top_small_tx_loss_random` | pass (`make top_small_tx_loss_random`) | 66 s | 0.24 ms |
-| `top_large_tx_loss_random` | pass (`make top_large_tx_loss_random`) | 195 s | 0.27 ms |
+| `top_small_tx_loss_random` | pass (`make top_small_tx_loss_random`, under `.ci/run`) | 106 s | |
+| `top_large_tx_loss_random` | pass (`make top_large_tx_loss_random`, under `.ci/run`) | 76 s | |
 
 ## Features
 
@@ -178,7 +178,7 @@ sequence number.
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
-| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, 14,160 bytes drained in 14 runs per session | `top_large_rx_ooo_random` |
+| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order; under `.ci/run` of this tree 17,145 bytes drained in 15 runs per session, and the test fails on a tshark partial-acknowledgement flag (`dv/known_issues.txt`) | `top_large_rx_ooo_random` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
@@ -299,13 +299,13 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time on 2 cores | Not measured. The top-level tests alone took 28,800 s of wall time under `.ci/run` on 8 cores at the reset tick step, so 2 cores needed over 4 hours, against the 120 minutes allowed. The ten timer tests that run at a larger step in the table of "Timer tests at a larger tick step" now take 2,489 s of CPU in all against 11,000 s, measured with the make targets named there. The whole suite has not been run again, on 2 cores or otherwise, so whether CI fits 120 minutes is not known. Other tests that wait for millisecond timers still run at the reset step. |
+| CI time on 2 cores | Not measured on 2 cores. `.ci/run` on a clean clone with an empty HOME took 35 min of wall time on 8 cores, with 13,850 s of user CPU (230 min), so 2 cores need at least 115 minutes against the 120 allowed, with little margin. The top-level tests took 8,093 s of CPU in all, the longest `top_large_reconnect_replay` at 743 s, `top_large_event_worst` at 533 s (it waits for the first millisecond tick at the reset step) and `top_small_tx_rto_spec` at 445 s. |
 | Cost of timer tests | At the reset tick step every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. At TIME_TICK_STEP 64 the small-build timer tests took 65 to 242 s of CPU (`make top_small_reconnect` and the others listed in "Timer tests at a larger tick step"), and `make top_large_reconnect_replay` at step 16 took 1,099 s against 1,776 s. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
-| Failing tests | `top_large_ordtab_mix`, with its reason in `dv/known_issues.txt`. |
+| Failing tests | `top_large_ordtab_mix` and `top_large_rx_ooo_random`, with the reason of each in `dv/known_issues.txt`. |
 | Drain held off by short frames | A drain starts only after 6 quiet cycles following the port's last verdict (specification section 4.9.2). Frames that arrive 1 to 3 cycles apart seldom leave that gap, so a ready run can wait as long as such a burst lasts, and later segments of its session fill the store meanwhile. In a run of `top_small_tx_loss_random` at 6, 4 and 6 per mille, RCV.NXT of session 0 stayed 1,319 bytes behind the model for the 564 cycles traced, with a ready run and the store full. No bound on the wait is specified. |
-| Order-table record rate | Missed target after two attempts. The issue asks that the worst mix of section 3.5 (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports, with back-to-back replace orders) refuse no segment for record room. The large build now splits the table by set bit 0 into two banks of one operation per cycle each (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank), and the application FIFO holds 256 records, two full segments, because a segment's records become readable only at its commit a few cycles before the next header. Best figure: `make top_large_ordtab_mix` refuses 2 of 20 segments (the last of each port), against 16 with either table and a 128-record FIFO. The cause of the last two has not been traced. With all IDs in one bank the table takes one operation per cycle and the mix refuses more. |
+| Order-table record rate | Missed target after two attempts. The target is that the worst mix of section 3.5 (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports, with back-to-back replace orders) refuse no segment for record room. The large build now splits the table by set bit 0 into two banks of one operation per cycle each (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank), and the application FIFO holds 256 records, two full segments, because a segment's records become readable only at its commit a few cycles before the next header. Best figure: `make top_large_ordtab_mix` refuses 2 of 20 segments (the last of each port), against 16 with either table and a 128-record FIFO. The cause of the last two has not been traced. With all IDs in one bank the table takes one operation per cycle and the mix refuses more. |
 | Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
-| Random loss runs | Each random loss test runs one seed. The large run saw one timeout and the small run none, so recovery by timeout under random loss rests on a single event, and a lost retransmission with its doubled RTO was not drawn. The large test has not been run since the one-beat store frame fix. The 1 ms RTO floor costs about 700 s of CPU per timeout in the large build, so a seed that draws two timeouts in a row ends at the 700,000-cycle watchdog. |
+| Random loss runs | Each random loss test runs one seed. In the `.ci/run` of this tree neither run drew a retransmission timeout (the small run recovered by 11 fast retransmissions, the large run by one per session), so recovery by timeout under random loss and a lost retransmission with its doubled RTO are not exercised by these two tests. A seed that draws two timeouts in a row in the large build would reach the 700,000-cycle watchdog, because each timeout waits the 1 ms RTO floor. |
 | RST form | Every RST of the engine is the RFC 9293 abort segment, RST alone with Ack 0 (specification section 5.2). The venue peer fails a test on any other RST, and `top_small_tx_retry_limit` and the unit test `tx_exempt` send one. No test sends an RST on a connection in another state than ESTABLISHED. |
 | Message template write during an order | Software must not write a message template while an order that uses it is undecided (specification section 6.3). Only the RAM checker of gy_txspec_tpl flags a write that meets a read of the same word, and no test writes one under an order. |
 | Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
