@@ -79,6 +79,18 @@ elab-%:
 	@$(PYTHON) scripts/elab_check.py $* $(ELAB_DIR)/$*.quiet $(ELAB_DIR)/$*.log \
 	  $(ELAB_DIR)/$*.check $(ELAB_DIR)/$*.json
 
+# ---- Formal -----------------------------------------------------------------
+# Each dv/formal/*/formal.mk adds its proofs to FORMAL_TARGETS. A proof runs
+# sby through scripts/run_test.sh, so an undecided or timed-out proof fails.
+FORMAL_TARGETS :=
+include $(sort $(wildcard dv/formal/*/formal.mk))
+
+.PHONY: formal $(FORMAL_TARGETS)
+
+formal: $(FORMAL_TARGETS)
+	@test -n "$(FORMAL_TARGETS)" || { echo "FAIL: no proof is defined"; exit 1; }
+	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(FORMAL_TARGETS)
+
 # ---- Models -----------------------------------------------------------------
 model:
 	bash model/run.sh
