@@ -21,6 +21,10 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
 
+# Extra Verilator options of every test build, empty unless a coverage run
+# instruments the simulators (for example COV_FLAGS=--coverage)
+COV_FLAGS ?=
+
 # Verilator compiles through ccache where it is installed. Mutant copies keep
 # the CCACHE_DIR of the tree that started them, so they share its cache.
 ifneq ($(shell command -v ccache),)

@@ -90,7 +90,7 @@ $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_DIR)/pcap
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --build-jobs 2 \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  --top-module tb_top -GSMALL=$(small_$*) -Idv/top -Mdir $(TOP_DIR)/obj_$* \
 	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
@@ -101,7 +101,8 @@ $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 
 # ---- Top-level tests ----------------------------------------------------------------
 TOP_RUN_ARGS = +SEED=$(TOP_SEED) +OUTDIR=$(TOP_DIR)/pcap +CASES=dv/tests/cases \
-               +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+               +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
+               +verilator+coverage+file+$(RESULT_DIR)/$@.cov
 
 $(addprefix top_small_,$(TOP_SMALL)): top_small_%: $(TOP_DIR)/sim_small
 	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $(TOP_DIR)/sim_small +TEST=$* $(TOP_RUN_ARGS)

@@ -27,7 +27,7 @@ $(FRAME_SIM): $(FRAME_SOURCES) $(FRAME_VLT) dv/unit/frame/test.mk
 	@mkdir -p $(FRAME_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_frame \
-	  --x-assign unique --x-initial unique --build-jobs 2 -Mdir $(FRAME_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(FRAME_DIR)/obj \
 	  $(WAIVERS) $(FRAME_VLT) $(FRAME_SOURCES) > $(FRAME_DIR)/build.log 2>&1 \
 	  && cp $(FRAME_DIR)/obj/Vtb_frame $@ \
 	  || echo "FAIL: dv/unit/frame build, see $(FRAME_DIR)/build.log"
@@ -36,7 +36,7 @@ $(FRAME_SIM_SMALL): $(FRAME_SOURCES) $(FRAME_VLT) dv/unit/frame/test.mk
 	@mkdir -p $(FRAME_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_frame -GSESSIONS=8 \
-	  --x-assign unique --x-initial unique --build-jobs 2 -Mdir $(FRAME_DIR)/obj_small \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(FRAME_DIR)/obj_small \
 	  $(WAIVERS) $(FRAME_VLT) $(FRAME_SOURCES) > $(FRAME_DIR)/build_small.log 2>&1 \
 	  && cp $(FRAME_DIR)/obj_small/Vtb_frame $@ \
 	  || echo "FAIL: dv/unit/frame small build, see $(FRAME_DIR)/build_small.log"
