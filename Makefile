@@ -40,20 +40,25 @@ small_large := 0
 small_small := 1
 
 # ---- Tests ------------------------------------------------------------------
-# Each fragment adds its test names to TEST_TARGETS. A test recipe runs
+# Each fragment adds its CI tests to TEST_TARGETS and the tests that only
+# make regress runs to REGRESS_TARGETS. A test recipe runs
 # scripts/run_test.sh, which records PASS or FAIL under RESULT_DIR.
-TEST_TARGETS :=
-RUN_TEST     := scripts/run_test.sh
+TEST_TARGETS    :=
+REGRESS_TARGETS :=
+RUN_TEST        := scripts/run_test.sh
 
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 include dv/mutants/mutants.mk
 
-.PHONY: all lint elab test model synth pnr clean $(TEST_TARGETS)
+.PHONY: all lint elab test regress model synth pnr clean $(TEST_TARGETS) $(REGRESS_TARGETS)
 
 all: lint elab test
 
 test: $(TEST_TARGETS)
 	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(TEST_TARGETS)
+
+regress: $(TEST_TARGETS) $(REGRESS_TARGETS)
+	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(TEST_TARGETS) $(REGRESS_TARGETS)
 
 # ---- Lint -------------------------------------------------------------------
 lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))

@@ -5,11 +5,13 @@
   // ---- Helpers ---------------------------------------------------------------------
 
   task automatic wait_until(input longint target);
+    /*verilator no_inline_task*/
     while (cycle + 1 < target) @(posedge clk);
   endtask
 
   // Waits for the next start character on a port and returns its cycle
   task automatic wait_tx_start(input int port, output longint start);
+    /*verilator no_inline_task*/
     longint prev = tx_start_cycle[port];
     int n = 0;
     while (tx_start_cycle[port] == prev) begin
@@ -24,11 +26,13 @@
   endtask
 
   task automatic note_session(input int s, input int port, input bit vlan);
+    /*verilator no_inline_task*/
     session_port[s] = port;
     session_vlan[s] = vlan;
   endtask
 
   task automatic check_tcp_registers(input int s);
+    /*verilator no_inline_task*/
     logic [31:0] una, nxt;
     csr_write(R_SESSION_SELECT, 32'(s));
     csr_read(R_SND_UNA, una);
@@ -44,12 +48,14 @@
   endtask
 
   task automatic check_tx_counters(input int port);
+    /*verilator no_inline_task*/
     logic [15:0] base = R_PORT_BASE + 16'(port * 'h40);
     csr_expect(base + 16'h1C, 32'(gy_env_model_query(0, MODEL_TX_GOOD_0 + port)));
     csr_expect(base + 16'h20, 32'(gy_env_model_query(0, MODEL_TX_KILLED_0 + port)));
   endtask
 
   task automatic venue_mix(input int s, input int count, input bit with_bulletins = 1'b1);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       case ($urandom_range(5))
         0: gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
@@ -71,6 +77,7 @@
   // Every port is presented a transfer from reset on. The transfers must all be
   // taken in the first cycle the block is ready, and none before it.
   task automatic reset_with_access(input bit first);
+    /*verilator no_inline_task*/
     longint r;
     int     cause = 0;
     bit     got_r = 1'b0, got_b = 1'b0;
@@ -137,6 +144,7 @@
   endtask
 
   task automatic t_reset_access();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [1:0]  resp;
     reset_with_access(1'b1);
@@ -162,6 +170,7 @@
   // ---- 2 Session open ----------------------------------------------------------------------
 
   task automatic t_session_open();
+    /*verilator no_inline_task*/
     reset_and_wait();
     note_session(0, 0, 1'b0);
     setup_session(0);
@@ -194,6 +203,7 @@
   // ---- 3 Orders on an idle port ------------------------------------------------------
 
   task automatic t_order_idle();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     reset_and_wait();
@@ -225,6 +235,7 @@
   // ---- 4 Deframed receive -----------------------------------------------------------
 
   task automatic t_rx_deframe();
+    /*verilator no_inline_task*/
     reset_and_wait();
     note_session(0, 0, 1'b0);
     csr_write(R_TIME_RX_NS_0, 32'd999_999_999);
@@ -261,6 +272,7 @@
   // ---- 5 Kill after delivery ---------------------------------------------------------
 
   task automatic t_rx_kill();
+    /*verilator no_inline_task*/
     logic [31:0] base;
     logic [31:0] csum_errors;
     reset_and_wait();
@@ -308,6 +320,7 @@
   // two segments after it can reach the decoded stream only through the
   // out-of-order store.
   task automatic t_rx_reorder();
+    /*verilator no_inline_task*/
     longint off;
     reset_and_wait();
     note_session(0, 0, 1'b0);
@@ -340,6 +353,7 @@
   // ---- 6 Busy port ---------------------------------------------------------------------
 
   task automatic t_busy_port();
+    /*verilator no_inline_task*/
     ord_req_t r0, r1;
     ord_res_t q0, q1;
     longint   start;
@@ -387,6 +401,7 @@
 
   task automatic deadline_case(input int s, input int variant, input bit busy,
                                input longint unsigned clid);
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     longint   start;
@@ -421,6 +436,7 @@
   endtask
 
   task automatic t_deadlines();
+    /*verilator no_inline_task*/
     logic [31:0] aborts;
     reset_and_wait();
     note_session(0, 0, 1'b0);
@@ -448,6 +464,7 @@
   // ---- 8 Reset under traffic ---------------------------------------------------------
 
   task automatic t_reset_traffic();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     reset_and_wait();
@@ -475,6 +492,7 @@
   // ---- 9 Both ports --------------------------------------------------------------------
 
   task automatic t_two_ports();
+    /*verilator no_inline_task*/
     ord_req_t r0, r1;
     ord_res_t q0, q1;
     if (PORTS < 2) begin
@@ -524,6 +542,7 @@
   // ---- 10 Sequence wraparound -------------------------------------------------------------
 
   task automatic t_seq_wrap();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     reset_and_wait();
@@ -545,6 +564,7 @@
   // ---- Arm refusals ------------------------------------------------------------------
 
   task automatic t_arm_refusals();
+    /*verilator no_inline_task*/
     ord_req_t r0, r1;
     ord_res_t q0, q1;
     longint   start;
@@ -631,6 +651,7 @@
   // ---- Throttle -------------------------------------------------------------------------
 
   task automatic t_throttle();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     longint   first;
@@ -678,6 +699,7 @@
   // ---- Receive impairments -------------------------------------------------------------
 
   task automatic t_rx_impair();
+    /*verilator no_inline_task*/
     reset_and_wait();
     note_session(0, 0, 1'b0);
     setup_session(0);
@@ -700,6 +722,7 @@
   // ---- Order events ---------------------------------------------------------------------
 
   task automatic t_order_events();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     reset_and_wait();
@@ -750,6 +773,7 @@
   // ---- Malformed and boundary frames -------------------------------------------------
 
   task automatic t_rx_cases();
+    /*verilator no_inline_task*/
     string dir;
     int    n;
     int    runts[2], oversize[2], hosts[2];
@@ -798,6 +822,7 @@
   // ---- Session commands ---------------------------------------------------------------
 
   task automatic t_session_cmds();
+    /*verilator no_inline_task*/
     ord_req_t    r;
     ord_res_t    res;
     bit          ok;
@@ -876,6 +901,7 @@
   // leaves the peer before the arm and reaches the engine about 30 cycles
   // later, after the arm check and before the go deadline.
   task automatic t_window_close();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     longint   start;
@@ -907,6 +933,7 @@
   // Waits until the venue has counted a number of the engine's heartbeats,
   // or at most the limit
   task automatic wait_heartbeats(input int s, input longint count, input longint limit);
+    /*verilator no_inline_task*/
     longint deadline = cycle + limit;
     while (gy_env_peer_query(s, PEER_HEARTBEATS_RX) < count && cycle < deadline) wait_cycles(1000);
   endtask
@@ -915,6 +942,7 @@
   // be early or late by one tick, which the specification does not bound, so
   // the test takes half to twice the interval.
   task automatic t_heartbeat();
+    /*verilator no_inline_task*/
     let MS = ms_cycles();
     bit     ok;
     longint gap_min, gap_max;
@@ -943,6 +971,7 @@
   // be held off until the commit completes, and the commit must apply the
   // values written before it.
   task automatic t_config_live();
+    /*verilator no_inline_task*/
     let MS = ms_cycles();
     localparam int          N0 = 2;
     localparam int unsigned W0 = 400;
@@ -1108,6 +1137,7 @@
   // Every payload length from 1 byte to the MSS in turn, at the shortest
   // gap and on both start lanes, on both ports at once
   task automatic t_rx_line_rate();
+    /*verilator no_inline_task*/
     localparam int BULLETINS = 2500;
     longint frames[2], starts4[2], gap_min[2], idle[2], bytes0[2], t0, tight[2], flen[2];
     int     lengths[2];
@@ -1214,7 +1244,9 @@
 
   // ---- Dispatch ----------------------------------------------------------------------------
 
+  // Every task opens with /*verilator no_inline_task*/ to be compiled on its own
   task automatic run_test(input string name);
+    /*verilator no_inline_task*/
     case (name)
       "reset_access":  t_reset_access();
       "session_open":  t_session_open();

@@ -12,6 +12,7 @@
 
   task automatic rx_open(input int s, input int port = 0,
                          input int unsigned viss = 32'h7000_0000);
+    /*verilator no_inline_task*/
     note_session(s, port, 1'b0);
     rx_viss[s] = viss;
     setup_session(s, port, 1'b0, 32'h1000_0000 + 32'(s) * 32'h0100_0000, viss);
@@ -21,6 +22,7 @@
   // Segments are sent only by the test, and the venue retransmits nothing
   // by itself within the watchdog.
   task automatic rx_manual(input int s, input int bulletins);
+    /*verilator no_inline_task*/
     gy_env_peer(s, PEER_SET_RTO, 10_000_000, 0, 0);
     gy_env_peer(s, PEER_SET_FAST_RTX, 0, 0, 0);
     gy_env_peer(s, PEER_SET_SEGMENTATION, 0, 1, 1460);
@@ -39,6 +41,7 @@
   // A stored or dropped segment is acknowledged at once, so the venue sees
   // an ACK before the settle time ends.
   task automatic rx_expect_dup_ack(input int s, input longint earlier, input string what);
+    /*verilator no_inline_task*/
     if (gy_env_peer_query(s, PEER_ENG_ACKS) <= earlier)
       fail($sformatf("session %0d: no immediate ACK after %s", s, what));
   endtask
@@ -46,6 +49,7 @@
   // New bytes at the venue's send point
   task automatic rx_new(input int s, input int len, input int flags = SEG_GOOD,
                         input bit above = 1'b1);
+    /*verilator no_inline_task*/
     longint dups = gy_env_peer_query(s, PEER_ENG_ACKS);
     int     off = rx_next_off(s);
     if (gy_env_peer_segment(s, len, flags) != len)
@@ -58,12 +62,14 @@
   // Bytes the venue already sent once
   task automatic rx_again(input int s, input int off, input int len, input int flags = SEG_GOOD,
                           input int settle = RX_SETTLE);
+    /*verilator no_inline_task*/
     if (gy_env_peer_range(s, off, len, flags) != len)
       fail($sformatf("session %0d: venue could not send offsets %0d to %0d", s, off, off + len));
     wait_cycles(settle);
   endtask
 
   task automatic rx_again_dup(input int s, input int off, input int len);
+    /*verilator no_inline_task*/
     longint dups = gy_env_peer_query(s, PEER_ENG_ACKS);
     rx_again(s, off, len);
     rx_expect_dup_ack(s, dups, $sformatf("offsets %0d to %0d", off, off + len));
@@ -74,6 +80,7 @@
   // the test works out by hand checks the model.
   task automatic rx_fill(input int s, input int off, input int len, input int drained,
                          input int settle = RX_SETTLE);
+    /*verilator no_inline_task*/
     longint earlier = gy_env_model_query(s, MODEL_DRAINED_BYTES);
     longint want = gy_env_model_query(s, MODEL_RX_DRAIN_DUE);
     longint una;
@@ -97,6 +104,7 @@
   // Drops are compared only where segments arrive one at a time, because
   // the store's outcome depends on the drain and block timing otherwise.
   task automatic rx_check_counters(input int s, input string where, input bit exact = 1'b1);
+    /*verilator no_inline_task*/
     logic [31:0] drops, csum;
     csr_write(R_SESSION_SELECT, 32'(s));
     csr_read(R_CNT_DROP, drops);
@@ -112,6 +120,7 @@
   // A one-byte duplicate draws an immediate ACK, whose window field shows
   // the bytes the session holds in the store.
   task automatic rx_check_window(input int s, input string where, input bit exact = 1'b1);
+    /*verilator no_inline_task*/
     longint acks = gy_env_peer_query(s, PEER_ENG_ACKS);
     void'(gy_env_peer_range(s, 0, 1, SEG_GOOD));
     wait_cycles(RX_SETTLE);
@@ -125,6 +134,7 @@
   endtask
 
   task automatic rx_finish(input int s, input bit exact = 1'b1);
+    /*verilator no_inline_task*/
     quiesce(s, 200000, 1'b1);
     if (gy_env_model_query(s, MODEL_RX_HELD) != 0)
       fail($sformatf("session %0d: model still holds %0d bytes", s,
@@ -141,6 +151,7 @@
 
   // Waits for the first drained transfer of a session on its port
   task automatic rx_wait_drain(input int s, input int port, output bit seen);
+    /*verilator no_inline_task*/
     seen = 1'b0;
     for (int n = 0; n < 4000; n++) begin
       @(posedge clk);
@@ -156,6 +167,7 @@
   // A fifth run is dropped and counted, the four held drain once the gaps
   // are filled, and the window field tracks the bytes held.
   task automatic t_rx_ooo_fifth();
+    /*verilator no_inline_task*/
     int hole, gap[5], seg[5];
     reset_and_wait();
     rx_open(0);
@@ -191,6 +203,7 @@
   // which drains exactly once. A segment of the draining session that
   // arrives during its drain is stored and drained by a later run.
   task automatic t_rx_ooo_overlap_held();
+    /*verilator no_inline_task*/
     int  h, n, earlier;
     bit  seen;
     reset_and_wait();
@@ -245,6 +258,7 @@
   // reach past RCV.NXT, dropped when they do not, and held runs drain only
   // their bytes above RCV.NXT.
   task automatic t_rx_ooo_overlap_delivered();
+    /*verilator no_inline_task*/
     int h;
     reset_and_wait();
     rx_open(0);
@@ -276,6 +290,7 @@
   // Two sessions share the store. Segments that need a block when none is
   // free are dropped, and are stored once a drain has freed blocks.
   task automatic t_rx_ooo_full();
+    /*verilator no_inline_task*/
     int h0, h1, lost[$], off, drops;
     reset_and_wait();
     rx_open(0);
@@ -320,6 +335,7 @@
 
   // Runs, blocks and the drain straddle the wrap of the venue's sequence.
   task automatic t_rx_ooo_wrap();
+    /*verilator no_inline_task*/
     int unsigned viss = 32'hFFFF_F400;
     int to_wrap, h;
     reset_and_wait();
@@ -354,6 +370,7 @@
   // A killed frame over held bytes, with wrong payload, leaves them and
   // holds nothing. A killed frame is neither stored nor counted as a drop.
   task automatic t_rx_ooo_kill();
+    /*verilator no_inline_task*/
     int h;
     logic [31:0] fcs_count;
     reset_and_wait();
@@ -387,6 +404,7 @@
   // ---- Reset in mid-drain -----------------------------------------------------------------
 
   task automatic rx_long_run(input int s, output int hole);
+    /*verilator no_inline_task*/
     hole = rx_next_off(s);
     rx_new(s, 60, SEG_BAD_FCS, 1'b0);
     rx_new(s, 1460);
@@ -397,6 +415,7 @@
   // in the next cycle, and the reopened session delivers afresh. A full
   // reset in mid-drain leaves nothing of the store behind.
   task automatic t_rx_ooo_reset_drain();
+    /*verilator no_inline_task*/
     int          h;
     bit          seen, killed, closed;
     logic [31:0] state;
@@ -476,6 +495,7 @@
   // fills, is due while that frame is open. Its records must survive the
   // kill.
   task automatic t_rx_ooo_drain_kill();
+    /*verilator no_inline_task*/
     int h, b;
     reset_and_wait();
     rx_open(0);
@@ -513,6 +533,7 @@
   // Every venue byte must reach the stream once and in order, which the
   // model checks, and some must come through the store.
   task automatic t_rx_ooo_random();
+    /*verilator no_inline_task*/
     int sessions = PORTS == 1 ? 3 : 4;
     max_cycles = 8_000_000;
     reset_and_wait();
@@ -545,6 +566,7 @@
   // Loses bytes up to the next block boundary, so that the next new byte of
   // the session needs a block of its own
   task automatic rx_hole_to_block(input int s, output int hole, output int hole_len);
+    /*verilator no_inline_task*/
     hole = rx_next_off(s);
     hole_len = 256 - int'((rx_viss[s] + 32'd1 + 32'(hole)) % 256);
     rx_new(s, hole_len, SEG_BAD_FCS, 1'b0);
@@ -553,6 +575,7 @@
   // A run of exactly the given number of blocks above a lost segment
   task automatic rx_hold_blocks(input int s, input int blocks, output int hole,
                                 output int hole_len);
+    /*verilator no_inline_task*/
     int left = blocks;
     rx_hole_to_block(s, hole, hole_len);
     while (left > 0) begin
@@ -568,6 +591,7 @@
   // together. Port 0 must get it and port 1's segment is dropped, which the
   // model decides because it takes frames ending in one cycle port 0 first.
   task automatic t_rx_ooo_last_block();
+    /*verilator no_inline_task*/
     localparam int STORE_BLOCKS = 64;
     localparam int RACE_LEN = 100;
     int     hole[4], hole_len[4], race[2], held[4];

@@ -20,6 +20,7 @@
   endfunction
 
   task automatic session_state(input int s, output logic [31:0] state);
+    /*verilator no_inline_task*/
     csr_write(R_SESSION_SELECT, 32'(s));
     csr_read(R_SESSION_STATE, state);
   endtask
@@ -28,6 +29,7 @@
   // the first read that shows it, or -1.
   task automatic wait_tcp_state(input int s, input int want, input longint limit,
                                 output longint at);
+    /*verilator no_inline_task*/
     logic [31:0] state;
     longint      t0 = cycle;
     at = -1;
@@ -44,6 +46,7 @@
 
   task automatic wait_peer_count(input int s, input int what, input longint above,
                                  input longint limit, output bit ok);
+    /*verilator no_inline_task*/
     longint t0 = cycle;
     ok = 1'b0;
     while (cycle - t0 < limit) begin
@@ -57,6 +60,7 @@
 
   // Waits for arms to be accepted again after an automatic open
   task automatic await_live(input int s, input longint limit, output bit ok);
+    /*verilator no_inline_task*/
     logic [31:0] state;
     longint      t0 = cycle;
     ok = 1'b0;
@@ -82,6 +86,7 @@
   // extra_ms is a close timer that runs at the engine before the wait.
   task automatic expect_reconnect(input int s, input string kind, input int extra_ms = 0,
                                   input bit to_live = 1'b1);
+    /*verilator no_inline_task*/
     int          wait_ms;
     longint      closed_at, syn_at, syns, gap, in_vseq;
     logic [31:0] state;
@@ -141,6 +146,7 @@
   // No SYN may leave until a wait of ms would have ended, and the session
   // stays CLOSED without the reconnect-wait bit
   task automatic expect_no_reconnect(input int s, input string kind, input int ms);
+    /*verilator no_inline_task*/
     longint      syns = gy_env_peer_query(s, PEER_SYNS);
     logic [31:0] state;
     wait_cycles(int'(longint'(ms) * SES_MS + 4 * timer_slack()));
@@ -153,12 +159,14 @@
   endtask
 
   task automatic session_cmd(input int s, input int cmd);
+    /*verilator no_inline_task*/
     csr_write(R_SESSION_CMD, 32'(s) | (32'(cmd) << 8));
   endtask
 
   // Commit of a new reconnect word, everything else as configured
   task automatic commit_reconnect(input int s, input bit closed, input logic [31:0] word,
                                   input int unsigned iss = 32'h1000_0000);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int          n = 0;
     csr_write(R_SHADOW_RECON, word);
@@ -175,6 +183,7 @@
 
   // Sends one order and lets the venue answer it
   task automatic one_order(input int s, input longint unsigned clid, input bit idle = 1'b1);
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     r = new_order(s, clid);
@@ -188,6 +197,7 @@
   // ---- Timer registers ---------------------------------------------------------------
 
   task automatic t_timer_regs();
+    /*verilator no_inline_task*/
     localparam int KA  = 1;
     localparam int FW2 = 1;
     localparam int TW  = 3;
@@ -298,6 +308,7 @@
   // ---- Reconnect after each kind of loss ------------------------------------------------
 
   task automatic reconnect_setup(input int first_ms, input int max_ms);
+    /*verilator no_inline_task*/
     bit ok;
     reset_and_wait();
     set_tick_step(64);
@@ -314,6 +325,7 @@
   endtask
 
   task automatic after_reconnect(input longint unsigned clid);
+    /*verilator no_inline_task*/
     venue_mix(0, 10);
     one_order(0, clid);
     quiesce(0);
@@ -325,6 +337,7 @@
   // between T - 1 and T ms after the close, so these windows do not overlap
   // and a wait that failed to double, or did not fall back to F, is caught.
   task automatic t_reconnect();
+    /*verilator no_inline_task*/
     bit     ok;
     longint closes;
     max_cycles = 6_000_000;
@@ -352,6 +365,7 @@
   // Retry limit of 1 with a minimum RTO of 1 ms, then a silence timeout of
   // 1 ms followed by a TIME-WAIT of 1 ms
   task automatic t_reconnect_loss();
+    /*verilator no_inline_task*/
     bit     ok;
     longint closes;
     max_cycles = 6_000_000;
@@ -385,6 +399,7 @@
   // Live commit of the heartbeat, silence and keepalive intervals
   task automatic configure_timers(input int s, input int unsigned hb_ms,
                                   input int unsigned silence_ms, input int unsigned keepalive_ms);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int          n = 0;
     csr_write(R_SHADOW_TIMERS, (32'(silence_ms[15:0]) << 16) | 32'(hb_ms[15:0]));
@@ -402,6 +417,7 @@
   // ---- Reconnect disabled and stopped ------------------------------------------------
 
   task automatic wait_reconnect_bit(input int s, input string kind);
+    /*verilator no_inline_task*/
     logic [31:0] state;
     longint      t0 = cycle;
     csr_write(R_SESSION_SELECT, 32'(s));
@@ -415,11 +431,13 @@
   endtask
 
   task automatic venue_rst(input int s);
+    /*verilator no_inline_task*/
     gy_env_peer(s, PEER_SEND_RST, 0, 0, 0);
     gy_env_set_live(s, 0);
   endtask
 
   task automatic reopen(input int s);
+    /*verilator no_inline_task*/
     bit ok;
     open_session(s, ok);
     if (!ok) finish_test("");
@@ -427,6 +445,7 @@
   endtask
 
   task automatic t_reconnect_disabled();
+    /*verilator no_inline_task*/
     localparam int F = 1;
     logic [31:0] word;
     bit          ok;
@@ -522,6 +541,7 @@
   // whether the session takes arms: SESSION until the lost-order sweep has
   // ended, TEMPLATE after.
   task automatic probe_arm(input int s, input longint unsigned clid, output int cause);
+    /*verilator no_inline_task*/
     longint a;
     int     n = 0;
     arm_lock.get(1);
@@ -543,6 +563,7 @@
   endtask
 
   task automatic t_reconnect_inflight();
+    /*verilator no_inline_task*/
     localparam int F = 1;
     bit     ok;
     int     cause, refused = 0, lost_pending = 0;
@@ -626,6 +647,7 @@
   // venue's stream delivered, cut inside a message. Session 0 on port 0
   // carries traffic alongside.
   task automatic t_reconnect_replay();
+    /*verilator no_inline_task*/
     localparam int F = 1;
     bit     ok;
     longint sent, target, base;
@@ -693,6 +715,7 @@
   // The venue hears again before the first expiry, so one RTO of 1 ms is
   // enough and the test stays short.
   task automatic t_rtx_cut();
+    /*verilator no_inline_task*/
     int want[2] = '{198, 194};
     max_cycles = 2_000_000;
     reset_and_wait();
@@ -741,6 +764,7 @@
   // model's refusal is exact. Each next arm follows the previous status by
   // 1 to 12 cycles, inside the lag of the session's own commit.
   task automatic t_arm_send_limit();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     bit       ok;
@@ -817,6 +841,7 @@
   // the send limit. A SEND_LIMIT refusal is retried after 64 cycles.
   task automatic order_cancel_loop(input int s, input longint unsigned base, ref bit done,
                                    output int pairs, output int limited);
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     pairs = 0;
@@ -862,6 +887,7 @@
   endfunction
 
   task automatic t_event_worst();
+    /*verilator no_inline_task*/
     longint tick, flood_start, flood_end, wave_first = -1, wave_last = -1;
     longint frames_start[2], frames_wave[2], frames_end[2], tx_start[2], tx_end[2];
     longint heartbeats_before[SESSIONS];
@@ -1020,6 +1046,7 @@
   // keeps refused replace lookups well away from the table's record cycles.
   task automatic replace_chain(input int s, input longint unsigned base, input int count,
                                output int sent, output int limited);
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     sent = 0;
@@ -1054,6 +1081,7 @@
   endtask
 
   task automatic t_ordtab_mix();
+    /*verilator no_inline_task*/
     // About ten full segments per port, so the record FIFOs fill well
     // before the flood ends.
     localparam int REJECTS  = 1220;

@@ -11,6 +11,7 @@
                           input int unsigned rto_reg = TX_RTO_DEFAULT,
                           input int unsigned iss = 32'h1000_0000,
                           input int unsigned venue_iss = 32'h7000_0000);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     bit          ok;
     int          n = 0;
@@ -31,6 +32,7 @@
 
   // One order that may meet a busy port or a refusal
   task automatic tx_order(input int s, input longint unsigned clid, output ord_res_t res);
+    /*verilator no_inline_task*/
     ord_req_t r;
     r = new_order(s, clid);
     r.expect_idle   = 1'b0;
@@ -40,6 +42,7 @@
 
   // Waits until the engine's data of a session is acknowledged
   task automatic tx_drain(input int s, input longint limit);
+    /*verilator no_inline_task*/
     longint t0 = cycle;
     while (gy_env_model_query(s, MODEL_TX_IN_FLIGHT) != 0) begin
       wait_cycles(50);
@@ -53,11 +56,13 @@
 
   task automatic tx_expect_model(input int s, input string what, input int query,
                                  input longint want);
+    /*verilator no_inline_task*/
     longint seen = gy_env_model_query(s, query);
     if (seen != want) fail($sformatf("session %0d: %s %0d, expected %0d", s, what, seen, want));
   endtask
 
   task automatic tx_expect_retransmit_counter(input int s);
+    /*verilator no_inline_task*/
     csr_write(R_SESSION_SELECT, 32'(s));
     csr_expect(R_CNT_RETRANSMIT, 32'(gy_env_model_query(s, MODEL_TX_RETRANSMITS)));
   endtask
@@ -66,6 +71,7 @@
   // limit, and returns how many were sent. No ACK comes back inside the
   // burst, so the count shows cwnd.
   task automatic tx_burst(input int s, input longint unsigned clid0, output int sent);
+    /*verilator no_inline_task*/
     ord_res_t res;
     sent = 0;
     for (int i = 0; i < 60; i++) begin
@@ -83,6 +89,7 @@
   endtask
 
   task automatic tx_report_timeout(input int s, input int k);
+    /*verilator no_inline_task*/
     $display("MEASURE %s session%0d timeout%0d_cycles=%0d model=%0d srtt_us=%0d rttvar_us=%0d",
              run_name, s, k, gy_env_model_query(s, MODEL_TX_LAST_TIMEOUT),
              gy_env_model_query(s, MODEL_TX_TIMEOUT_WANT), gy_env_model_query(s, MODEL_TX_SRTT_US),
@@ -91,6 +98,7 @@
 
   // Waits for the model to count the given number of timeouts
   task automatic tx_wait_timeouts(input int s, input int count, input longint limit);
+    /*verilator no_inline_task*/
     longint t0 = cycle;
     int     seen = int'(gy_env_model_query(s, MODEL_TX_TIMEOUTS));
     while (gy_env_model_query(s, MODEL_TX_TIMEOUTS) < count) begin
@@ -121,6 +129,7 @@
   // the retransmitted order would bring the RTO down to the floor. The
   // doubling of the RTO is measured by top_small_tx_retry_limit.
   task automatic t_tx_rto();
+    /*verilator no_inline_task*/
     ord_res_t res;
     longint   delay = 230000;
     longint   samples;
@@ -178,6 +187,7 @@
   // bring the fast retransmission, and the burst after recovery shows cwnd
   // deflated to ssthresh.
   task automatic t_tx_fast_rtx();
+    /*verilator no_inline_task*/
     ord_res_t res;
     int       sent;
     longint   cwnd, ssthresh;
@@ -233,6 +243,7 @@
   // A lost RTO retransmission and the doubled timeout after it are measured
   // by top_small_tx_retry_limit.
   task automatic t_tx_rtx_loss();
+    /*verilator no_inline_task*/
     ord_res_t res;
     longint   delay = 2000;
     reset_and_wait();
@@ -267,6 +278,7 @@
   // of 2 ms, resets the connection. The order in flight was never received,
   // so the login after the reopen reports it lost.
   task automatic t_tx_retry_limit();
+    /*verilator no_inline_task*/
     ord_res_t    res;
     bit          ok;
     longint      rst_cycle = -1, rtx_cycle;
@@ -337,6 +349,7 @@
   // run is recovered by duplicate ACKs where cwnd allows rather than always
   // by a 1 ms timeout.
   task automatic tx_random_run(input int sessions, input int orders);
+    /*verilator no_inline_task*/
     ord_res_t res;
     ord_req_t r;
     int       sent = 0, refused = 0, aborted = 0, tail = 0;
@@ -442,6 +455,7 @@
   endtask
 
   task automatic t_tx_loss_random();
+    /*verilator no_inline_task*/
     max_cycles = SMALL ? TX_RANDOM_CYCLES_SMALL : TX_RANDOM_CYCLES_LARGE;
     if (SMALL) tx_random_run(2, TX_RANDOM_ORDERS_SMALL);
     else tx_random_run(4, TX_RANDOM_ORDERS_LARGE);
@@ -459,6 +473,7 @@
   // limit of its decision, and the environment checks the retransmitted
   // bytes.
   task automatic t_tx_rto_spec();
+    /*verilator no_inline_task*/
     localparam int PASSES = 2;
     ord_req_t        r;
     ord_res_t        res;
@@ -536,6 +551,7 @@
   // (the environment checks every pure ACK) and the next order must take
   // that sequence number.
   task automatic t_tx_abort_ack();
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     int       aborts = 0;
@@ -576,6 +592,7 @@
   // deadline) to a SEND_LIMIT refusal, and the model checks every sent
   // order against the window in force at its decision.
   task automatic t_tx_window_armed();
+    /*verilator no_inline_task*/
     ord_res_t res;
     int       outcome[3];
     reset_and_wait();
@@ -610,6 +627,7 @@
   // fast retransmission. Session 1 (port 1) loses the same order and
   // recovers it by the RTO. Both start their send sequence at 0xFFFF_FF00.
   task automatic t_tx_wrap_loss();
+    /*verilator no_inline_task*/
     ord_res_t res;
     longint   delay = 2000;
     reset_and_wait();

@@ -338,14 +338,17 @@ module tb_top;
   // ---- Utilities --------------------------------------------------------------------------
 
   task automatic fail(input string text);
+    /*verilator no_inline_task*/
     gy_env_error(text);
   endtask
 
   task automatic wait_cycles(input int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
   task automatic finish_test(input string allow, input bit check_streams = 1'b1);
+    /*verilator no_inline_task*/
     int errors;
     if (finished) return;
     finished = 1'b1;
@@ -359,6 +362,7 @@ module tb_top;
 
   task automatic csr_write_resp(input logic [15:0] addr, input logic [31:0] data,
                                 output logic [1:0] resp);
+    /*verilator no_inline_task*/
     bit aw_done = 1'b0;
     bit w_done  = 1'b0;
     int wait_count = 0;
@@ -396,6 +400,7 @@ module tb_top;
   endtask
 
   task automatic csr_write(input logic [15:0] addr, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     csr_write_resp(addr, data, resp);
     if (resp !== RESP_OKAY) fail($sformatf("AXI write to %h answered %b", addr, resp));
@@ -403,6 +408,7 @@ module tb_top;
 
   task automatic csr_read_resp(input logic [15:0] addr, output logic [31:0] data,
                                output logic [1:0] resp);
+    /*verilator no_inline_task*/
     int wait_count = 0;
     s_axil_araddr  <= addr;
     s_axil_arvalid <= 1'b1;
@@ -432,6 +438,7 @@ module tb_top;
   endtask
 
   task automatic csr_read(input logic [15:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     csr_read_resp(addr, data, resp);
     if (resp !== RESP_OKAY) fail($sformatf("AXI read of %h answered %b", addr, resp));
@@ -439,6 +446,7 @@ module tb_top;
 
   task automatic csr_expect(input logic [15:0] addr, input logic [31:0] want,
                             input logic [31:0] mask = '1);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     csr_read(addr, data);
     if ((data & mask) !== (want & mask))
@@ -448,6 +456,7 @@ module tb_top;
   // ---- Reset ----------------------------------------------------------------------------
 
   task automatic idle_inputs();
+    /*verilator no_inline_task*/
     ord_arm_valid  <= 1'b0;
     ord_arm        <= '0;
     s_axil_awvalid <= 1'b0;
@@ -472,6 +481,7 @@ module tb_top;
 
   // Reset returns the step to 8, so a test calls this after reset_and_wait
   task automatic set_tick_step(input int step);
+    /*verilator no_inline_task*/
     csr_write(R_TIME_TICK_STEP, 32'(step));
     csr_expect(R_TIME_TICK_STEP, 32'(step));
     tick_step = step;
@@ -480,6 +490,7 @@ module tb_top;
 
   // Asserts rst_n for the given cycles and returns once it is released
   task automatic apply_reset(input int cycles);
+    /*verilator no_inline_task*/
     feed_pcs = 1'b0;
     rst_n <= 1'b0;
     @(posedge clk);
@@ -498,6 +509,7 @@ module tb_top;
   // Waits for the first ready after reset and checks that every port holds
   // off until then. Returns the first cycle in which a transfer is accepted.
   task automatic wait_ready(output longint ready_cycle);
+    /*verilator no_inline_task*/
     int n = 0;
     while (1) begin
       @(posedge clk);
@@ -518,6 +530,7 @@ module tb_top;
   endtask
 
   task automatic reset_and_wait(input int cycles = 8);
+    /*verilator no_inline_task*/
     longint r;
     idle_inputs();
     apply_reset(cycles);
@@ -532,6 +545,7 @@ module tb_top;
   bit mtpl_loaded;
 
   task automatic load_message_templates();
+    /*verilator no_inline_task*/
     for (int tpl = 0; tpl < 4; tpl++) begin
       int len = gy_env_mtpl_len(tpl);
       for (int w = 0; w < (len + 3) / 4; w++) begin
@@ -552,6 +566,7 @@ module tb_top;
                                    input logic [31:0] close_ms = 32'h03E8_03E8,
                                    input logic [31:0] reconnect_ms = 32'h0,
                                    input logic [31:0] rto = 32'h0008_0001);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int          n = 0;
     gy_env_session(s, port, int'(vlan), int'(iss), int'(venue_iss), thr_n, int'(thr_w));
@@ -589,6 +604,7 @@ module tb_top;
   endtask
 
   task automatic open_session(input int s, output bit ok);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int          n = 0;
     longint      t0 = cycle;
@@ -616,6 +632,7 @@ module tb_top;
                                input int unsigned iss = 32'h1000_0000,
                                input int unsigned venue_iss = 32'h7000_0000,
                                input int thr_n = 0, input int unsigned thr_w = 0);
+    /*verilator no_inline_task*/
     bit ok;
     configure_session(s, port, vlan, iss, venue_iss, thr_n, thr_w);
     open_session(s, ok);
@@ -627,6 +644,7 @@ module tb_top;
   // With manual segments the venue may hold unsent bytes, and then only the
   // bytes it sent must be committed.
   task automatic quiesce(input int s, input int limit = 200000, input bit allow_unsent = 1'b0);
+    /*verilator no_inline_task*/
     int n = 0;
     while (1) begin
       longint sent;
@@ -729,6 +747,7 @@ module tb_top;
   endfunction
 
   task automatic do_order(input ord_req_t r, output ord_res_t res);
+    /*verilator no_inline_task*/
     int     port = session_port[r.session];
     int     pred_cause, pred_alt;
     int     n;
@@ -890,6 +909,7 @@ module tb_top;
   endtask
 
   task automatic print_arm_to_wire();
+    /*verilator no_inline_task*/
     if (arm_to_wire_count)
       $display("MEASURE %s arm_to_wire_cycles min=%0d max=%0d orders=%0d", run_name,
                arm_to_wire_min, arm_to_wire_max, arm_to_wire_count);
@@ -935,7 +955,7 @@ module tb_top;
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("MAXCYCLES=%d", max_cycles)) max_cycles = 2000000;
     build = SMALL ? "small" : "large";
-    run_name = {"top_", build, "_", test_name};
+    if (!$value$plusargs("NAME=%s", run_name)) run_name = {"top_", build, "_", test_name};
     void'($urandom(seed));
     gy_env_init(int'(SMALL), seed, run_name, out_dir);
     if ($value$plusargs("PEER_RTO=%d", peer_rto)) gy_env_peer(0, PEER_SET_RTO, peer_rto, 0, 0);

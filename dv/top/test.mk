@@ -48,7 +48,19 @@ TOP_LARGE     += order_events
 TOP_SV        += dv/top/tb_tests_session.svh
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
-TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)
+# ---- Tiers --------------------------------------------------------------------
+# make test (CI) runs every top-level test except those listed in
+# TOP_REGRESS, which only make regress runs, whole and unchanged. make regress
+# also runs each random test of TOP_RANDOM again on every seed of TOP_SEEDS,
+# as top_<build>_<test>_s<seed>.
+TOP_REGRESS   := top_small_reconnect
+TOP_RANDOM    := top_small_rx_ooo_random top_large_rx_ooo_random \
+                 top_small_tx_loss_random top_large_tx_loss_random
+TOP_SEEDS     := 2 3 4 5
+TOP_SEEDED    := $(foreach test,$(TOP_RANDOM),$(addprefix $(test)_s,$(TOP_SEEDS)))
+
+TEST_TARGETS    += $(MODEL_TESTS) $(PEER_TESTS) $(filter-out $(TOP_REGRESS),$(TOP_TESTS))
+REGRESS_TARGETS += $(filter $(TOP_REGRESS),$(TOP_TESTS)) $(TOP_SEEDED)
 
 # ---- C self-tests -------------------------------------------------------------
 $(TOP_DIR)/test_model: dv/model/test/test_model.c $(TOP_MODEL_C) $(TOP_HEADERS)
@@ -83,15 +95,19 @@ $(TOP_LIB): $(TOP_ENV_C) $(TOP_HEADERS)
 	  || echo "FAIL: dv/top environment build, see $(TOP_DIR)/lib.log"
 
 # A failed build leaves no simulator, so every test of that build fails.
-# Verilator inlines every test task into one coroutine of some 350,000 lines,
-# which gcc takes over 30 minutes to compile at -Os and under 3 at -O0. The
-# tests run about 1.3 times slower at -O0, so the model is compiled at -O0.
+# Every testbench task carries the no_inline_task metacomment, so each test
+# and helper is a C++ coroutine of its own and the split output compiles in
+# parallel. Non-inlined tasks read module variables, which Verilator reports
+# as IMPURE, and the generated code is correct.
+TOP_OPT       ?= -O2
+TOP_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
+                 --x-assign unique --x-initial unique --output-split 20000 \
+                 --output-split-cfuncs 5000 --build-jobs 2
 $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_DIR)/pcap
 	@rm -f $@
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	@$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) \
+	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  --top-module tb_top -GSMALL=$(small_$*) -Idv/top -Mdir $(TOP_DIR)/obj_$* \
 	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
 	  $(WAIVERS) -f $(MACRO_F) -f $(flist_$*) dv/top/tb_top.sv \
@@ -100,15 +116,32 @@ $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	  || echo "FAIL: dv/top $* build, see $(TOP_DIR)/build_$*.log"
 
 # ---- Top-level tests ----------------------------------------------------------------
+# A test that ends well inside the default watchdog of 2,000,000 cycles gets
+# a tighter one in top_cycles_<test>, so that a stuck run stops early.
 TOP_RUN_ARGS = +SEED=$(TOP_SEED) +OUTDIR=$(TOP_DIR)/pcap +CASES=dv/tests/cases \
                +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
-               +verilator+coverage+file+$(RESULT_DIR)/$@.cov
+               +verilator+coverage+file+$(RESULT_DIR)/$@.cov \
+               $(if $(top_cycles_$@),+MAXCYCLES=$(top_cycles_$@))
+
+
 
 $(addprefix top_small_,$(TOP_SMALL)): top_small_%: $(TOP_DIR)/sim_small
 	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $(TOP_DIR)/sim_small +TEST=$* $(TOP_RUN_ARGS)
 
 $(addprefix top_large_,$(TOP_LARGE)): top_large_%: $(TOP_DIR)/sim_large
 	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $(TOP_DIR)/sim_large +TEST=$* $(TOP_RUN_ARGS)
+
+# Seeded runs: the name carries the seed and the test runs under it
+top_base = $(patsubst top_small_%,%,$(patsubst top_large_%,%,$(1)))
+$(foreach test,$(TOP_RANDOM),$(foreach seed,$(TOP_SEEDS), \
+  $(eval $(test)_s$(seed): TOP_SEED := $(seed)) \
+  $(eval $(test)_s$(seed): top_seed_test := $(call top_base,$(test)))))
+
+$(filter top_small_%,$(TOP_SEEDED)): $(TOP_DIR)/sim_small
+	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $< +TEST=$(top_seed_test) +NAME=$@ $(TOP_RUN_ARGS)
+
+$(filter top_large_%,$(TOP_SEEDED)): $(TOP_DIR)/sim_large
+	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $< +TEST=$(top_seed_test) +NAME=$@ $(TOP_RUN_ARGS)
 
 .PHONY: test-top test-top-small test-top-large
 test-top-small: $(addprefix top_small_,$(TOP_SMALL))
