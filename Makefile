@@ -25,6 +25,11 @@ PYTHON    ?= python3
 # instruments the simulators (for example COV_FLAGS=--coverage)
 COV_FLAGS ?=
 
+# C++ optimisation of the unit testbench models. Their tests run for seconds,
+# so -O0, which halves a build, gives the shortest CI, and the mutant copies,
+# built with the same options, find the unchanged files in the compiler cache.
+UNIT_OPT  := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 # Verilator compiles through ccache where it is installed. Mutant copies keep
 # the CCACHE_DIR of the tree that started them, so they share its cache.
 ifneq ($(shell command -v ccache),)

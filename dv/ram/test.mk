@@ -22,7 +22,7 @@ $(RAM_SIM): $(RAM_SOURCES) dv/ram/tb_ram.vlt dv/ram/test.mk
 	@mkdir -p $(RAM_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_ram \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(RAM_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(RAM_DIR)/obj \
 	  $(WAIVERS) dv/ram/tb_ram.vlt $(RAM_SOURCES) > $(RAM_DIR)/build.log 2>&1 \
 	  && cp $(RAM_DIR)/obj/Vtb_ram $@ \
 	  || echo "FAIL: dv/ram build, see $(RAM_DIR)/build.log"

@@ -4,9 +4,10 @@
 
 TOP_DIR       := $(BUILD_DIR)/dv_top
 TOP_SEED      ?= 1
-# Wall-clock limit of one run in seconds. The cycle watchdog of the testbench
-# ends a stuck run, so this limit only guards a loaded machine, where the
-# millisecond-timer tests take up to about 2,300 s.
+# Wall-clock limit of one run in seconds, a guard against a stuck machine.
+# The cycle watchdog ends every run first: 2,000,000 cycles by default and at
+# most 8,000,000 where a test raises it, about 1,200 s of CPU in the large
+# build.
 TOP_TIME      ?= 3000
 TOP_INC       := $(abspath dv/model) $(abspath dv/peer) $(abspath dv/pcs)
 TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
@@ -53,7 +54,10 @@ TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(T
 # TOP_REGRESS, which only make regress runs, whole and unchanged. make regress
 # also runs each random test of TOP_RANDOM again on every seed of TOP_SEEDS,
 # as top_<build>_<test>_s<seed>.
-TOP_REGRESS   := top_small_reconnect
+TOP_REGRESS   := top_small_timer_regs top_small_tx_rto_spec top_small_reconnect \
+                 top_small_reconnect_loss top_small_reconnect_disabled \
+                 top_large_reconnect_replay top_large_rx_line_rate top_large_event_worst \
+                 top_large_rx_ooo_random top_large_tx_wrap_loss
 TOP_RANDOM    := top_small_rx_ooo_random top_large_rx_ooo_random \
                  top_small_tx_loss_random top_large_tx_loss_random
 TOP_SEEDS     := 2 3 4 5
@@ -116,13 +120,9 @@ $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	  || echo "FAIL: dv/top $* build, see $(TOP_DIR)/build_$*.log"
 
 # ---- Top-level tests ----------------------------------------------------------------
-# A test that ends well inside the default watchdog of 2,000,000 cycles gets
-# a tighter one in top_cycles_<test>, so that a stuck run stops early.
 TOP_RUN_ARGS = +SEED=$(TOP_SEED) +OUTDIR=$(TOP_DIR)/pcap +CASES=dv/tests/cases \
                +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
-               +verilator+coverage+file+$(RESULT_DIR)/$@.cov \
-               $(if $(top_cycles_$@),+MAXCYCLES=$(top_cycles_$@))
-
+               +verilator+coverage+file+$(RESULT_DIR)/$@.cov
 
 
 $(addprefix top_small_,$(TOP_SMALL)): top_small_%: $(TOP_DIR)/sim_small

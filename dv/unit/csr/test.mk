@@ -26,7 +26,7 @@ $(CSR_DIR)/%/tb_gy_csr: $(CSR_SOURCES) dv/unit/csr/test.mk
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall $(CSR_WNO) --top-module tb_gy_csr \
-	  -GSMALL=$(small_$*) --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) \
+	  -GSMALL=$(small_$*) --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) \
 	  -Mdir $(@D)/obj $(WAIVERS) $(CSR_SOURCES) > $(@D)/build.log 2>&1 \
 	  && cp $(@D)/obj/Vtb_gy_csr $@ \
 	  || echo "FAIL: dv/unit/csr $* build, see $(@D)/build.log"

@@ -18,7 +18,7 @@ $(MAC_SIM): $(MAC_SOURCES) $(MAC_C) dv/unit/mac/tb_mac.vlt dv/unit/mac/test.mk
 	@mkdir -p $(MAC_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_mac \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(MAC_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(MAC_DIR)/obj \
 	  -CFLAGS -O1 -LDFLAGS -lz \
 	  $(WAIVERS) dv/unit/mac/tb_mac.vlt $(MAC_SOURCES) $(abspath $(MAC_C)) \
 	  > $(MAC_DIR)/build.log 2>&1 \

@@ -22,7 +22,7 @@ $(ORDTAB_DIR)/%/tb_gy_ordtab: $(ORDTAB_SOURCES) dv/unit/ordtab/test.mk
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_gy_ordtab -GSMALL=$(small_$*) --x-assign unique --x-initial unique \
-	  --build-jobs 2 $(COV_FLAGS) -Mdir $(@D)/obj $(WAIVERS) $(ORDTAB_SOURCES) > $(@D)/build.log 2>&1 \
+	  --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(@D)/obj $(WAIVERS) $(ORDTAB_SOURCES) > $(@D)/build.log 2>&1 \
 	  && cp $(@D)/obj/Vtb_gy_ordtab $@ \
 	  || echo "FAIL: dv/unit/ordtab $* build, see $(@D)/build.log"
 

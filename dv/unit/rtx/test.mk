@@ -23,7 +23,7 @@ $(RTX_DIR)/%/tb_gy_rtx: $(RTX_SOURCES) dv/unit/rtx/test.mk
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_gy_rtx -GSMALL=$(small_$*) --x-assign unique --x-initial unique \
-	  --build-jobs 2 $(COV_FLAGS) -Mdir $(@D)/obj $(WAIVERS) $(RTX_SOURCES) > $(@D)/build.log 2>&1 \
+	  --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(@D)/obj $(WAIVERS) $(RTX_SOURCES) > $(@D)/build.log 2>&1 \
 	  && cp $(@D)/obj/Vtb_gy_rtx $@ \
 	  || echo "FAIL: dv/unit/rtx $* build, see $(@D)/build.log"
 

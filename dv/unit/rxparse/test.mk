@@ -22,7 +22,7 @@ $(RXPARSE_SIM): $(RXPARSE_SOURCES) dv/unit/rxparse/tb_rxparse.vlt dv/unit/rxpars
 	@mkdir -p $(RXPARSE_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_rxparse \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(RXPARSE_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(RXPARSE_DIR)/obj \
 	  -CFLAGS -O1 $(WAIVERS) dv/unit/rxparse/tb_rxparse.vlt $(RXPARSE_SOURCES) \
 	  > $(RXPARSE_DIR)/build.log 2>&1 \
 	  && cp $(RXPARSE_DIR)/obj/Vtb_rxparse $@ \

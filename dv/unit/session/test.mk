@@ -34,7 +34,7 @@ $(SESSION_DIR)/%/Vtb_gy_session: $(SESSION_SOURCES) dv/unit/session/test.mk
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -O2 --top-module tb_gy_session -GSMALL=$(small_$*) --build-jobs 2 $(COV_FLAGS) \
+	  -O2 --top-module tb_gy_session -GSMALL=$(small_$*) --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) \
 	  -Mdir $(@D)/obj -f $(MACRO_F) $(WAIVERS) $(SESSION_SOURCES) > $(@D)/build.log 2>&1 \
 	  && cp $(@D)/obj/Vtb_gy_session $@ \
 	  || echo "FAIL: dv/unit/session $* build, see $(@D)/build.log"

@@ -56,7 +56,7 @@ $(TCPRX_SIM): $(TCPRX_SOURCES) $(TCPRX_VLT) dv/unit/tcprx/test.mk
 	@mkdir -p $(TCPRX_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_gy_tcprx \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(TCPRX_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(TCPRX_DIR)/obj \
 	  $(WAIVERS) $(TCPRX_VLT) $(TCPRX_SOURCES) > $(TCPRX_DIR)/build.log 2>&1 \
 	  && cp $(TCPRX_DIR)/obj/Vtb_gy_tcprx $@ \
 	  || echo "FAIL: dv/unit/tcprx build, see $(TCPRX_DIR)/build.log"
@@ -69,7 +69,7 @@ $(FRSMOKE_SIM): $(FRSMOKE_SOURCES) $(TCPRX_VLT) dv/unit/tcprx/test.mk
 	@mkdir -p $(FRSMOKE_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_gy_frame_smoke \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(FRSMOKE_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(FRSMOKE_DIR)/obj \
 	  $(WAIVERS) $(TCPRX_VLT) $(FRSMOKE_SOURCES) > $(FRSMOKE_DIR)/build.log 2>&1 \
 	  && cp $(FRSMOKE_DIR)/obj/Vtb_gy_frame_smoke $@ \
 	  || echo "FAIL: dv/unit/tcprx frame smoke build, see $(FRSMOKE_DIR)/build.log"
@@ -83,7 +83,7 @@ $(PAIR_SIM): $(PAIR_SOURCES) $(TCPRX_VLT) dv/unit/tcprx/test.mk
 	@mkdir -p $(PAIR_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_gy_rx_pair \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(PAIR_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(PAIR_DIR)/obj \
 	  $(WAIVERS) $(TCPRX_VLT) $(PAIR_SOURCES) > $(PAIR_DIR)/build.log 2>&1 \
 	  && cp $(PAIR_DIR)/obj/Vtb_gy_rx_pair $@ \
 	  || echo "FAIL: dv/unit/tcprx pair build, see $(PAIR_DIR)/build.log"
@@ -97,7 +97,7 @@ $(FRSMOKE_SIM64): $(FRSMOKE_SOURCES) $(TCPRX_VLT) dv/unit/tcprx/test.mk
 	@mkdir -p $(FRSMOKE_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_gy_frame_smoke -GSESSIONS=64 \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(FRSMOKE_DIR)/obj64 \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(FRSMOKE_DIR)/obj64 \
 	  $(WAIVERS) $(TCPRX_VLT) $(FRSMOKE_SOURCES) > $(FRSMOKE_DIR)/build64.log 2>&1 \
 	  && cp $(FRSMOKE_DIR)/obj64/Vtb_gy_frame_smoke $@ \
 	  || echo "FAIL: dv/unit/tcprx frame smoke build with 64 sessions, see $(FRSMOKE_DIR)/build64.log"

@@ -15,7 +15,7 @@ $(TIME_SIM): $(TIME_SOURCES) dv/unit/time/tb_time.vlt dv/unit/time/test.mk
 	@mkdir -p $(TIME_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall --top-module tb_time \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(TIME_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(TIME_DIR)/obj \
 	  -CFLAGS -O1 $(WAIVERS) dv/unit/time/tb_time.vlt $(TIME_SOURCES) \
 	  > $(TIME_DIR)/build.log 2>&1 \
 	  && cp $(TIME_DIR)/obj/Vtb_time $@ \

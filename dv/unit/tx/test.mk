@@ -34,7 +34,7 @@ $(TX_SIM): $(TX_DEPS)
 	@mkdir -p $(TX_DIR)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD --top-module tb_tx \
-	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) -Mdir $(TX_DIR)/obj \
+	  --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) -Mdir $(TX_DIR)/obj \
 	  -Idv/unit/tx $(WAIVERS) $(TX_SOURCES) > $(TX_DIR)/build.log 2>&1 \
 	  && cp $(TX_DIR)/obj/Vtb_tx $@ \
 	  || echo "FAIL: dv/unit/tx build, see $(TX_DIR)/build.log"

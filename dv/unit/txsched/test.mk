@@ -19,7 +19,7 @@ $(TXSCHED_DIR)/%/tb_txsched_report: $(TXSCHED_SOURCES) dv/unit/txsched/test.mk
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(VERILATOR) --binary --timing --assert -Wall -Wno-UNUSEDPARAM --top-module tb_txsched_report \
-	  -GPORTS=$(txsched_ports_$*) --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) \
+	  -GPORTS=$(txsched_ports_$*) --x-assign unique --x-initial unique --build-jobs 2 $(COV_FLAGS) $(UNIT_OPT) \
 	  -Mdir $(@D)/obj $(WAIVERS) $(TXSCHED_SOURCES) > $(@D)/build.log 2>&1 \
 	  && cp $(@D)/obj/Vtb_txsched_report $@ \
 	  || echo "FAIL: dv/unit/txsched $* build, see $(@D)/build.log"
