@@ -193,8 +193,8 @@ run() {
   fi
 
   # A lint warning caused by the fault must not stop the build. The model is
-  # compiled at -O0, because gcc takes many minutes at -Os on the larger
-  # testbench models and a row runs only one short test.
+  # compiled at -O0 like the unit builds of the tree, so the compiler cache
+  # returns every file that the fault leaves unchanged.
   make -C "$copy" BUILD_DIR=build VERILATOR="${VERILATOR:-verilator} -Wno-fatal" \
     OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 PYTHON="${PYTHON:-python3}" "$test" \
     > "$copy/make.log" 2>&1 || true

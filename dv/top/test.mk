@@ -102,10 +102,12 @@ $(TOP_LIB): $(TOP_ENV_C) $(TOP_HEADERS)
 # Every testbench task carries the no_inline_task metacomment, so each test
 # and helper is a C++ coroutine of its own and the split output compiles in
 # parallel. Non-inlined tasks read module variables, which Verilator reports
-# as IMPURE, and the generated code is correct.
+# as IMPURE, and the generated code is correct. Explicit X assignments take
+# the fast constant, and every variable still starts from a random value
+# (--x-initial unique with +verilator+rand+reset+2).
 TOP_OPT       ?= -O2
 TOP_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-                 --x-assign unique --x-initial unique --output-split 20000 \
+                 --x-assign fast --x-initial unique --output-split 20000 \
                  --output-split-cfuncs 5000 --build-jobs 2
 $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_DIR)/pcap

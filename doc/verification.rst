@@ -1,0 +1,246 @@
+===========================
+Gauley-TOE Verification
+===========================
+
+1 Regression and CI
+===================
+
+1.1 Test tiers
+--------------
+
+The tests run in two tiers from one set of make fragments and the same
+scripts. ``make test`` is the CI tier and ``make regress`` runs every test of
+the project. Both record each result through ``scripts/run_test.sh`` and sum
+them with ``scripts/test_summary.sh`` against the known-issues list.
+
+``make test`` runs every unit test, the model and venue peer self-tests, and
+every top-level test except those listed in ``TOP_REGRESS`` in
+``dv/top/test.mk``. ``make regress`` runs these and the ``TOP_REGRESS``
+tests, and runs each random test of ``TOP_RANDOM`` again on every seed of
+``TOP_SEEDS`` (2 to 5) as ``top_<build>_<test>_s<seed>``, for example
+``top_small_rx_ooo_random_s2`` with ``TOP_SEED`` 2. A test in
+``TOP_REGRESS`` runs there whole, with the checks and sizes that it has in
+CI. A new top-level test is in CI unless it is added to ``TOP_REGRESS``.
+
+The tests that only ``make regress`` runs are listed below with the reason
+and the test that keeps the feature in CI.
+
+.. list-table:: Top-level tests run by make regress only
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Test
+     - Kind
+     - Feature kept in CI by
+   * - ``top_small_timer_regs``
+     - millisecond timers
+     - ``top_small_heartbeat``, ``top_small_tx_retry_limit``
+   * - ``top_small_tx_rto_spec``
+     - RTO at the reset tick step
+     - ``top_small_tx_rto``
+   * - ``top_small_reconnect``
+     - reconnect waits
+     - ``top_small_reconnect_inflight``
+   * - ``top_small_reconnect_loss``
+     - reconnect under loss
+     - ``top_small_reconnect_inflight``
+   * - ``top_small_reconnect_disabled``
+     - reconnect turned off
+     - ``top_small_reconnect_inflight``
+   * - ``top_large_reconnect_replay``
+     - replay after reconnect
+     - ``top_small_reconnect_inflight``
+   * - ``top_large_rx_line_rate``
+     - receive at line rate
+     - ``top_large_two_ports``
+   * - ``top_large_event_worst``
+     - worst session event rate
+     - ``top_large_order_events``
+   * - ``top_large_rx_ooo_random``
+     - random venue loss
+     - ``top_small_rx_ooo_random``
+   * - ``top_large_tx_wrap_loss``
+     - loss across 2^32
+     - ``top_large_seq_wrap``, ``top_small_tx_rtx_loss``
+
+1.2 Top-level simulators
+------------------------
+
+Every task of the top-level testbench opens with the Verilator metacomment
+``/*verilator no_inline_task*/``. Each test and each helper is then a C++
+coroutine of its own, and ``--output-split`` and ``--output-split-cfuncs``
+spread the model over files of about 10,000 lines that compile in parallel.
+When the tasks were inlined, the whole test set was one coroutine of about
+350,000 lines, which gcc needed over 30 minutes to compile at -Os, so the
+simulators were compiled at -O0. A non-inlined task that reads a module
+variable draws Verilator's IMPURE warning, which the build turns off. A new
+test task must carry the metacomment too.
+
+Each simulator was built once with each set of options below
+(``TOP_OPT``), with ccache off, and ran ``order_idle`` (203,400 cycles) on
+its own build. The CPU figures are user and system time of the build and
+Verilator's own figure for the run. The machine was shared with other
+builds throughout, so the wall times are high and vary, and the CPU figures
+are the ones to compare.
+
+.. table:: Build and run cost by optimisation level (``make build/dv_top/sim_<build> TOP_OPT=<level>``, ``make top_<build>_order_idle``)
+
+   ==================== ============ =========== =========== ==============
+   Build, options       Build wall   Build CPU   Run CPU     Cycles per s
+   ==================== ============ =========== =========== ==============
+   Small, -O0, inlined  208 s        266 s       103.5 s     1,970
+   Small, -O0           245 s        113 s       49.4 s      4,120
+   Small, -O2           325 s        229 s       5.1 s       39,600
+   Small, -O2, fast     483 s        203 s       4.6 s       44,700
+   Large, -O2           430 s        436 s       30.2 s      6,700
+   Large, -O2, fast     653 s        413 s       25.4 s      8,000
+   ==================== ============ =========== =========== ==============
+
+"Inlined" is the earlier testbench, whose tasks Verilator inlined, built
+with two jobs. The other builds split the tasks, the -O0 and "fast" builds
+(``--x-assign fast``) with one job and the -O2 builds with two. -O1 and -Os
+and the large build at -O0 were not measured. The CI top-level tests of the
+small build take 151 s of CPU at -O2 (section 1.4), so -O0 would save about
+116 s of build and cost about 1,300 s of runs. The simulators are compiled at
+-O2 with ``--x-assign fast``. The Verilator runtime is compiled at -O2 and
+the start-up code at -O0.
+
+1.3 Profile
+-----------
+
+Both simulators were profiled with ``perf record -e cpu-clock`` (the
+machine has no hardware counters) on one short test each, and the samples
+were grouped by symbol. Design evaluation is the ``_eval`` and ``_nba``
+functions of the model and the Verilator runtime that they call. DPI is the
+C environment, reference model and venue peer. Testbench coroutines are the
+test tasks and the timing scheduler. tshark checks the capture once at the
+end of each test and is counted with the run.
+
+.. table:: Where the CPU time of one run goes
+
+   ============================ ============ ============ =============
+   Share                        Small, -O0   Small, -O2   Large, -O2
+                                inlined
+   ============================ ============ ============ =============
+   Test                         rx_deframe   rx_deframe   order_idle
+   Cycles                       78,516       78,516       203,400
+   CPU time                     31.5 s       1.28 s       30.2 s
+   Cycles per second            2,500        61,000       6,700
+   Design evaluation            94 %         75 %         94 %
+   DPI calls                    0.7 %        3.4 %        1.7 %
+   Testbench coroutines         2.2 %        1.4 %        0.6 %
+   pcap writing                 0.0 %        0.1 %        0.0 %
+   tshark at the end            1.6 %        18 %         1.6 %
+   ============================ ============ ============ =============
+
+At -O0 the inline helpers of the generated model (``VlWide`` indexing and
+the like) are calls, and they took a fifth of the time. At -O2 design
+evaluation is three quarters or more of every run, and the per-cycle DPI
+calls and the testbench coroutines take a few percent, so batching the DPI
+calls or moving checks from every cycle to events would save at most that.
+In the large build one combinational function of the out-of-order store
+lookup in ``gy_tcprx`` takes 18 % of the run. ``--x-assign fast`` against
+``--x-assign unique`` saved about a tenth of each run and build (section
+1.2), which is within the spread of single runs on the shared machine
+(``top_large_order_idle`` took 25.4 s and 31.6 s on the same simulator).
+With it the 52 CI top-level tests gave the same results as before, all
+passing but ``top_large_ordtab_mix``, which fails on its known issue. Every build keeps
+``--x-initial unique``, and every test starts from random initial state with
+``+verilator+rand+reset+2``.
+
+1.4 CI budget
+-------------
+
+``.ci/run`` must take at most 30 minutes on 8 cores and 75 minutes on 2
+cores (``taskset -c 0,1``, ``make -j2``), so its CPU sum must stay under
+about 110 core-minutes, with room for the formal target (about 8
+core-minutes) and for coverage instrumentation (about a quarter more
+simulation time). Each component below was run alone, one job at a time,
+with ccache off, on a machine shared with other builds. The figure is user
+and system CPU time as given by ``/usr/bin/time`` around the make target.
+
+.. table:: CPU time of the CI components
+
+   ========================================= =========== =====================================
+   Component                                 CPU         Make target
+   ========================================= =========== =====================================
+   Lint, both builds                         35 s        ``make lint``
+   Elaboration, both builds                  151 s       ``make elab``
+   Model and peer self-tests, with builds    6 s         ``make model_tcp`` and the others
+   Unit testbench builds, 11 measured        1,001 s     each simulator file
+   Unit testbench builds, 10 predicted       818 s       see the note below
+   Unit tests, 223 runs                      150 s       each unit test, 40 s predicted
+   Small top-level simulator and library     203 s       ``make build/dv_top/sim_small``
+   Large top-level simulator                 413 s       ``make build/dv_top/sim_large``
+   Top-level tests, 38 small                 151 s       each ``make top_small_*``
+   Top-level tests, 14 large                 205 s       each ``make top_large_*``
+   Mutants, 34 rows and one eqy proof        660 s       predicted from three rows
+   Sum                                       3,790 s     63 core-minutes
+   Formal, reserved                          480 s
+   Coverage, a quarter of simulation         130 s
+   Total                                     4,400 s     73 core-minutes
+   ========================================= =========== =====================================
+
+The unit builds are at -O0 (``UNIT_OPT`` in the Makefile) except those of
+gy_frame, whose tests run for 44 s, and of gy_mac, gy_rxparse and gy_time,
+which keep -O1. At -O0 a gy_csr build took 61 s against 114 s at -Os, and
+its tests stayed under 2 s in all. The builds of gy_ordtab and gy_rtx are
+predicted as 0.53 times their measured -Os figure, the large gy_session
+build as its small one, and those of the receive pair, gy_time, the
+transmit testbench and the two report testbenches (about 170, 20, 200 and
+40 s) from the size of their designs, because they had not been measured
+when this was written. The 40 s of unit runs predicted are those of the
+gy_tcprx, transmit and report testbenches and the large gy_session build.
+
+Spread over two cores, the total is about 37 minutes of wall time, and with
+the package installation about 40 minutes. On eight cores the large
+simulator build (about 7 minutes of wall time with its two jobs) and the
+tests that follow it set the end, at about 12 minutes. These are
+predictions from the table, and ``.ci/run`` itself was not timed.
+
+The CI top-level tests are those of ``TOP_SMALL`` and ``TOP_LARGE`` that
+are not in ``TOP_REGRESS``, 38 of the small build and 14 of the large build
+on this tree. The most costly of them are ``top_large_seq_wrap`` (30.4 s),
+``top_large_order_idle`` (30.2 s) and ``top_large_deadlines`` (26.3 s).
+
+1.5 Watchdogs
+-------------
+
+Every top-level test ends on the cycle watchdog of the testbench, 2,000,000
+cycles unless the test raises it for its own length (at most 8,000,000
+cycles), and ``+MAXCYCLES=<n>`` sets the default. At the rates of section
+1.2 the longest watchdog ends within about 1,200 s of CPU in the large build,
+so no test needs a watchdog of its own in ``dv/top/test.mk``, and the
+wall-clock limit of 3,000 s (``TOP_TIME``) only guards a stuck machine.
+The unit testbenches of gy_mac, gy_rxparse, gy_frame, gy_csr, gy_ordtab, gy_rtx,
+gy_tx, gy_txsched, gy_session and the RAM wrappers end on watchdogs of their
+own (a cycle count or a simulated-time limit). Those of
+gy_tcprx, the frame smoke tests, the receive pair and gy_time have none, so
+a wait that never ends there stops only at the wall-clock limit of the
+fragment (120 s to 300 s).
+
+1.6 Mutants
+-----------
+
+Each mutant row builds, in a copy of the tree, only the unit testbench that
+its test needs, at -O0 with the options of the unit builds of the tree. The
+compiler cache (ccache, which ``.ci/run`` installs) then returns every file
+of the model that the fault leaves unchanged. Three rows of the gy_csr
+testbench were run after the unchanged build with ``scripts/mutants.sh run``
+and took the CPU times below. A row that finds nothing in the cache rebuilds
+the whole testbench, which for gy_csr at -O0 is 59 s with three tests.
+Splitting the model into more files (``--output-split 2000``) gained
+nothing, so the unit builds keep Verilator's default split.
+
+.. table:: CPU time of mutant rows with the cache warmed by the unit build
+
+   ====== ======================== ============ ===================
+   Row    Test                     CPU          Cache hits
+   ====== ======================== ============ ===================
+   M03    ``csr_counters_small``   29.6 s       9 of 16 compiles
+   M05    ``csr_host_tx_small``    8.7 s        14 of 16
+   M04    ``csr_host_rx_small``    13.0 s       14 of 16
+   ====== ======================== ============ ===================
+
+Before this change the unit builds were compiled at -Os and the copies at
+-O0, so no model file could come from the cache.

@@ -51,6 +51,15 @@ The test command, which CI runs through `.ci/run`:
 make -j$(nproc) lint elab test mutants
 ```
 
+`make test` is the CI tier: every unit test, the model and venue peer
+self-tests, and every top-level test except those listed in `TOP_REGRESS`.
+`make regress` runs every test of the project, which adds the long timer,
+reconnect, replay, line-rate and event-rate tests of `TOP_REGRESS` and each
+random top-level test of `TOP_RANDOM` on the seeds of `TOP_SEEDS` (named
+`top_<build>_<test>_s<seed>`). Both lists are in `dv/top/test.mk`, and
+`doc/verification.rst` (section 1) gives the reasons, the profile and the
+budget. `make regress` has not been run on this tree.
+
 `make mutants` applies each row of the mutant table (`dv/mutants/table.tsv`,
 deliberate test bugs) to a copy of the tree and runs the one unit test named
 in the row there. It fails when a row survives that is not proved equivalent
@@ -58,41 +67,31 @@ or waived. `dv/mutants/README.rst` gives the rules. `make model` runs the
 Murphi models with rumur (outside CI). `make synth`, `make synth-small` and
 `make pnr` call the OpenROAD flow and are not run in CI.
 
-The top-level testbench is compiled at -O0, because Verilator inlines every
-test task into one coroutine that gcc needs over 30 minutes to compile at
--Os. Each top-level simulator then builds in about 3 minutes.
+Every task of the top-level testbench is compiled as a function of its own
+(`/*verilator no_inline_task*/`), so the simulators build at -O2 and run
+about 20 times faster than the earlier -O0 build. The figures below are CPU
+time, from single runs on a machine shared with other builds.
 
-`.ci/run` on a clean clone of the integrated tree, with an empty HOME, took
-5,418 s (90 minutes) on 8 cores that it shared with a synthesis run and other
-builds. It ended with one unlisted failure, `top_large_rx_cases`, which was
-fixed after that run (host receive store released word by word) and passed
-when run alone. The 61 top-level tests took 28,800 s of wall time in all, and
-three large-build tests that do not finish ran to the wall-clock limit, which
-was then raised from 2,400 s to 3,000 s. The time on 2 cores has not been
-measured.
-
-`top_small_heartbeat` ends at the third heartbeat instead of after a fixed
-4 ms, with the same checks. Run one after the other on a busy machine
-(`make top_small_heartbeat`), it took 654 s of CPU against 944 s for the
-fixed wait.
-
-The transmit loss tests below were run on the integrated tree, one or two
-at a time on a shared machine. The CPU time is the figure that Verilator
-reports at the end of the run. Every timeout waits at least the 1 ms
-minimum RTO, which costs about 250 s of CPU on the small build and about
-700 s on the large build, so no test that checks a timeout fits 300 s on
-the large build.
-
-| Test | Result | CPU time | Simulated time |
+| Figure | Before | After | Make target |
 |---|---|---|---|
-| `top_small_arm_send_limit` | pass | 143 s | 0.56 ms |
-| `top_small_rtx_cut` | pass | 270 s | 1.1 ms |
-| `top_small_tx_rtx_loss` | pass | 258 s | 1.1 ms |
-| `top_small_tx_rto` | pass | 512 s | 2.4 ms |
-| `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
-| `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
-| `top_small_tx_loss_random` | pass (`make top_small_tx_loss_random`, under `.ci/run`) | 106 s | |
-| `top_large_tx_loss_random` | pass (`make top_large_tx_loss_random`, under `.ci/run`) | 76 s | |
+| Small simulator build | 266 s (-O0, tasks inlined) | 203 s (-O2) | `make build/dv_top/sim_small` |
+| Large simulator build | not measured | 413 s (-O2) | `make build/dv_top/sim_large` |
+| `top_small_order_idle`, 203,400 cycles | 103.5 s, 1,970 cycles/s | 4.6 s, 44,700 cycles/s | `make top_small_order_idle` |
+| `top_small_rx_deframe`, 78,516 cycles | 31.5 s | 1.3 s | `make top_small_rx_deframe` |
+| `top_large_order_idle`, 203,400 cycles | not measured | 25.4 to 31.6 s, about 7,000 cycles/s | `make top_large_order_idle` |
+| Top-level tests of CI | 8,093 s for every top-level test in the last `.ci/run` | 356 s for the 52 tests of `make test` | each `make top_*` alone |
+| CPU sum of `.ci/run` | 13,850 s in the last `.ci/run` | 3,790 s, predicted from its components | `doc/verification.rst`, section 1.4 |
+
+A profile of the same runs (`perf record -e cpu-clock` around the simulator)
+puts design evaluation at 75 to 94 % of the CPU time, the per-cycle DPI
+calls at 2 to 3 %, the testbench coroutines under 2 % and pcap writing
+under 0.2 %, and tshark's check of the capture at the end 2 to 18 %.
+
+`.ci/run` has not been timed on this tree, on 8 or on 2 cores. Its
+components, measured one at a time and partly predicted, sum to 3,790 s of
+CPU (63 core-minutes), and to 4,400 s with the room kept for the formal and
+coverage targets. That predicts about 40 minutes on 2 cores and 12 minutes
+on 8 (`doc/verification.rst`, section 1.4).
 
 ## Features
 
@@ -299,8 +298,8 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time on 2 cores | Not measured on 2 cores. `.ci/run` on a clean clone with an empty HOME took 35 min of wall time on 8 cores, with 13,850 s of user CPU (230 min), so 2 cores need at least 115 minutes against the 120 allowed, with little margin. The top-level tests took 8,093 s of CPU in all, the longest `top_large_reconnect_replay` at 743 s, `top_large_event_worst` at 533 s (it waits for the first millisecond tick at the reset step) and `top_small_tx_rto_spec` at 445 s. |
-| Cost of timer tests | At the reset tick step every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. At TIME_TICK_STEP 64 the small-build timer tests took 65 to 242 s of CPU (`make top_small_reconnect` and the others listed in "Timer tests at a larger tick step"), and `make top_large_reconnect_replay` at step 16 took 1,099 s against 1,776 s. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
+| CI time | `.ci/run` has not been timed on this tree, on 8 or on 2 cores. Its components, each measured alone, sum to 3,790 s of CPU, 4,400 s with room for the formal and coverage targets (`doc/verification.rst`, section 1.4), against about 110 core-minutes for 75 minutes on 2 cores. The mutant figure is predicted from three rows, and the formal and coverage targets are not yet in it. |
+| Cost of timer tests | At -O2 a millisecond of session timer at the reset tick step is 390,625 cycles, about 10 s of CPU in the small build (40,000 cycles per second) and about 60 s in the large build (6,700 cycles per second). The timer tests write TIME_TICK_STEP ("Timer tests at a larger tick step"), and the longest of them run only in `make regress`. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
 | Failing tests | `top_large_ordtab_mix` and `top_large_rx_ooo_random`, with the reason of each in `dv/known_issues.txt`. |
 | Drain held off by short frames | A drain starts only after 6 quiet cycles following the port's last verdict (specification section 4.9.2). Frames that arrive 1 to 3 cycles apart seldom leave that gap, so a ready run can wait as long as such a burst lasts, and later segments of its session fill the store meanwhile. In a run of `top_small_tx_loss_random` at 6, 4 and 6 per mille, RCV.NXT of session 0 stayed 1,319 bytes behind the model for the 564 cycles traced, with a ready run and the store full. No bound on the wait is specified. |
 | Order-table record rate | Missed target after two attempts. The target is that the worst mix of section 3.5 (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports, with back-to-back replace orders) refuse no segment for record room. The large build now splits the table by set bit 0 into two banks of one operation per cycle each (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank), and the application FIFO holds 256 records, two full segments, because a segment's records become readable only at its commit a few cycles before the next header. Best figure: `make top_large_ordtab_mix` refuses 2 of 20 segments (the last of each port), against 16 with either table and a 128-record FIFO. The cause of the last two has not been traced. With all IDs in one bank the table takes one operation per cycle and the mix refuses more. |
@@ -322,7 +321,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
 | Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. `top_small_rx_deframe`, where an earlier 10-cycle spacing assertion had fired, passes with them armed. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The 9-cycle figures come from reasoning on the RTL, and no test measures the spacing itself. |
 | Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
-| Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time, so a slower or busier machine can fail a long test on time alone. |
+| Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time. Every top-level test ends first on its cycle watchdog, at most 8,000,000 cycles or about 1,200 s of CPU in the large build, so only a machine more than twice as slow can fail a test on time alone. The unit testbenches of gy_tcprx, the frame smoke tests, the receive pair and gy_time have no cycle watchdog of their own and end only on the wall-clock limit of their fragment if a wait never ends. |
 | Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. gy_ordtab alone at the large size with two banks gives +679 ps (`make synth SYNTH_TOP=gy_ordtab` with the large parameters, 141,575 cells), but its record ready now depends on the record's bank hash, and that loop through the gy_frame FIFO pop is timed only at chip level, which was not run. The 256-record application FIFO, the chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
 | Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
