@@ -69,7 +69,7 @@ Murphi models with rumur (outside CI). `make synth`, `make synth-small` and
 
 Every task of the top-level testbench is compiled as a function of its own
 (`/*verilator no_inline_task*/`), so the simulators build at -O2 and run
-about 20 times faster than the earlier -O0 build. The figures below are CPU
+12 to 24 times faster than the earlier -O0 build. The figures below are CPU
 time, from single runs on a machine shared with other builds.
 
 | Figure | Before | After | Make target |
