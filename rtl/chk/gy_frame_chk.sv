@@ -66,8 +66,7 @@ module gy_frame_chk
 
   logic unused_chk;
   assign unused_chk = ^{time_frame_rx_ts, dec_tdata, tcprx_frame_beat, rxparse_verdict,
-                        dec_tuser, frame_session_commit, pre_q, ses_committed, close_q2,
-                        wb_session_q2};
+                        dec_tuser, frame_session_commit, pre_q, ses_committed, close_q2};
 
   function automatic logic contiguous(input logic [7:0] lanes);
     logic [7:0] low;
@@ -87,6 +86,7 @@ module gy_frame_chk
     end
   end
 
+`ifndef FORMAL
   a_in_keep :
   assert property (@(posedge clk) disable iff (!rst_n)
     tcprx_frame_beat.valid |-> ((tcprx_frame_beat.keep != '0)
@@ -110,9 +110,11 @@ module gy_frame_chk
 
   a_in_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) tcprx_frame_beat.valid |-> frame_init_done);
+`endif
 
   // ---- Segment order and state access ----------------------------------------
 
+`ifndef FORMAL
   // Segments never overlap in the pipeline
   a_one_segment :
   assert property (@(posedge clk) disable iff (!rst_n) beat_first |-> (!seg_open_q || close));
@@ -127,6 +129,7 @@ module gy_frame_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (rxparse_verdict.valid && beat_first && !seg_open_q)
       |-> (rxparse_verdict.hit && (rxparse_verdict.session == tcprx_frame_beat.session)));
+`endif
 
   // The state is read without forwarding. A first beat never reads a
   // session whose committed segment closed in this cycle or the two before,
@@ -139,8 +142,10 @@ module gy_frame_chk
                        && (wb_session_q1 == tcprx_frame_beat.session))
                    || (writeback && (SessW'(tcprx_frame_beat.session) == state_waddr));
 
+`ifndef FORMAL
   a_no_forward :
   assert property (@(posedge clk) disable iff (!rst_n) beat_first |-> !wb_pending);
+`endif
 
   // Formal form of the same property
   always @(posedge clk) begin
@@ -149,9 +154,11 @@ module gy_frame_chk
     end
   end
 
+`ifndef FORMAL
   a_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
     (beat_first && state_we) |-> (SessW'(tcprx_frame_beat.session) != state_waddr));
+`endif
 
   // ---- Deframer clear --------------------------------------------------------
   // The segment is followed here from the input beats and the verdict alone.
@@ -189,6 +196,7 @@ module gy_frame_chk
     end
   end
 
+`ifndef FORMAL
   a_clear_kills :
   assert property (@(posedge clk) disable iff (!rst_n)
     (close && (chk_kill_q || chk_clear_now))
@@ -217,6 +225,7 @@ module gy_frame_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (tcprx_frame_clear_valid && beat_first)
       |-> (tcprx_frame_clear_session != tcprx_frame_beat.session));
+`endif
 
   // ---- Decoded stream --------------------------------------------------------
 
@@ -239,6 +248,7 @@ module gy_frame_chk
     return n;
   endfunction
 
+`ifndef FORMAL
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) dec_tvalid |-> contiguous(dec_tkeep));
 
@@ -311,6 +321,7 @@ module gy_frame_chk
   ) || $past(
       rxparse_verdict.valid, 2
   )));
+`endif
 
   // ---- Commit spacing ----------------------------------------------------------
   // The session event queues rest on one delivered-segment commit per 10
@@ -337,13 +348,16 @@ module gy_frame_chk
     end
   end
 
+`ifndef FORMAL
   a_drain_commit_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
     (frame_session_commit.valid && drained_commit_q) |-> (since_commit_q >= 4'(CommitGap - 1)));
+`endif
 
   // ---- Record room -----------------------------------------------------------
   // The room rule of gy_tcprx leaves the overflow kill as a backstop only
 
+`ifndef FORMAL
   a_no_overflow_kill :
   assert property (@(posedge clk) disable iff (!rst_n) pre_q.valid |-> !no_room);
 
@@ -406,6 +420,135 @@ module gy_frame_chk
                                 || (frame_ordtab_rec.kind == GY_VREC_FILL)
                                 || (frame_ordtab_rec.kind == GY_VREC_REJECT)
                                 || (frame_ordtab_rec.kind == GY_VREC_CANCEL_ACK)));
+`endif
+
+  // ---- Release and rollback ----------------------------------------------------
+  // Records are counted from the message ends on the stream and become
+  // releasable at the segment's commit mark. The commit FIFOs commit two
+  // cycles after the mark, so no record may be popped before its mark.
+
+  function automatic logic app_type(input logic [7:0] mtype);
+    return (mtype == GY_VMSG_ACK) || (mtype == GY_VMSG_FILL) || (mtype == GY_VMSG_REJECT)
+        || (mtype == GY_VMSG_CANCEL_ACK);
+  endfunction
+
+  function automatic logic ses_type(input logic [7:0] mtype);
+    return (mtype == GY_VMSG_LOGIN_ACCEPT) || (mtype == GY_VMSG_LOGIN_REJECT)
+        || (mtype == GY_VMSG_LOGOUT);
+  endfunction
+
+  localparam int unsigned RecCountW = 16;
+
+  logic [           1:0] beat_app_ends;
+  logic [           1:0] beat_ses_ends;
+  logic [RecCountW-1:0] seg_app_ends_q;
+  logic [RecCountW-1:0] seg_ses_ends_q;
+  logic [RecCountW-1:0] seg_app_ends;
+  logic [RecCountW-1:0] seg_ses_ends;
+  logic [RecCountW-1:0] app_marked_q;
+  logic [RecCountW-1:0] ses_marked_q;
+  logic [RecCountW-1:0] app_popped_q;
+  logic [RecCountW-1:0] ses_popped_q;
+  logic                  app_pop;
+  logic                  ses_pop;
+
+  always_comb begin
+    beat_app_ends = '0;
+    beat_ses_ends = '0;
+    for (int i = 0; i < 3; i++) begin
+      beat_app_ends = beat_app_ends + 2'(app_type(dec_tuser.end_type[i]));
+      beat_ses_ends = beat_ses_ends + 2'(ses_type(dec_tuser.end_type[i]));
+    end
+  end
+
+  assign seg_app_ends = (dec_tuser.seg_first ? '0 : seg_app_ends_q) + RecCountW'(beat_app_ends);
+  assign seg_ses_ends = (dec_tuser.seg_first ? '0 : seg_ses_ends_q) + RecCountW'(beat_ses_ends);
+  assign app_pop      = frame_ordtab_rec_valid && ordtab_frame_rec_ready;
+  assign ses_pop      = frame_session_rec_valid && session_frame_rec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_app_ends_q <= '0;
+      seg_ses_ends_q <= '0;
+      app_marked_q   <= '0;
+      ses_marked_q   <= '0;
+      app_popped_q   <= '0;
+      ses_popped_q   <= '0;
+    end else begin
+      if (dec_tvalid) begin
+        seg_app_ends_q <= seg_app_ends;
+        seg_ses_ends_q <= seg_ses_ends;
+      end
+      if (dec_tvalid && dec_tlast && dec_tuser.commit) begin
+        app_marked_q <= app_marked_q + seg_app_ends;
+        ses_marked_q <= ses_marked_q + seg_ses_ends;
+      end
+      if (app_pop) begin
+        app_popped_q <= app_popped_q + 1'b1;
+      end
+      if (ses_pop) begin
+        ses_popped_q <= ses_popped_q + 1'b1;
+      end
+    end
+  end
+
+`ifndef FORMAL
+  a_app_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) app_pop |-> (app_marked_q != app_popped_q));
+
+  a_ses_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) ses_pop |-> (ses_marked_q != ses_popped_q));
+`endif
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_app_after_commit : assert (!app_pop || (app_marked_q != app_popped_q));
+      f_ses_after_commit : assert (!ses_pop || (ses_marked_q != ses_popped_q));
+    end
+  end
+
+  // The state RAMs are written after the start-up sweep only by the
+  // write-back of a committed, reported segment, so a killed segment leaves
+  // its session's state as it was. A kill also returns the session FIFO
+  // write pointer to the segment's mark.
+
+  logic                  wb_commit_q1;
+  logic                  wb_commit_q2;
+  logic                  rollback_q;
+  logic [SesPtrW-1:0] rollback_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_commit_q1   <= 1'b0;
+      wb_commit_q2   <= 1'b0;
+      rollback_q     <= 1'b0;
+      rollback_ptr_q <= '0;
+    end else begin
+      wb_commit_q1   <= close && commit && report;
+      wb_commit_q2   <= wb_commit_q1;
+      rollback_q     <= fifo_rollback;
+      rollback_ptr_q <= ses_mark_ptr_q + SesPtrW'(ses_push_count);
+    end
+  end
+
+`ifndef FORMAL
+  a_state_write_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_we && !init_q) |-> (wb_commit_q2 && (gy_sess_t'(state_waddr) == wb_session_q2)));
+
+  a_kill_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_rollback |=> (ses_wr_ptr_q == $past(
+      ses_mark_ptr_q + SesPtrW'(ses_push_count)
+  )));
+`endif
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_state_write_commit : assert (!(state_we && !init_q)
+                                     || (wb_commit_q2 && (gy_sess_t'(state_waddr) == wb_session_q2)));
+      f_kill_rollback : assert (!rollback_q || (ses_wr_ptr_q == rollback_ptr_q));
+    end
+  end
 
 endmodule
 
