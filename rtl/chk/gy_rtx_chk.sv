@@ -28,10 +28,17 @@ module gy_rtx_chk
     input logic           [   PORTS-1:0]              stage_held,
     input logic           [   PORTS-1:0]              merge_arb_refill,
     input logic           [   PORTS-1:0]              arb_merge_grant,
-    input logic           [SESSIONS-1:0]              tagged_q
+    input logic           [SESSIONS-1:0]              tagged_q,
+    input logic           [   PORTS-1:0][        4:0] txspec_rtx_rd_addr,
+    input logic           [   PORTS-1:0][       63:0] rtx_txspec_rd_data
 );
 
+  // The concurrent forms run in simulation. Each property that the proof
+  // takes is also written below as one clocked expression (f_ labels),
+  // because the formal front end reads no implication or sequence.
+
   // ---- Start-up --------------------------------------------------------------
+`ifndef FORMAL
   a_init_done_stays :
   assert property (@(posedge clk) disable iff (!rst_n) rtx_init_done |=> rtx_init_done);
 
@@ -47,6 +54,80 @@ module gy_rtx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     session_rtx_cmd.valid |->
       ((session_rtx_cmd.stop - session_rtx_cmd.start) <= gy_seq_t'(GY_RING_LIMIT)));
+`endif
+
+  // ---- Ring shadow -----------------------------------------------------------
+  // Simulation keeps the last appended byte of every ring offset with its
+  // sequence number. The proof keeps one byte, of a session and sequence
+  // number that the solver picks, so the same checks cover every byte.
+`ifdef FORMAL
+  localparam int unsigned ShadowEntries = 1;
+
+  // Registers without reset that hold their value: the solver picks the
+  // initial value and it stays constant.
+  gy_sess_t watch_session;
+  gy_seq_t  watch_seq;
+
+  always_ff @(posedge clk) begin
+    watch_session <= watch_session;
+    watch_seq     <= watch_seq;
+  end
+`else
+  localparam int unsigned ShadowEntries = SESSIONS * GY_RING_BYTES;
+`endif
+
+  localparam int unsigned RingOffW = $clog2(GY_RING_BYTES);
+  localparam int unsigned ShadowW = (ShadowEntries > 1) ? $clog2(ShadowEntries) : 1;
+
+  typedef struct packed {
+    logic       valid;
+    gy_seq_t    seq;
+    logic [7:0] data;
+  } shadow_t;
+
+  // Each function uses only part of its arguments in one of the two forms
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic watched(input gy_sess_t session, input gy_seq_t seq);
+`ifdef FORMAL
+    return (session == watch_session) && (seq == watch_seq);
+`else
+    return 32'(session) < SESSIONS;
+`endif
+  endfunction
+
+  function automatic logic [ShadowW-1:0] shadow_index(input gy_sess_t session, input gy_seq_t seq);
+    if (ShadowEntries == 1) begin
+      return '0;
+    end else begin
+      return ShadowW'({session[SESS_IDX_W-1:0], seq[RingOffW-1:0]});
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  shadow_t                     shadow_q [ShadowEntries];
+  logic     [PORTS-1:0]        lane_append_valid;
+  gy_sess_t [PORTS-1:0]        lane_append_session;
+  gy_seq_t  [PORTS-1:0]        lane_append_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ShadowEntries; i++) begin
+        shadow_q[i] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int l = 0; l < 8; l++) begin
+          if (lane_append_valid[p] && (l < int'(txspec_rtx_append[p].bytes))
+              && watched(lane_append_session[p], lane_append_start[p] + gy_seq_t'(l))) begin
+            shadow_q[shadow_index(lane_append_session[p], lane_append_start[p] + gy_seq_t'(l))]
+              <= '{valid: 1'b1,
+                   seq: lane_append_start[p] + gy_seq_t'(l),
+                   data: txspec_rtx_append[p].data[8*l+:8]};
+          end
+        end
+      end
+    end
+  end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     gy_rtx_append_t beat;
@@ -66,6 +147,10 @@ module gy_rtx_chk
     assign beat_start   = beat.first ? beat.seq : run_end_q;
     assign beat_end     = beat_start + gy_seq_t'(beat.bytes);
 
+    assign lane_append_valid[p]   = beat.valid;
+    assign lane_append_session[p] = beat_session;
+    assign lane_append_start[p]   = beat_start;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_append_q   <= 1'b0;
@@ -79,6 +164,30 @@ module gy_rtx_chk
     end
 
     // ---- Append beats --------------------------------------------------------
+    f_append_bytes :
+    assert property (@(posedge clk)
+      !rst_n || !beat.valid || ((beat.bytes >= 4'd1) && (beat.bytes <= 4'd8)));
+
+    f_append_full_beat :
+    assert property (@(posedge clk)
+      !rst_n || !beat.valid || beat.last || (beat.bytes == 4'd8));
+
+    f_append_first :
+    assert property (@(posedge clk) !rst_n || !beat.valid || (beat.first == !in_append_q));
+
+    f_append_no_gap :
+    assert property (@(posedge clk) !rst_n || !in_append_q || beat.valid);
+
+    // Append bytes are never dropped: the write queue always has room
+    f_no_lost_append :
+    assert property (@(posedge clk)
+      !rst_n || ((32'(merge_queue_count[p]) + 32'(merge_queue_push[p])) <= QUEUE_DEPTH));
+
+    // The merged word is written in the cycle its ring word returns
+    f_refill_granted :
+    assert property (@(posedge clk) !rst_n || !merge_arb_refill[p] || arb_merge_grant[p]);
+
+`ifndef FORMAL
     a_append_bytes :
     assert property (@(posedge clk) disable iff (!rst_n)
       beat.valid |-> ((beat.bytes >= 4'd1) && (beat.bytes <= 4'd8)));
@@ -106,12 +215,10 @@ module gy_rtx_chk
         GY_RING_LIMIT
     )));
 
-    // Append bytes are never dropped: the write queue always has room
     a_no_lost_append :
     assert property (@(posedge clk) disable iff (!rst_n)
       (32'(merge_queue_count[p]) + 32'(merge_queue_push[p])) <= QUEUE_DEPTH);
 
-    // The merged word is written in the cycle its ring word returns
     a_refill_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
       merge_arb_refill[p] |-> arb_merge_grant[p]);
@@ -133,6 +240,7 @@ module gy_rtx_chk
     a_grant_or_discard :
     assert property (@(posedge clk) disable iff (!rst_n)
       !(txsched_rtx_grant[p] && txsched_rtx_discard[p]));
+`endif
 
     // Largest payload that keeps the frame within 256 bytes with its FCS
     gy_len_t stage_max;
@@ -140,9 +248,15 @@ module gy_rtx_chk
     assign stage_max = tagged_q[stage.session[SESS_IDX_W-1:0]] ? gy_len_t'(GY_RTX_PAY_TAGGED)
                                                               : gy_len_t'(GY_RTX_PAY_UNTAGGED);
 
+    f_stage_len :
+    assert property (@(posedge clk)
+      !rst_n || !stage.valid || ((stage.len != '0) && (stage.len <= stage_max)));
+
+`ifndef FORMAL
     a_stage_len :
     assert property (@(posedge clk) disable iff (!rst_n)
       stage.valid |-> ((stage.len != '0) && (stage.len <= stage_max)));
+`endif
 
     // ---- Committed frames owed to the ring -----------------------------------
     // Every committed new-data frame of the port queues its session, sequence
@@ -199,6 +313,32 @@ module gy_rtx_chk
       end
     end
 
+    // Appends only on go: every append run is the payload of the oldest
+    // committed new-data frame, at its sequence number and with its length.
+    f_owed_room :
+    assert property (@(posedge clk) !rst_n || !owed_push || (32'(owed_count_q) < OwedDepth));
+
+    f_append_committed :
+    assert property (@(posedge clk)
+      !rst_n || !(beat.valid && beat.first)
+      || ((owed_count_q != '0) && (owed_head.session == beat.session)
+          && (owed_head.seq == beat.seq)));
+
+    f_append_length :
+    assert property (@(posedge clk)
+      !rst_n || !(beat.valid && beat.last)
+      || ((owed_count_q != '0)
+          && (((beat.first ? 12'd0 : run_bytes_q) + 12'(beat.bytes)) == 12'(owed_head.len))));
+
+    f_rtx_commit_held :
+    assert property (@(posedge clk)
+      !rst_n || !(txspec_commit[p].valid && (txspec_commit[p].kind == GY_TXK_RTX))
+      || stage_held[p]);
+
+    f_held_stage_low :
+    assert property (@(posedge clk) !rst_n || !stage_held[p] || !stage.valid);
+
+`ifndef FORMAL
     a_owed_room :
     assert property (@(posedge clk) disable iff (!rst_n)
       owed_push |-> (32'(owed_count_q) < OwedDepth));
@@ -219,6 +359,64 @@ module gy_rtx_chk
 
     a_held_stage_low :
     assert property (@(posedge clk) disable iff (!rst_n) stage_held[p] |-> !stage.valid);
+`endif
+
+    // ---- Ring contents read back ---------------------------------------------
+    // While a granted segment is held, every byte that the assembler reads
+    // at or above SND.UNA must be the byte last appended at its sequence
+    // number. This covers the ring word of a sequence number, the wrap at
+    // 4,096 bytes, the read-back merge of a partial word, the wait of the
+    // sequencer for pending appends, and any write over a byte that no
+    // cumulative ACK has freed.
+    gy_sess_t            held_session_q;
+    gy_seq_t             held_seq_q;
+    gy_len_t             held_len_q;
+    logic                read_check_q;
+    gy_sess_t            read_session_q;
+    gy_seq_t             read_seq_q;
+    logic signed [12:0]  read_room_q;
+    logic        [  7:0] read_ok;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_session_q <= '0;
+        held_seq_q     <= '0;
+        held_len_q     <= '0;
+        read_check_q   <= 1'b0;
+        read_session_q <= '0;
+        read_seq_q     <= '0;
+        read_room_q    <= '0;
+      end else begin
+        if (stage.valid && txsched_rtx_grant[p]) begin
+          held_session_q <= stage.session;
+          held_seq_q     <= stage.seq;
+          held_len_q     <= stage.len;
+        end
+        read_check_q   <= stage_held[p];
+        read_session_q <= held_session_q;
+        read_seq_q     <= held_seq_q + gy_seq_t'({txspec_rtx_rd_addr[p], 3'b000});
+        read_room_q    <= $signed({2'b00, held_len_q}) - $signed({5'b00000, txspec_rtx_rd_addr[p], 3'b000});
+      end
+    end
+
+    always_comb begin
+      for (int l = 0; l < 8; l++) begin
+        gy_seq_t lane_seq;
+        shadow_t entry;
+        logic    live;
+
+        lane_seq   = read_seq_q + gy_seq_t'(l);
+        entry      = shadow_q[shadow_index(read_session_q, lane_seq)];
+        live       = $signed(lane_seq - session_hot[read_session_q[SESS_IDX_W-1:0]].snd_una) >= 0;
+        read_ok[l] = !(read_check_q && (read_room_q > 13'(l)) && live
+                       && watched(read_session_q, lane_seq))
+                   || (entry.valid && (entry.seq == lane_seq)
+                       && (entry.data == rtx_txspec_rd_data[p][8*l+:8]));
+      end
+    end
+
+    f_ring_read :
+    assert property (@(posedge clk) !rst_n || (&read_ok));
 
     logic unused_port;
     assign unused_port = ^{beat.data, beat_hot, stage, commit};

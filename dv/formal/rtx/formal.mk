@@ -1,0 +1,39 @@
+# =============================================================================
+# formal.mk : proofs of the retransmit rings
+# =============================================================================
+
+# A proof passes only when sby ends with status PASS. Any other status, an
+# undecided run included, prints no PASS line, so run_test.sh records FAIL.
+FORMAL_DIR             ?= $(BUILD_DIR)/formal
+FORMAL_REGRESS_TARGETS ?=
+
+sby_run ?= cd $(dir $(1)) && sby -f -d $(abspath $(FORMAL_DIR))/$(2) $(notdir $(1)) $(3) > /dev/null; \
+           read -r status rest < $(abspath $(FORMAL_DIR))/$(2)/status; \
+           cat $(abspath $(FORMAL_DIR))/$(2)/logfile.txt; \
+           if [ "$$status" = PASS ]; then echo "PASS: $(4)"; \
+           else echo "FAIL: $(4) sby status $$status"; fi
+
+FORMAL_TARGETS         += formal_rtx
+FORMAL_REGRESS_TARGETS += formal_rtx_ring formal_rtx_stage
+
+.PHONY: formal_rtx formal_rtx_ring formal_rtx_stage
+
+formal_rtx:
+	@mkdir -p $(FORMAL_DIR)
+	@$(RUN_TEST) $@ $(RESULT_DIR) 900 bash -c '$(call sby_run,dv/formal/rtx/rtx.sby,rtx_append64,append64,$@)'
+
+formal_rtx_ring:
+	@mkdir -p $(FORMAL_DIR)
+	@$(RUN_TEST) $@ $(RESULT_DIR) 7200 bash -c '$(call sby_run,dv/formal/rtx/rtx.sby,rtx_ring64,ring64,$@)'
+
+formal_rtx_stage:
+	@mkdir -p $(FORMAL_DIR)
+	@$(RUN_TEST) $@ $(RESULT_DIR) 7200 bash -c '$(call sby_run,dv/formal/rtx/rtx.sby,rtx_stage64,stage64,$@)'
+
+# Proofs that do not fit the time of CI. The list is read when the recipe
+# runs, so every fragment has added its proofs by then.
+.PHONY: formal-regress
+
+formal-regress:
+	@$(MAKE) --no-print-directory $(FORMAL_REGRESS_TARGETS)
+	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(FORMAL_REGRESS_TARGETS)
