@@ -6,7 +6,7 @@ stage64 small
 [options]
 mode bmc
 append64: depth 24
-ring64: depth 16
+ring64: depth 15
 stage64: depth 28
 
 [engines]
