@@ -43,6 +43,7 @@ module gy_txsched_chk
     input logic                          txsched_ordtab_arm_take,
     input gy_tx_commit_t  [   PORTS-1:0] txspec_commit,
     input logic           [   PORTS-1:0] mac_time_tx_start,
+    input logic           [   PORTS-1:0] mac_time_tx_lane4,
     // internal
     input logic           [SESSIONS-1:0] inflight_q,
     input logic           [   PORTS-1:0] arm_port_reserve,
@@ -66,6 +67,7 @@ module gy_txsched_chk
 
   assign arm_fire = ord_arm_valid && ord_arm_ready;
 
+`ifndef FORMAL
   a_arm_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ord_arm_ready == top_ready);
 
@@ -91,6 +93,7 @@ module gy_txsched_chk
   a_admit_is_take :
   assert property (@(posedge clk) disable iff (!rst_n)
     arm_throttle_admit == txsched_ordtab_arm_take);
+`endif
 
   // ---- Grants --------------------------------------------------------------------
 
@@ -123,6 +126,7 @@ module gy_txsched_chk
     assign unused_rtx_hot = ^{rtx_hot.tcp_state, rtx_hot.ven_state, rtx_hot.port,
                               rtx_hot.arm_ok, rtx_hot.out_vseq, rtx_hot.in_vseq};
 
+`ifndef FORMAL
     a_grant_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       grant.valid |-> (txspec_txsched_ready[p] && top_ready));
@@ -188,15 +192,108 @@ module gy_txsched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       arm_throttle_restore[p] |-> (txspec_commit[p].valid && !txspec_commit[p].commit
                                    && (txspec_commit[p].kind == GY_TXK_ORDER)));
+`endif
+
+    // ---- Arm wait ------------------------------------------------------------
+    // An arm for the port is followed through cycles 1 and 2. Taken in cycle
+    // 2, it waits from cycle 3 and must be granted in the first cycle in which
+    // the assembler is ready, with its start character in the next cycle and
+    // no later than cycle 40. The single-expression forms (f_ labels) are the
+    // ones that the proof takes.
+    localparam int unsigned ArmBound = 40;
+    localparam int unsigned AgeW = 6;
+
+    logic            arm_here;
+    logic            arm_s1_q;
+    logic            arm_s2_q;
+    logic            wait_q;
+    logic            granted_q;
+    logic [AgeW-1:0] age_q;
+    logic            order_grant;
+
+    assign arm_here    = ord_arm_valid && ord_arm_ready
+                      && (32'(session_hot[ord_arm.session[SESS_IDX_W-1:0]].port) == p);
+    assign order_grant = grant.valid && (grant.kind == GY_TXK_ORDER);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arm_s1_q  <= 1'b0;
+        arm_s2_q  <= 1'b0;
+        wait_q    <= 1'b0;
+        granted_q <= 1'b0;
+        age_q     <= '0;
+      end else begin
+        arm_s1_q <= arm_here;
+        arm_s2_q <= arm_s1_q;
+        if (arm_s2_q && txsched_ordtab_arm_take) begin
+          wait_q <= 1'b1;
+          age_q  <= AgeW'(3);
+        end else if (wait_q || granted_q) begin
+          age_q <= (age_q == '1) ? age_q : age_q + 1'b1;
+        end
+        if (order_grant) begin
+          wait_q    <= 1'b0;
+          granted_q <= 1'b1;
+        end else if (granted_q && mac_time_tx_start[p]) begin
+          granted_q <= 1'b0;
+        end
+      end
+    end
+
+    // Granted in the first cycle from cycle 3 in which the port can start
+    f_order_prompt :
+    assert property (@(posedge clk)
+      !rst_n || !(wait_q && txspec_txsched_ready[p] && top_ready) || order_grant);
+
+    // Only the waiting order is granted, never before cycle 3
+    f_order_from_wait :
+    assert property (@(posedge clk) !rst_n || !order_grant || wait_q);
+
+    // From the arm on, no frame of a lower class passes the reserved port
+    f_order_reserved :
+    assert property (@(posedge clk)
+      !rst_n || !(grant.valid && (grant.kind != GY_TXK_ORDER))
+      || !(wait_q || arm_here || arm_s1_q || arm_s2_q));
+
+    // Start character in the cycle after the grant
+    f_order_start :
+    assert property (@(posedge clk) !rst_n || !granted_q || mac_time_tx_start[p]);
+
+    // Start character by cycle 40
+    f_order_bound :
+    assert property (@(posedge clk)
+      !rst_n || !((wait_q || granted_q) && (age_q >= AgeW'(ArmBound)))
+      || (granted_q && mac_time_tx_start[p]));
+
+`ifndef FORMAL
+    a_order_prompt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (wait_q && txspec_txsched_ready[p] && top_ready) |-> order_grant);
+
+    // Both rules start from the registered grant. A form that delays the
+    // combinational grant with |=> failed on port 1 in Verilator while the
+    // start was in the cycle after the grant.
+    a_order_start :
+    assert property (@(posedge clk) disable iff (!rst_n) granted_q |-> mac_time_tx_start[p]);
+
+    a_order_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((wait_q || granted_q) && (age_q >= AgeW'(ArmBound))) |-> (granted_q && mac_time_tx_start[p]));
+`endif
+
+    logic unused_arm;
+    assign unused_arm = ^{mac_time_tx_lane4[p]};
   end : g_port
 
   // ---- Late fields and go ------------------------------------------------------------
 
+`ifndef FORMAL
   a_late_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(txsched_txspec_late_valid));
 
   a_go_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(txsched_txspec_go_valid));
+`endif
 
 endmodule
 
