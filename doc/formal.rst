@@ -1,0 +1,266 @@
+==========================
+Gauley-TOE Formal Proofs
+==========================
+
+SymbiYosys proves the send side at small sizes: the retransmit rings of
+gy_rtx with the append buffer of gy_txspec, and the arm-to-wire bound of
+gy_txsched with the MAC transmitter. Each proof has a harness in
+``dv/formal/<name>/`` that instantiates the units, drives their inputs under
+the assumptions listed below and adds the properties that need signals from
+more than one unit. The other properties sit in the bound checkers of the
+units. The front end (Yosys ``read_slang``) takes only immediate assertions
+and clocked assertions of one expression, so each property that a proof
+takes is written in that form under an ``f_`` label. The concurrent form of
+the same property sits beside it under an ``a_`` label, outside ``FORMAL``,
+and both forms run in Verilator in every test that binds the checker.
+
+``make formal`` runs the proofs of CI and ``make formal-regress`` the longer
+ones. A proof passes only when sby reports PASS. A failed, undecided or
+timed-out run fails the target.
+
+1 Retransmit rings
+==================
+
+1.1 Design under proof
+----------------------
+
+gy_rtx keeps no ring pointers of its own. The byte at sequence number SEQ of
+a session sits at ring offset SEQ mod 4096, the head of the ring is SND.UNA
+and its tail is SND.NXT, both from gy_session. Appends are the payload of
+committed new-data frames, sent by gy_txspec_append from its payload buffer
+after the commit. An abort moves the buffer's write pointer back to the mark
+of the frame. The merge unit of gy_rtx writes whole 32-byte words, reading a
+partial word back first, and the staging sequencer reads the ring for a
+retransmission.
+
+The harness instantiates gy_txspec_append and gy_rtx with one port and two
+sessions. The CI proof uses a copy of the package whose rings are 64 bytes
+(two words per session), made by the sby script, so that a ring fills and
+wraps within the depth. Nothing else changes, and the ring of that size
+maps to flops in the RAM wrapper. Every task uses this copy, and no proof
+runs at the shipped ring size of 4,096 bytes.
+
+1.2 Environment
+---------------
+
+The harness follows the transmit timing and the send limit of the
+specification.
+
+.. table:: Assumptions of the ring proof
+
+   ========================== ===================================================
+   Input                      Assumption
+   ========================== ===================================================
+   Frames of the port         One at a time. A new-data frame marks the buffer at
+                              its grant, pushes one payload word per cycle at
+                              most, and commits or aborts from step 8 once all
+                              its words are pushed. A granted retransmission
+                              commits from step 8 and pushes nothing.
+   Message length             1 to 230 bytes
+   Commit                     Sequence number SND.NXT of the session. A commit
+                              passes only when its end lies within SND.UNA plus
+                              the ring limit (the go-deadline check).
+   SND.UNA                    Moves only by a cumulative ACK, forward and never
+                              past the SND.NXT that the session shows
+   ``session_hot``            Shows SND.NXT after any delay
+   Sequence numbers           Start at any value in each session
+   Retransmit command         Held until taken, spans at most the ring limit
+                              (``stage64`` only, none in the other tasks)
+   Header template writes     Any (``stage64`` only)
+   ========================== ===================================================
+
+1.3 Properties
+--------------
+
+The checker watches one byte, of a session and sequence number that the
+solver picks, so each property below covers every byte. The harness gives
+every payload byte the value zero except the watched one, which is 1 in a
+frame that will commit and 2 in a frame that will abort. The rings only move
+bytes, so a byte put in the wrong place or a byte of an aborted frame shows
+as a wrong value at the watched byte. Simulation shadows every ring byte
+instead.
+
+.. table:: Properties of the retransmit rings
+
+   ============================== ==============================================
+   Label                          Property
+   ============================== ==============================================
+   f_append_committed             Appends only on go: every append run starts
+                                  at the session and sequence number of the
+                                  oldest committed new-data frame
+   f_append_length                Every append run has that frame's length
+   f_owed_room                    No committed frame waits for its append
+                                  beyond eight frames
+   f_aborted_byte_not_appended    No byte pushed by an aborted frame reaches
+                                  the append stream (harness)
+   f_append_bytes, f_append_full_beat, f_append_first, f_append_no_gap
+                                  Well-formed append beats
+   f_no_lost_append               The merge queue always has room
+   f_refill_granted               A read-back word is written in the cycle it
+                                  returns
+   f_ring_holds_byte              Once the queued words are written, the ring
+                                  byte at a sequence number holds the byte last
+                                  appended there until SND.UNA passes it: no
+                                  overwrite of an unacknowledged byte, the wrap
+                                  of the ring and of the sequence space, and
+                                  the read-back merge (harness)
+   f_ring_read                    Every byte that the assembler reads from a
+                                  granted staged segment at or above SND.UNA is
+                                  the byte last appended at its sequence number
+   f_stage_len, f_rtx_commit_held, f_held_stage_low
+                                  Staged segment length and hold
+   ============================== ==============================================
+
+1.4 Runs
+--------
+
+Every run is a bounded proof from reset. The CI proof leaves the staging
+sequencer without commands and holds the properties of the appends, and the
+regression proofs add the ring contents and the read-back through staging.
+The runs are listed below. CPU time is the process time that sby reports,
+measured on a shared machine, and it is the figure that counts against the
+budget of CI.
+
+.. table:: Retransmit ring runs
+
+   ================= ======== ================== ======== ===== ======== ==========
+   Make target       Task     Properties         Engine   Depth CPU time Result
+   ================= ======== ================== ======== ===== ======== ==========
+   formal_rtx        append64 Appends, merge     abc bmc3 24    96 s     pass
+                              queue, aborts
+   formal_rtx_ring   ring64   Also               abc bmc3 15    122 s    no failure
+                              f_ring_holds_byte                 (solver) to depth 15
+   formal_rtx_stage  stage64  Also f_ring_read   smtbmc   28    not run  not run
+                                                 yices
+   ================= ======== ================== ======== ===== ======== ==========
+
+A frame commits 8 cycles after its grant at the earliest, and the next
+frame is granted one cycle later. Depth 24 therefore holds two frames with
+their appends, granted in cycles 1 and 10 and committed in cycles 9 and 18,
+together
+with any cumulative ACKs between them, every start sequence number and
+every alignment of the append to the ring word. In the 64-byte ring the
+ring limit is 32 bytes, so a frame longer than that always aborts. The
+abort of a long frame is therefore covered, and the append of a committed
+frame is at most 4 beats long. The ring contents become observable in cycle
+13, after the first append has been written, and depth 15 holds one frame
+and its append. The solver time of ``formal_rtx_ring`` grows steeply past
+that depth: depth 15 took 122 s in abc bmc3 (frames 0 to 14, taken from its
+log), and a run to depth 16 had not finished after 20 minutes.
+``formal_rtx_ring`` and ``formal_rtx_stage`` have not been run through make,
+and ``formal_rtx_stage`` has not been run at all. Appends of more than two
+frames, committed frames longer than 32 bytes and rings of the shipped size
+are covered by simulation only, where the checker shadows every ring byte
+and ``f_ring_read`` compares every byte that the assembler reads back.
+
+Planted faults, each applied to a copy of the design, show that the
+properties can fail. With the rollback of the payload buffer removed from
+gy_txspec_append, the ``append64`` task fails at depth 20. With the
+read-back merge of a partial word removed from gy_rtx_merge,
+``rtx_random_small`` fails on ``f_ring_read`` in simulation.
+
+2 Arm wait
+==========
+
+2.1 Design under proof
+----------------------
+
+The cone of the bound is gy_txsched, which holds the arm pipeline, the port
+reservation and the port arbiter, together with gy_mac_tx, which decides
+when the port can start again after the frame ahead. The assembler is
+replaced by a model that sends the body beats of each granted frame from
+the cycle after the grant without a gap, and takes no new grant until it has
+passed the last beat and committed. The proof runs at one port and two
+sessions.
+
+2.2 Environment
+---------------
+
+Every other input of gy_txsched is free in every cycle: arms, late fields,
+go and abort, the order-table answer, the session hot fields, pure ACK and
+session message requests, staged retransmissions, host frames, the cycle
+count of the throttle and all configuration writes. The assumptions are
+listed below.
+
+.. table:: Assumptions of the arm-wait proof
+
+   ============================ =================================================
+   Input                        Assumption
+   ============================ =================================================
+   Frame length                 At most 256 bytes with the FCS for a frame that is
+                                not an order, and at most 292 bytes for an order
+                                (a 230-byte message in a tagged frame). At least
+                                14 body bytes, padded by the MAC.
+   Assembler                    Body beats from cycle g + 1 without a gap. Commit
+                                from step 8 and no later than the last beat.
+   Sessions                     All on the one port
+   Staged retransmission        Held until granted or discarded
+   Session message requests     Session-message kinds only
+   ============================ =================================================
+
+A port is idle when no frame is granted or on the wire and at least 12 idle
+bytes have followed the last terminate on ``xgmii_tx``. The harness counts
+control lanes on ``xgmii_tx`` since the last data lane, so the terminate or
+error character and 12 idle characters make 13.
+
+2.3 Properties
+--------------
+
+The properties are listed below. Cycle 0 is the arm handshake, and an arm is
+accepted when the order table takes it in cycle 2.
+
+.. table:: Properties of the arm wait
+
+   ======================== =====================================================
+   Label                    Property
+   ======================== =====================================================
+   f_idle_start_cycle_4     An accepted arm on an idle port has its start
+                            character on ``xgmii_tx`` in cycle 4, in lane 0
+                            (harness)
+   f_idle_no_early_start    No start character in cycles 1 to 3 (harness)
+   f_order_prompt           A waiting order is granted in the first cycle from
+                            cycle 3 in which the assembler is ready
+   f_order_from_wait        Only the waiting order is granted as an order
+   f_order_reserved         No frame of a lower class is granted on the port
+                            from cycle 0 until the order is granted
+   f_order_start            The start character follows the order's grant by
+                            one cycle
+   f_order_bound            The start character of an accepted order is on
+                            the wire by cycle 40
+   ======================== =====================================================
+
+2.4 Runs
+--------
+
+The runs are listed below. Both are bounded proofs from reset. An induction
+run (abc pdr) did not close within 25 minutes.
+
+.. table:: Arm-wait runs
+
+   ================= ====== ======== ===== ========= ======
+   Make target       Task   Engine   Depth CPU time  Result
+   ================= ====== ======== ===== ========= ======
+   formal_arm        bmc    abc bmc3 64    61 s      pass
+   formal_arm_deep   deep   abc bmc3 96    130 s     pass
+   ================= ====== ======== ===== ========= ======
+
+The depth covers the worst case that the cone allows. A template becomes
+usable after five configuration writes, so the first arm can be accepted
+in cycle 6. The gap deficit of the MAC reaches its largest value, 3 bytes,
+after a single frame sent with the shortest gap, and a frame of 64 bytes
+takes about ten cycles. The longest frame ahead of an arm is an order of 292 bytes
+granted two cycles before it, the latest grant that PORT_BUSY lets
+through, and the arm then waits at most 40 cycles. The last cycle of that
+case is before cycle 64. The state of gy_mac_tx at an arm depends only on
+the frame on the wire, its position and the deficit, so a longer history
+reaches no other state. ``formal_arm_deep`` adds a margin of 32 cycles.
+
+With the port reservation removed from the arbiter in a copy of gy_txsched_port,
+``f_order_reserved`` fails at depth 3.
+
+3 Store ownership
+=================
+
+No proof of the out-of-order store has been written. The bound checker of
+gy_tcprx_ooo holds its block ownership rules in simulation only
+(``a_one_block_per_window``, ``a_blocks_conserved``).

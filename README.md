@@ -58,6 +58,13 @@ or waived. `dv/mutants/README.rst` gives the rules. `make model` runs the
 Murphi models with rumur (outside CI). `make synth`, `make synth-small` and
 `make pnr` call the OpenROAD flow and are not run in CI.
 
+`make formal` runs the SymbiYosys proofs that fit CI: `formal_rtx` (appends
+of the retransmit rings) and `formal_arm` (the arm-to-wire bound). `make
+formal-regress` runs the longer ones outside CI: `formal_rtx_ring` (ring
+contents), `formal_rtx_stage` (ring contents read back through staging) and
+`formal_arm_deep`. The Gauley-TOE Formal Proofs document gives the
+properties, depths, engines and run times of each.
+
 The top-level testbench is compiled at -O0, because Verilator inlines every
 test task into one coroutine that gcc needs over 30 minutes to compile at
 -Os. Each top-level simulator then builds in about 3 minutes.
