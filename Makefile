@@ -94,16 +94,25 @@ elab-%:
 	  $(ELAB_DIR)/$*.check $(ELAB_DIR)/$*.json
 
 # ---- Formal -----------------------------------------------------------------
-# Each dv/formal/*/formal.mk adds its proofs to FORMAL_TARGETS. A proof runs
-# sby through scripts/run_test.sh, so an undecided or timed-out proof fails.
-FORMAL_TARGETS :=
+# Each dv/formal/*/formal.mk adds its proofs to FORMAL_TARGETS, and those
+# too long for CI to FORMAL_REGRESS_TARGETS. A proof runs sby through
+# scripts/run_test.sh, so an undecided or timed-out proof fails.
+FORMAL_TARGETS         :=
+FORMAL_REGRESS_TARGETS :=
 include $(sort $(wildcard dv/formal/*/formal.mk))
 
-.PHONY: formal $(FORMAL_TARGETS)
+.PHONY: formal formal-regress $(FORMAL_TARGETS) $(FORMAL_REGRESS_TARGETS)
 
 formal: $(FORMAL_TARGETS)
 	@test -n "$(FORMAL_TARGETS)" || { echo "FAIL: no proof is defined"; exit 1; }
 	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(FORMAL_TARGETS)
+
+formal-regress: $(FORMAL_REGRESS_TARGETS)
+	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(FORMAL_REGRESS_TARGETS)
+
+# make regress runs every proof as well
+REGRESS_TARGETS += $(FORMAL_TARGETS) $(FORMAL_REGRESS_TARGETS)
+regress: $(FORMAL_TARGETS) $(FORMAL_REGRESS_TARGETS)
 
 # ---- Models -----------------------------------------------------------------
 model:

@@ -5,7 +5,6 @@
 # A proof passes only when sby ends with status PASS. Any other status, an
 # undecided run included, prints no PASS line, so run_test.sh records FAIL.
 FORMAL_DIR             ?= $(BUILD_DIR)/formal
-FORMAL_REGRESS_TARGETS ?=
 
 sby_run ?= cd $(dir $(1)) && sby -f -d $(abspath $(FORMAL_DIR))/$(2) $(notdir $(1)) $(3) > /dev/null; \
            read -r status rest < $(abspath $(FORMAL_DIR))/$(2)/status; \

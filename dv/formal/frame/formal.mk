@@ -26,7 +26,7 @@ frame_fv_time_formal_frame_drain_verdict := 600
 FORMAL_TARGETS         += $(FRAME_FV_CI)
 FORMAL_REGRESS_TARGETS += $(FRAME_FV_REGRESS)
 
-.PHONY: formal-regress $(FRAME_FV_REGRESS)
+.PHONY: $(FRAME_FV_REGRESS)
 
 # A proof passes only when sby writes PASS to its status file
 $(FRAME_FV_CI) $(FRAME_FV_REGRESS): $(FRAME_FV_SOURCES)
@@ -34,6 +34,3 @@ $(FRAME_FV_CI) $(FRAME_FV_REGRESS): $(FRAME_FV_SOURCES)
 	@$(RUN_TEST) $@ $(RESULT_DIR) $(frame_fv_time_$@) bash -c \
 	  'sby -f -d $(FRAME_FV_DIR)/$@ $(FRAME_FV_SBY) $(frame_fv_task_$@); \
 	   grep -q "^PASS" $(FRAME_FV_DIR)/$@/status && echo "PASS: $@"'
-
-formal-regress: $(FORMAL_REGRESS_TARGETS)
-	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(FORMAL_REGRESS_TARGETS)

@@ -5,7 +5,6 @@
 # A proof passes only when sby ends with status PASS. Any other status, an
 # undecided run included, prints no PASS line, so run_test.sh records FAIL.
 FORMAL_DIR             ?= $(BUILD_DIR)/formal
-FORMAL_REGRESS_TARGETS ?=
 
 sby_run ?= cd $(dir $(1)) && sby -f -d $(abspath $(FORMAL_DIR))/$(2) $(notdir $(1)) $(3) > /dev/null; \
            read -r status rest < $(abspath $(FORMAL_DIR))/$(2)/status; \
@@ -29,11 +28,3 @@ formal_rtx_ring:
 formal_rtx_stage:
 	@mkdir -p $(FORMAL_DIR)
 	@$(RUN_TEST) $@ $(RESULT_DIR) 7200 bash -c '$(call sby_run,dv/formal/rtx/rtx.sby,rtx_stage64,stage64,$@)'
-
-# Proofs that do not fit the time of CI. The list is read when the recipe
-# runs, so every fragment has added its proofs by then.
-.PHONY: formal-regress
-
-formal-regress:
-	@$(MAKE) --no-print-directory $(FORMAL_REGRESS_TARGETS)
-	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(FORMAL_REGRESS_TARGETS)
