@@ -167,31 +167,29 @@ and system CPU time as given by ``/usr/bin/time`` around the make target.
    Lint, both builds                         35 s        ``make lint``
    Elaboration, both builds                  151 s       ``make elab``
    Model and peer self-tests, with builds    6 s         ``make model_tcp`` and the others
-   Unit testbench builds, 13 measured        1,092 s     each simulator file
-   Unit testbench builds, 8 predicted        628 s       see the note below
-   Unit tests, 223 runs                      150 s       each unit test, 40 s predicted
+   Unit testbench builds, 16 measured        1,259 s     each simulator file
+   Unit testbench builds, 5 predicted        388 s       see the note below
+   Unit tests, 223 runs                      120 s       each unit test, 10 s predicted
    Small top-level simulator and library     203 s       ``make build/dv_top/sim_small``
    Large top-level simulator                 413 s       ``make build/dv_top/sim_large``
    Top-level tests, 38 small                 151 s       each ``make top_small_*``
    Top-level tests, 14 large                 205 s       each ``make top_large_*``
    Mutants, 34 rows and one eqy proof        660 s       predicted from three rows
-   Sum                                       3,690 s     62 core-minutes
+   Sum                                       3,590 s     60 core-minutes
    Formal, reserved                          480 s
-   Coverage, a quarter of simulation         130 s
-   Total                                     4,300 s     72 core-minutes
+   Coverage, a quarter of simulation         120 s
+   Total                                     4,190 s     70 core-minutes
    ========================================= =========== =====================================
 
 The unit builds are at -O0 (``UNIT_OPT`` in the Makefile) except those of
 gy_frame, whose tests run for 44 s, and of gy_mac, gy_rxparse and gy_time,
 which keep -O1. At -O0 a gy_csr build took 61 s against 114 s at -Os, and
 its tests stayed under 2 s in all. The builds of gy_ordtab and gy_rtx are
-predicted as 0.53 times their measured -Os figure, the large gy_session
-build as its small one, and those of the transmit testbench and the two
-report testbenches (about 200 and 40 s) from the size of their designs,
-because they had not been measured when this was written. The 40 s of unit runs predicted are those of the
-gy_tcprx, transmit and report testbenches and the large gy_session build.
+predicted as 0.53 times their measured -Os figure, and the large gy_session
+build and its 24 tests as the small ones, because they had not been measured
+at -O0 when this was written.
 
-Spread over two cores, the total is about 36 minutes of wall time, and with
+Spread over two cores, the total is about 35 minutes of wall time, and with
 the package installation about 40 minutes. On eight cores the large
 simulator build (about 7 minutes of wall time with its two jobs) and the
 tests that follow it set the end, at about 12 minutes. These are

@@ -80,7 +80,7 @@ time, from single runs on a machine shared with other builds.
 | `top_small_rx_deframe`, 78,516 cycles | 31.5 s | 1.3 s | `make top_small_rx_deframe` |
 | `top_large_order_idle`, 203,400 cycles | not measured | 25.4 to 31.6 s, about 7,000 cycles/s | `make top_large_order_idle` |
 | Top-level tests of CI | 8,093 s for every top-level test in the last `.ci/run` | 356 s for the 52 tests of `make test` | each `make top_*` alone |
-| CPU sum of `.ci/run` | 13,850 s in the last `.ci/run` | 3,690 s, predicted from its components | `doc/verification.rst`, section 1.4 |
+| CPU sum of `.ci/run` | 13,850 s in the last `.ci/run` | 3,590 s, predicted from its components | `doc/verification.rst`, section 1.4 |
 
 A profile of the same runs (`perf record -e cpu-clock` around the simulator)
 puts design evaluation at 75 to 94 % of the CPU time, the per-cycle DPI
@@ -88,8 +88,8 @@ calls at 2 to 3 %, the testbench coroutines under 2 % and pcap writing
 under 0.2 %, and tshark's check of the capture at the end 2 to 18 %.
 
 `.ci/run` has not been timed on this tree, on 8 or on 2 cores. Its
-components, measured one at a time and partly predicted, sum to 3,690 s of
-CPU (62 core-minutes), and to 4,300 s with the room kept for the formal and
+components, measured one at a time and partly predicted, sum to 3,590 s of
+CPU (60 core-minutes), and to 4,190 s with the room kept for the formal and
 coverage targets. That predicts about 40 minutes on 2 cores and 12 minutes
 on 8 (`doc/verification.rst`, section 1.4).
 
@@ -298,7 +298,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time | `.ci/run` has not been timed on this tree, on 8 or on 2 cores. Its components, each measured alone, sum to 3,690 s of CPU, 4,300 s with room for the formal and coverage targets (`doc/verification.rst`, section 1.4), against about 110 core-minutes for 75 minutes on 2 cores. The mutant figure is predicted from three rows, and the formal and coverage targets are not yet in it. |
+| CI time | `.ci/run` has not been timed on this tree, on 8 or on 2 cores. Its components, each measured alone, sum to 3,590 s of CPU, 4,190 s with room for the formal and coverage targets (`doc/verification.rst`, section 1.4), against about 110 core-minutes for 75 minutes on 2 cores. The mutant figure is predicted from three rows, and the formal and coverage targets are not yet in it. |
 | Cost of timer tests | At -O2 a millisecond of session timer at the reset tick step is 390,625 cycles, about 10 s of CPU in the small build (40,000 cycles per second) and about 60 s in the large build (6,700 cycles per second). The timer tests write TIME_TICK_STEP ("Timer tests at a larger tick step"), and the longest of them run only in `make regress`. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
 | Failing tests | `top_large_ordtab_mix` and `top_large_rx_ooo_random`, with the reason of each in `dv/known_issues.txt`. |
 | Drain held off by short frames | A drain starts only after 6 quiet cycles following the port's last verdict (specification section 4.9.2). Frames that arrive 1 to 3 cycles apart seldom leave that gap, so a ready run can wait as long as such a burst lasts, and later segments of its session fill the store meanwhile. In a run of `top_small_tx_loss_random` at 6, 4 and 6 per mille, RCV.NXT of session 0 stayed 1,319 bytes behind the model for the 564 cycles traced, with a ready run and the store full. No bound on the wait is specified. |
