@@ -958,6 +958,7 @@ typedef struct {
   uint32_t stored;
   uint32_t drain_due;
   uint32_t held_snap;
+  int      fin;
 } rx_sess_t;
 
 static rx_sess_t rx[GYM_SESSIONS];
@@ -1151,6 +1152,13 @@ uint32_t gym_rx_held(int s) {
 }
 uint32_t gym_rx_nxt(int s) { return rx[s].nxt; }
 
+// A FIN that ends at RCV.NXT moves it one past the venue's last data byte
+void gym_rx_fin(int s, uint32_t end_seq) {
+  if (rx[s].open && end_seq == rx[s].base + rx[s].nxt) rx[s].fin = 1;
+}
+
+uint32_t gym_rx_seq_nxt(int s) { return rx[s].base + rx[s].nxt + (uint32_t)rx[s].fin; }
+
 // Window field of the engine's ACKs, from the bytes held when RCV.NXT last
 // moved
 uint32_t gym_rx_window(int s) {
@@ -1220,6 +1228,7 @@ typedef struct {
 } tx_t;
 
 static tx_t tx[GYM_SESSIONS];
+static uint32_t rst_counts[GYM_SESSIONS][2];
 
 static uint32_t min_u32(uint32_t a, uint32_t b) { return a < b ? a : b; }
 
@@ -1322,7 +1331,7 @@ int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int 
     t->new_segs++;
     t->max = end;
     if (t->max - t->una > t->max_in_flight) t->max_in_flight = t->max - t->una;
-    if (!t->timing && !t->rto_recovery) {
+    if (!t->timing) {
       t->timing = 1;
       t->timed_end = end;
       t->timed_cycle = start;
@@ -1507,7 +1516,26 @@ int gym_tx_recent_room(int si, uint64_t cycle, uint32_t end_offset) {
 void gym_tx_reset(void) {
   int i;
   for (i = 0; i < GYM_SESSIONS; i++) tx[i].open = 0;
+  memset(rst_counts, 0, sizeof(rst_counts));
 }
+
+// RST acceptance of the specification, resets from the venue. In SYN-SENT
+// the ACK must name the SYN, and in a synchronized state SEG.SEQ must lie
+// in the window. The model knows a session as closed only after an RST or
+// before its SYN, so a test sends no RST to a session that a timer closed.
+int gym_rst_accept(int si, uint32_t seq, int has_ack, uint32_t ack) {
+  tx_t *t = &tx[si];
+  rx_sess_t *r = &rx[si];
+  int accepted;
+  if (!t->open) accepted = 0;
+  else if (!t->established) accepted = has_ack && ack == t->una + 1;
+  else accepted = r->open && seq - gym_rx_seq_nxt(si) < (0xFFFFu << r->wscale);
+  rst_counts[si][accepted]++;
+  if (accepted) t->open = 0;
+  return accepted;
+}
+
+uint32_t gym_rst_count(int si, int accepted) { return rst_counts[si][accepted != 0]; }
 
 // Reports a timer that should have expired and shows nothing on the wire
 int gym_tx_tick(int si, uint64_t cycle, char *err) {

@@ -227,6 +227,13 @@ uint32_t gym_rx_window(int s);
 int      gym_rx_blocks_used(void);
 uint32_t gym_rx_nxt(int s);
 uint32_t gym_rx_syncs(void);
+void     gym_rx_fin(int s, uint32_t end_seq);
+uint32_t gym_rx_seq_nxt(int s);
+
+// ---- RST from the venue -------------------------------------------------------------
+
+int      gym_rst_accept(int s, uint32_t seq, int has_ack, uint32_t ack);
+uint32_t gym_rst_count(int s, int accepted);
 
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
 

@@ -436,6 +436,87 @@ static void test_tx(void) {
   CHECK(gym_tx_seg(0, t + 1000, a + 328, 461, 0, 0, 0, err) != 0, "segment beyond cwnd taken");
 }
 
+// Karn's rule on a timeout. The first sample gives an RTO of 1,497 us. The
+// ACK of a segment sent again after its RTO gives no sample, whether it
+// answers the first copy or the retransmission, so the doubled RTO stays
+// until a segment sent once is acknowledged.
+static void test_karn(void) {
+  uint32_t iss = 0x7FFFFFF0u, a = iss + 1;
+  uint64_t rto = 584765, t;
+  gym_init(1);
+  gym_tx_reset();
+  gym_tx_config(0, 1, 8);
+  gym_tx_seg(0, 100, iss, 0, 1, 0, 0, err);
+  gym_tx_ack(0, 200, a, a + 65535, 0, 1, 0, 0, 1460);
+  gym_tx_seg(0, 1000, a, 41, 0, 0, 0, err);
+  gym_tx_ack(0, 1000 + 195312, a + 41, a + 41 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_RTO_US) == 1497, "RTO %lld after the first sample",
+        (long long)gym_tx_query(0, GYM_TX_RTO_US));
+
+  // spurious timeout: the first copy's ACK comes after the retransmission
+  t = 400000;
+  CHECK(gym_tx_seg(0, t, a + 41, 41, 0, 0, 0, err) == 0, "segment: %s", err);
+  CHECK(gym_tx_seg(0, t + rto, a + 41, 41, 0, 0, 0, err) == 0, "timeout: %s", err);
+  gym_tx_ack(0, t + rto + 20000, a + 82, a + 82 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_SAMPLES) == 1 && gym_tx_query(0, GYM_TX_RTO_US) == 2994,
+        "late ACK of the first copy: %lld samples, RTO %lld",
+        (long long)gym_tx_query(0, GYM_TX_SAMPLES), (long long)gym_tx_query(0, GYM_TX_RTO_US));
+
+  // the next loss times out at the doubled RTO, not before
+  t = 2000000;
+  CHECK(gym_tx_seg(0, t, a + 82, 41, 0, 0, 0, err) == 0, "segment: %s", err);
+  CHECK(gym_tx_seg(0, t + rto + 100, a + 82, 41, 0, 0, 0, err) != 0,
+        "retransmission at the RTO of before the timeout taken");
+  CHECK(gym_tx_seg(0, t + 2 * rto, a + 82, 41, 0, 0, 0, err) == 0, "doubled timeout: %s", err);
+  gym_tx_ack(0, t + 2 * rto + 5000, a + 123, a + 123 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_SAMPLES) == 1 && gym_tx_query(0, GYM_TX_RTO_US) == 4 * 1497,
+        "ACK of the retransmission: %lld samples, RTO %lld",
+        (long long)gym_tx_query(0, GYM_TX_SAMPLES), (long long)gym_tx_query(0, GYM_TX_RTO_US));
+
+  // a segment sent once is sampled and the backoff ends
+  t = 5000000;
+  CHECK(gym_tx_seg(0, t, a + 123, 41, 0, 0, 0, err) == 0, "segment: %s", err);
+  gym_tx_ack(0, t + 195312, a + 164, a + 164 + 65535, 0, 0, 0, 0, 0);
+  CHECK(gym_tx_query(0, GYM_TX_SAMPLES) == 2 && gym_tx_query(0, GYM_TX_RTO_US) == 1248,
+        "fresh sample: %lld samples, RTO %lld", (long long)gym_tx_query(0, GYM_TX_SAMPLES),
+        (long long)gym_tx_query(0, GYM_TX_RTO_US));
+  CHECK(gym_tx_query(0, GYM_TX_TIMEOUTS) == 2, "timeouts %lld",
+        (long long)gym_tx_query(0, GYM_TX_TIMEOUTS));
+}
+
+// RST acceptance by state: the SYN's ACK in SYN-SENT, the window from
+// RCV.NXT (scale 3, so 524,280 bytes) in a synchronized state, RCV.NXT one
+// past a FIN taken, and nothing once closed
+static void test_rst(void) {
+  uint32_t iss = 0x10000000u, base = 0xFFFFFF00u, wnd = 0xFFFFu << 3;
+  gym_init(1);
+  gym_tx_reset();
+  gym_tx_config(0, 1, 8);
+  gym_tx_seg(0, 100, iss, 0, 1, 0, 0, err);
+  CHECK(!gym_rst_accept(0, 0, 0, 0), "SYN-SENT RST without ACK accepted");
+  CHECK(!gym_rst_accept(0, 0, 1, iss + 2), "SYN-SENT RST with another ACK accepted");
+  CHECK(gym_rst_accept(0, 12345, 1, iss + 1), "SYN-SENT RST of the SYN ignored");
+  CHECK(!gym_rst_accept(0, 12345, 1, iss + 1), "RST of a closed session accepted");
+
+  gym_tx_seg(0, 1000, iss, 0, 1, 0, 0, err);
+  gym_tx_ack(0, 1100, iss + 1, iss + 1 + 65535, 0, 1, 0, 0, 1460);
+  gym_rx_open(0, base, 3);
+  CHECK(!gym_rst_accept(0, base + wnd, 1, 0), "RST at the window's end accepted");
+  CHECK(!gym_rst_accept(0, base - 1, 0, 0), "RST below RCV.NXT accepted");
+  CHECK(gym_rst_accept(0, base + wnd - 1, 0, 0), "RST at the window's last byte ignored");
+  CHECK(gym_rst_count(0, 1) == 2 && gym_rst_count(0, 0) == 5, "counts %u accepted %u ignored",
+        gym_rst_count(0, 1), gym_rst_count(0, 0));
+
+  gym_tx_seg(0, 2000, iss, 0, 1, 0, 0, err);
+  gym_tx_ack(0, 2100, iss + 1, iss + 1 + 65535, 0, 1, 0, 0, 1460);
+  gym_rx_open(0, base, 3);
+  CHECK(gym_rx_segment(0, 0, 300, 0, 0) == GYM_RX_DELIVERED, "data before the FIN");
+  gym_rx_fin(0, base + 300);
+  CHECK(gym_rx_seq_nxt(0) == base + 301, "RCV.NXT %08x after the FIN", gym_rx_seq_nxt(0));
+  CHECK(!gym_rst_accept(0, base + 300, 1, 0), "RST at the FIN accepted");
+  CHECK(gym_rst_accept(0, base + 301, 1, 0), "RST after the FIN ignored");
+}
+
 // Waits of the specification's example (F = 10, M = 50), the cap at F when
 // M is smaller, and the ISS step per wait
 static void test_reconnect(void) {
@@ -469,7 +550,8 @@ int main(int argc, char **argv) {
                {"model_stream", test_stream},         {"model_kill", test_kill},
                {"model_orders", test_orders},         {"model_tcp", test_tcp},
                {"model_rx_store", test_rx_store}, {"model_tx", test_tx},
-               {"model_reconnect", test_reconnect}};
+               {"model_reconnect", test_reconnect}, {"model_karn", test_karn},
+               {"model_rst", test_rst}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
