@@ -551,6 +551,23 @@ static void ooo_drain(gyp_sess_t *s) {
 static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *frame,
                          uint64_t cycle);
 
+// The right edge RCV.NXT + RCV.WND that the engine advertises must never
+// move left within a connection (RFC 9293, section 3.8.6). It is checked as
+// the frame leaves the engine, before the link impairs it, so a frame that
+// the link reorders does not count.
+static void adv_edge_check(gyp_sess_t *s, const gy_parsed_t *f, uint64_t cycle) {
+  uint32_t right = f->ack + ((uint32_t)f->window << s->eng_ws);
+  s->adv_checked++;
+  if (s->adv_seen && gy_seq_lt(right, s->adv_right)) {
+    s->adv_shrinks++;
+    peer_error(s, "peer %d: engine ACK %u window %u at cycle %llu moves the right edge left "
+               "by %u to %u", sess_index(s), f->ack, f->window, (unsigned long long)cycle,
+               s->adv_right - right, right);
+  }
+  if (!s->adv_seen || gy_seq_gt(right, s->adv_right)) s->adv_right = right;
+  s->adv_seen = 1;
+}
+
 // Loss, duplication and reordering of the engine's frames apply to data
 // segments and pure ACKs. SYN, FIN and RST always arrive, so that every
 // test opens and closes its connections.
@@ -568,6 +585,8 @@ void gyp_rx_frame(int port, const uint8_t *frame, int len, uint64_t cycle) {
   syn = (f.flags & GY_TCP_SYN) != 0;
   fin = (f.flags & GY_TCP_FIN) != 0;
   rst = (f.flags & GY_TCP_RST) != 0;
+  if (syn) s->adv_seen = 0;
+  else if (!rst && (f.flags & GY_TCP_ACK)) adv_edge_check(s, &f, cycle);
   if (p.hooks.engine_seg) p.hooks.engine_seg(si, f.seq, (uint32_t)f.pay_len, syn, fin, rst);
 
   impairable = !syn && !fin && !rst && s->state != GYP_CLOSED;
@@ -653,11 +672,13 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
     s->syn_count++;
     s->syn_at = cycle;
     s->last_syn_seq = f.seq;
-    // a refusing venue answers with RST and ACK of the SYN, as a closed port
+    // A refusing venue answers with RST and ACK of the SYN, as a closed
+    // port. A silent one (mode 2) leaves the SYN unanswered.
     if (s->refuse_syn) {
-      s->refusals++;
       s->state = GYP_CLOSED;
       s->rcv_nxt = f.seq + 1;
+      if (s->refuse_syn == 2) return;
+      s->refusals++;
       s->closed_at = cycle;
       send_tcp(s, 0, GY_TCP_RST | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
       return;
@@ -917,6 +938,22 @@ void gyp_send_rst(int si) {
     s->closed_at = p.now;
     s->closes++;
   }
+  s->state = GYP_CLOSED;
+}
+
+// RST at SND.NXT plus seq_off, with the ACK flag and RCV.NXT plus ack_off
+// when with_ack is set. The venue keeps its connection unless close is set,
+// so a test can send an RST that the engine must ignore.
+void gyp_send_rst_at(int si, int32_t seq_off, int with_ack, int32_t ack_off, int close) {
+  gyp_sess_t *s = &p.s[si];
+  uint32_t rcv_nxt = s->rcv_nxt;
+  s->rcv_nxt = rcv_nxt + (uint32_t)ack_off;
+  send_tcp(s, s->snd_max + (uint32_t)seq_off, GY_TCP_RST | (with_ack ? GY_TCP_ACK : 0), 0, 0, 0,
+           0, 0, 0);
+  s->rcv_nxt = rcv_nxt;
+  if (!close) return;
+  s->closed_at = p.now;
+  if (s->state != GYP_CLOSED) s->closes++;
   s->state = GYP_CLOSED;
 }
 

@@ -188,6 +188,12 @@ typedef struct {
   int      rx_lost;
   int      rx_duplicated;
   int      rx_reordered;
+
+  // right edge of the engine's receive window, per connection
+  int      adv_seen;
+  uint32_t adv_right;
+  int      adv_checked;
+  int      adv_shrinks;
 } gyp_sess_t;
 
 typedef struct {
@@ -247,6 +253,7 @@ void gyp_send_raw_stream(int s, const uint8_t *bytes, int n);
 int  gyp_push_segment(int s, int len, int bad_fcs, int bad_tcp, int err_char);
 int  gyp_send_range(int s, uint32_t off, int len, int bad_fcs, int bad_tcp);
 void gyp_send_rst(int s);
+void gyp_send_rst_at(int s, int32_t seq_off, int with_ack, int32_t ack_off, int close);
 void gyp_send_fin(int s);
 void gyp_resend_fin(int s);
 int  gyp_unsent(int s);

@@ -67,6 +67,7 @@ typedef struct {
   int      has_ack;
   uint32_t ack;
   uint32_t right;
+  uint32_t seq;
   int      tcp_flags;
 } frame_meta_t;
 
@@ -486,6 +487,7 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     fm->has_ack = f->has_ack;
     fm->ack = f->ack;
     fm->right = f->right;
+    fm->seq = f->seq;
     {
       gy_parsed_t hp;
       fm->tcp_flags = (gy_parse(f->data, f->len, &hp) > 0 && hp.is_tcp) ? hp.flags : 0;
@@ -509,12 +511,18 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     }
   }
   if (b->term_lane >= 0) {
+    int taken;
     fm = meta(b->term_id);
     fm->term_cycle = (uint64_t)cycle;
     fm->terminated = 1;
+    taken = fm->valid && fm->session >= 0 && !fm->corrupt && !fm->discard;
+    // An RST that the model does not accept is ignored whole, its ACK and
+    // window included.
+    if (taken && (fm->tcp_flags & GY_TCP_RST))
+      taken = gym_rst_accept(fm->session, fm->seq, (fm->tcp_flags & GY_TCP_ACK) != 0, fm->ack);
     // the model takes the venue's ACK and window once the frame has reached
     // the engine, not when the peer builds it
-    if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
+    if (taken && fm->has_ack && !(fm->tcp_flags & GY_TCP_RST))
       gym_tcp_peer_ack(fm->session, fm->ack, fm->right);
     if (fm->valid && fm->session >= 0 && !fm->discard &&
         fm->conn == gyp_sess(fm->session)->conns) {
@@ -529,7 +537,9 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
                (unsigned long long)cycle, fm->session, fm->stream_off, fm->pay_len, nxt, outcome,
                gym_rx_runs(fm->session), gym_rx_held(fm->session), gym_rx_blocks_used());
     }
-    if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
+    if (taken && (fm->tcp_flags & GY_TCP_FIN))
+      gym_rx_fin(fm->session, fm->seq + (uint32_t)fm->pay_len);
+    if (taken && fm->has_ack)
       gym_tx_ack(fm->session, (uint64_t)cycle, fm->ack, fm->right, (uint32_t)fm->pay_len,
                  (fm->tcp_flags & GY_TCP_SYN) != 0, (fm->tcp_flags & GY_TCP_FIN) != 0,
                  (fm->tcp_flags & GY_TCP_RST) != 0, gyp_sess(fm->session)->cfg.mss);
@@ -1095,6 +1105,9 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SEND_FIN: gyp_send_fin(s); break;
     case PEER_RESEND_FIN: gyp_resend_fin(s); break;
     case PEER_SET_WSCALE: gyp_sess(s)->cfg.wscale = (int)a; break;
+    case PEER_SEND_RST_AT:
+      gyp_send_rst_at(s, (int32_t)a, (int)(b & 1), (int32_t)c, (int)((b >> 1) & 1));
+      break;
     case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
     case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
@@ -1171,6 +1184,8 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_RX_LOST: return p->rx_lost;
     case PEER_RX_DUPLICATED: return p->rx_duplicated;
     case PEER_RX_REORDERED: return p->rx_reordered;
+    case PEER_ADV_CHECKED: return p->adv_checked;
+    case PEER_ADV_SHRINKS: return p->adv_shrinks;
     default: return 0;
   }
 }
@@ -1229,6 +1244,9 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_SEQ_LOG_COUNT: return gym_seq_log_count(s);
     case MODEL_RECON_ARMED: return gym_recon_armed(s);
     case MODEL_LOST_PENDING: return gym_evt_pending_kind(s, GYM_OEVT_LOST);
+    case MODEL_RST_ACCEPTED: return gym_rst_count(s, 1);
+    case MODEL_RST_IGNORED: return gym_rst_count(s, 0);
+    case MODEL_RCV_NXT: return gym_rx_seq_nxt(s);
     case MODEL_EVT_REORDERED: return gym_evt_reordered();
     default: return 0;
   }
@@ -1485,6 +1503,16 @@ int gy_env_finish(const char *allow, int check_streams) {
              (long long)gym_tx_query(s, GYM_TX_FAST_RTX),
              (long long)gym_tx_query(s, GYM_TX_SAMPLES), gyp_sess(s)->tx_dropped,
              env.sent[s] ? env.sent[s]->compared : 0);
+  {
+    int checked = 0, shrinks = 0;
+    for (s = 0; s < GYP_SESSIONS; s++) {
+      checked += gyp_sess(s)->adv_checked;
+      shrinks += gyp_sess(s)->adv_shrinks;
+    }
+    if (checked)
+      printf("MEASURE %s advertised_right_edge acks_checked=%d moved_left=%d\n", env.test, checked,
+             shrinks);
+  }
   if (env.three_ends)
     printf("MEASURE %s transfers_with_three_message_ends=%d\n", env.test, env.three_ends);
   if (env.ts_checked)

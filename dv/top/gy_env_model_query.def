@@ -54,4 +54,7 @@ MODEL_RECON_ISS         = 80,
 MODEL_SEQ_LOG_COUNT     = 81,
 MODEL_RECON_ARMED       = 82,
 MODEL_LOST_PENDING      = 83,
+MODEL_RST_ACCEPTED      = 84,
+MODEL_RST_IGNORED       = 85,
+MODEL_RCV_NXT           = 86,
 MODEL_EVT_REORDERED     = 100,  // events matched ahead of an older event

@@ -30,12 +30,13 @@ PEER_CORRUPT_NEXT       = 42,  // the next data segment carries wrong payload un
 PEER_SET_TX_IMPAIR      = 60,  // a loss, b duplicate, c reorder, per mille, of the engine's data and pure ACKs
 PEER_DROP_TX_DATA       = 61,  // a data segments of session s lost after b passed
 PEER_DROP_TX_ACKS       = 62,  // a pure ACKs of session s lost
-PEER_SET_REFUSE_SYN     = 80,  // a on, the venue answers every SYN with RST and ACK
+PEER_SET_REFUSE_SYN     = 80,  // a 1 the venue answers every SYN with RST and ACK, 2 leaves it unanswered
 PEER_SET_IGNORE_KA      = 81,  // a on, keepalives get no ACK
 PEER_SET_HOLD_FIN       = 82,  // a on, the venue's FIN waits in CLOSE-WAIT for PEER_SEND_FIN
 PEER_SET_LOGOUT_REPLY   = 83,  // a on, the venue answers a logout with its own
 PEER_SEND_FIN           = 84,  // none, active close or the held FIN
 PEER_RESEND_FIN         = 85,  // none, the last FIN again
 PEER_SET_WSCALE         = 86,  // a window scale offered in the next SYN-ACK
+PEER_SEND_RST_AT        = 87,  // a SEQ less SND.NXT, b bit 0 ACK flag and bit 1 venue closes, c Ack less RCV.NXT
 PEER_DROP_TX_NEW        = 63,  // a on, new data of session s lost while retransmissions pass
 PEER_SET_TICK_STEP      = 120, // a TIME_TICK_STEP written, the model's cycle and microsecond conversions follow it

@@ -50,3 +50,5 @@ PEER_SEG_START_AT       = 43,
 PEER_RX_LOST            = 64,
 PEER_RX_DUPLICATED      = 65,
 PEER_RX_REORDERED       = 66,
+PEER_ADV_CHECKED        = 95,
+PEER_ADV_SHRINKS        = 96,

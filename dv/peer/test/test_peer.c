@@ -42,6 +42,7 @@ static struct {
   uint16_t  ip_id;
   int       fins;
   int       fin_bytes;
+  uint16_t  window;
 } e;
 
 static void on_error(const char *text) {
@@ -67,7 +68,7 @@ static void engine_send(uint8_t flags, const uint8_t *pay, int len, int syn) {
   b.seq = syn ? e.iss : e.snd_nxt;
   b.ack = e.rcv_nxt;
   b.flags = flags;
-  b.window = 0xFFFF;
+  b.window = e.window;
   b.mss = syn ? e.cfg.eng_mss : -1;
   b.wscale = syn ? e.cfg.eng_wscale : -1;
   b.payload = pay;
@@ -157,6 +158,7 @@ static void setup(uint64_t seed, uint32_t venue_iss, uint32_t engine_iss) {
   e.iss = engine_iss;
   e.snd_nxt = engine_iss + 1;
   e.min_gap = 1 << 30;
+  e.window = 0xFFFF;
 }
 
 static void login(void) {
@@ -295,6 +297,45 @@ static void test_fin_resend(void) {
         gyp_sess(0)->state);
 }
 
+// The engine's right edge, ACK plus the window scaled by 2 bits, may stay
+// or move right. An ACK that moves it left is reported, and a new
+// connection starts the check afresh.
+static void test_right_edge(void) {
+  gyp_sess_t *s;
+  int before, checked;
+  setup(8, 400, 800);
+  login();
+  s = gyp_sess(0);
+  CHECK(s->adv_checked >= 2 && s->adv_shrinks == 0, "%d ACKs checked, %d moved left",
+        s->adv_checked, s->adv_shrinks);
+
+  // the ACK moves 3 bytes and the window gives back 4
+  e.window = 0xFFFF - 1;
+  gyp_send_heartbeat(0);
+  before = failures;
+  run(400);
+  failures = before;
+  CHECK(s->adv_shrinks == 1, "ACK of 3 bytes with a window 4 bytes smaller: %d moved left",
+        s->adv_shrinks);
+
+  // back past the furthest edge, then the same edge again
+  e.window = 0xFFFF;
+  engine_send(GY_TCP_ACK, NULL, 0, 0);
+  engine_send(GY_TCP_ACK, NULL, 0, 0);
+  CHECK(s->adv_shrinks == 1, "edge kept or moved right counted as moving left");
+
+  // a new connection with a small window
+  checked = s->adv_checked;
+  e.window = 0x0100;
+  e.iss += 0x01000000u;
+  e.snd_nxt = e.iss + 1;
+  engine_send(GY_TCP_SYN, NULL, 0, 1);
+  run(400);
+  CHECK(s->adv_checked > checked && s->adv_shrinks == 1,
+        "new connection: %d ACKs checked, %d moved left", s->adv_checked - checked,
+        s->adv_shrinks);
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
@@ -304,7 +345,8 @@ int main(int argc, char **argv) {
                {"peer_split_and_impair", test_split_and_impair},
                {"peer_bad_fcs", test_bad_fcs},
                {"peer_engine_loss", test_engine_loss},
-               {"peer_fin_resend", test_fin_resend}};
+               {"peer_fin_resend", test_fin_resend},
+               {"peer_right_edge", test_right_edge}};
   int i, failed = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
