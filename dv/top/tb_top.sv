@@ -899,6 +899,7 @@ module tb_top;
   `include "tb_tests_rx.svh"
   `include "tb_tests_tx.svh"
   `include "tb_tests_session.svh"
+  `include "tb_tests_closure.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -944,8 +945,15 @@ module tb_top;
     gy_env_no_drain(int'(!(test_name == "rx_kill" || test_name == "rx_impair" ||
                            test_name == "rx_reorder" || test_name.substr(0, 5) == "rx_ooo" ||
                            test_name == "reset_traffic" || test_name == "session_cmds" ||
-                           test_name == "tx_loss_random")));
-    run_test(test_name);
+                           test_name == "tx_loss_random" || test_name == "tx_rto_chain")));
+    fork
+      watchdog_follows_timeouts();
+    join_none
+    begin
+      bit found;
+      run_closure_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
     finish_test("");
   end
 

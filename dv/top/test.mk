@@ -40,12 +40,17 @@ TOP_SMALL     += tx_rto tx_fast_rtx tx_rtx_loss tx_retry_limit tx_loss_random tx
                  tx_abort_ack tx_window_armed
 TOP_LARGE     += tx_loss_random tx_wrap_loss
 MODEL_TESTS   += model_reconnect
+MODEL_TESTS   += model_karn model_rst
 PEER_TESTS    += peer_fin_resend
+PEER_TESTS    += peer_right_edge
 TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
                  arm_send_limit
 TOP_LARGE     += reconnect_replay event_worst ordtab_mix
 TOP_LARGE     += order_events
 TOP_SV        += dv/top/tb_tests_session.svh
+TOP_SV        += dv/top/tb_tests_closure.svh
+TOP_SMALL     += rst_syn_sent rst_window rst_closing reconnect_cap tx_karn_rto tx_rto_chain
+TOP_LARGE     += tx_rto_chain
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)
