@@ -1225,6 +1225,7 @@ typedef struct {
   uint64_t last_timeout_cycles;
   uint64_t last_timeout_want;
   uint64_t recover_end;
+  uint64_t fr_end;
 } tx_t;
 
 static tx_t tx[GYM_SESSIONS];
@@ -1449,6 +1450,7 @@ void gym_tx_ack(int si, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t p
       t->cwnd = t->ssthresh;
       t->fast_recovery = 0;
       t->fast_rtx_due = 0;
+      t->fr_end = cycle;
     } else if (t->cwnd < t->ssthresh) {
       t->cwnd += min_u32(acked, t->smss);
     } else {
@@ -1573,6 +1575,7 @@ int64_t gym_tx_query(int si, int what) {
     case GYM_TX_IN_FLIGHT:           return t->max - t->una;
     case GYM_TX_SMSS:                return t->smss;
     case GYM_TX_MAX_IN_FLIGHT:       return t->max_in_flight;
+    case GYM_TX_FR_END_CYCLE:        return (int64_t)t->fr_end;
     case GYM_TX_TIMER_DUE:
       return t->timer_on ? (int64_t)(t->timer_start + us_to_cycles(tx_rto_us(t))) : -1;
     default:                         return 0;

@@ -261,7 +261,8 @@ enum {
   GYM_TX_IN_FLIGHT,
   GYM_TX_SMSS,
   GYM_TX_MAX_IN_FLIGHT,
-  GYM_TX_TIMER_DUE
+  GYM_TX_TIMER_DUE,
+  GYM_TX_FR_END_CYCLE
 };
 
 void gym_tx_config(int s, uint32_t min_rto_ms, int retry_limit);

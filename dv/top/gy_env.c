@@ -1239,7 +1239,8 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_TX_IN_FLIGHT:
     case MODEL_TX_SMSS:
     case MODEL_TX_MAX_IN_FLIGHT:
-    case MODEL_TX_TIMER_DUE: return gym_tx_query(s, what - MODEL_TX_CWND);
+    case MODEL_TX_TIMER_DUE:
+    case MODEL_TX_FR_END: return gym_tx_query(s, what - MODEL_TX_CWND);
     case MODEL_RECON_ISS: return gym_recon_iss(s);
     case MODEL_SEQ_LOG_COUNT: return gym_seq_log_count(s);
     case MODEL_RECON_ARMED: return gym_recon_armed(s);

@@ -50,6 +50,7 @@ MODEL_TX_IN_FLIGHT      = 72,
 MODEL_TX_SMSS           = 73,
 MODEL_TX_MAX_IN_FLIGHT  = 74,
 MODEL_TX_TIMER_DUE      = 75,
+MODEL_TX_FR_END         = 76,
 MODEL_RECON_ISS         = 80,
 MODEL_SEQ_LOG_COUNT     = 81,
 MODEL_RECON_ARMED       = 82,

@@ -433,6 +433,8 @@ static void test_tx(void) {
   gym_tx_ack(0, t + 900, a + 82 + 246, a + 82 + 246 + 65535, 0, 0, 0, 0, 0);
   CHECK(gym_tx_query(0, GYM_TX_FAST_RTX) == 1 && gym_tx_query(0, GYM_TX_CWND) == 460,
         "after recovery cwnd %lld", (long long)gym_tx_query(0, GYM_TX_CWND));
+  CHECK(gym_tx_query(0, GYM_TX_FR_END_CYCLE) == (int64_t)(t + 900), "end of recovery at %lld",
+        (long long)gym_tx_query(0, GYM_TX_FR_END_CYCLE));
   CHECK(gym_tx_seg(0, t + 1000, a + 328, 461, 0, 0, 0, err) != 0, "segment beyond cwnd taken");
 }
 
