@@ -427,6 +427,164 @@
     finish_test({TX_ALLOW, ",fast retransmission"});
   endtask
 
+  // ---- Orders armed across the end of fast recovery ------------------------------------
+
+  typedef struct {
+    longint arm;
+    longint go_check;
+    int     cause;
+    int     status;
+  } fr_arm_t;
+
+  // One pass. The venue answers 4,000 cycles late. One order is lost and
+  // five follow it, so three duplicate ACKs bring the fast retransmission
+  // and cwnd grows to ssthresh + 5 SMSS (1,610 bytes). Twelve orders sent
+  // in the second half of the recovery put 492 bytes above the point that
+  // the new ACK will acknowledge, more than the deflated cwnd of 460 bytes
+  // takes. Orders are then armed back to back across the arrival of that
+  // ACK, and each outcome is checked against the latency of the
+  // specification (section 3.1): an arm or go check up to t + 12 sees the
+  // inflated limit, one from t + 12 + 3 x PORTS on the deflated limit, with
+  // t the ACK's terminate cycle.
+  task automatic fr_arm_one(input longint target, input longint unsigned clid, ref fr_arm_t arms[$],
+                            ref longint unsigned sent[$]);
+    ord_req_t r;
+    ord_res_t res;
+    r = new_order(0, clid);
+    r.expect_idle   = 1'b0;
+    r.expect_status = -1;
+    r.check_frame   = 1'b0;
+    wait_until(target);
+    do_order(r, res);
+    arms.push_back('{arm: res.arm_cycle, go_check: res.fcs_cycle - 2, cause: res.cause,
+                     status: res.status});
+    if (res.cause == 0 && res.status == 0) sent.push_back(r.clid);
+  endtask
+
+  // A pass with a known offset d0 from the fast retransmission to the new
+  // ACK places single orders instead: one whose go check falls in cycle
+  // t + go_off and one whose cycle 1 is t + arm_off (0 leaves either out).
+  task automatic fr_arm_pass(input int pass, input longint delay, input longint unsigned clid0,
+                             input int go_off, input int arm_off, ref longint d0,
+                             ref int across, ref int checked);
+    ord_res_t res;
+    ord_req_t r;
+    fr_arm_t  arms[$];
+    longint unsigned sent[$];
+    longint   x, t, early, late, fast0;
+    longint unsigned clid = clid0;
+
+    fast0 = gy_env_model_query(0, MODEL_TX_FAST_RTX);
+    gy_env_peer(0, PEER_SET_DELAY, delay, 0, 0);
+    gy_env_peer(0, PEER_DROP_TX_DATA, 1, 0, 0);
+    for (int i = 0; i < 6; i++) begin
+      sent.push_back(clid);
+      tx_order(0, clid++, res);
+      if (res.cause != 0 || res.status != 0)
+        fail($sformatf("pass %0d order %0d before the loss: cause %0d status %0d", pass, i,
+                       res.cause, res.status));
+    end
+    while (gy_env_model_query(0, MODEL_TX_FAST_RTX) == fast0) begin
+      wait_cycles(10);
+      if (cycle - res.arm_cycle > 3 * delay) begin
+        fail($sformatf("pass %0d: no fast retransmission", pass));
+        finish_test({TX_ALLOW, ",fast retransmission"});
+      end
+    end
+    x = cycle;
+
+    // twelve orders in the second half of the recovery
+    wait_until(x + delay / 2);
+    for (int i = 0; i < 12; i++) begin
+      sent.push_back(clid);
+      tx_order(0, clid++, res);
+      if (res.cause != 0 || res.status != 0)
+        fail($sformatf("pass %0d recovery order %0d: cause %0d status %0d", pass, i, res.cause,
+                       res.status));
+      wait_cycles(int'(delay / 40));
+    end
+    if (cycle > x + delay - 120) fail($sformatf("pass %0d: recovery orders ran late", pass));
+
+    // arms back to back across the new ACK, or single orders placed on it
+    if (d0 < 0) begin
+      wait_until(x + delay - 100);
+      while (cycle < x + delay + 160) fr_arm_one(cycle + 1, clid++, arms, sent);
+    end else begin
+      if (go_off != 0) fr_arm_one(x + delay + d0 + go_off - 14, clid++, arms, sent);
+      if (arm_off != 0) fr_arm_one(x + delay + d0 + arm_off - 1, clid++, arms, sent);
+      wait_cycles(100);
+    end
+
+    t = gy_env_model_query(0, MODEL_TX_FR_END);
+    // The receive PCS moves idles, so t can land a cycle off the prediction.
+    // Each outcome is judged against the t that the model saw.
+    if (d0 < 0) d0 = t - x - delay;
+    else if (t != x + delay + d0)
+      $display("MEASURE %s fr_arm pass %0d new_ack_off_prediction_cycles=%0d", run_name, pass,
+               t - x - delay - d0);
+    early = t + 13;
+    late  = t + 12 + 3 * longint'(PORTS);
+    if (go_off == 0 && arm_off == 0 && (t < x || t < arms[0].arm + 1 || t + 15 > arms[$].arm))
+      fail($sformatf("pass %0d: recovery ended at %0d, arms from %0d to %0d", pass, t,
+                     arms[0].arm, arms[$].arm));
+    foreach (arms[i]) begin
+      longint c1 = arms[i].arm + 1;
+      string  what = $sformatf("pass %0d arm at t plus %0d: cause %0d status %0d go check at t plus %0d",
+                               pass, arms[i].arm - t, arms[i].cause, arms[i].status,
+                               arms[i].go_check - t);
+      checked++;
+      if (arms[i].cause != 0) begin
+        if (arms[i].cause != int'(GY_REFUSE_SEND_LIMIT) || c1 < early)
+          fail({what, ", cycle 1 reads the inflated limit"});
+        continue;
+      end
+      if (c1 >= late) fail({what, ", cycle 1 reads the deflated limit"});
+      if (arms[i].status == 0 && arms[i].go_check >= late)
+        fail({what, ", sent past the deflated limit"});
+      if (arms[i].status != 0 && (arms[i].status != int'(GY_OSTAT_ABORT_SEND_LIMIT) ||
+                                  arms[i].go_check < early))
+        fail({what, ", aborted under the inflated limit"});
+      if (arms[i].status == int'(GY_OSTAT_ABORT_SEND_LIMIT)) across++;
+      $display("MEASURE %s fr_arm %s", run_name, what);
+    end
+    foreach (arms[i])
+      if (arms[i].cause != 0) begin
+        $display("MEASURE %s fr_arm pass %0d first_refusal_cycle1_minus_t=%0d", run_name, pass,
+                 arms[i].arm + 1 - t);
+        break;
+      end
+    // a fill of every lot frees the order-table entries
+    gy_env_peer(0, PEER_SET_DELAY, 16, 0, 0);
+    tx_drain(0, 8 * delay);
+    foreach (sent[i]) gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(sent[i]),
+                                  longint'(100 + sent[i] % 900), 0);
+    quiesce(0);
+  endtask
+
+  // The first pass sweeps and learns the offset of the new ACK, and the
+  // others place go checks in t + 11 to t + 15 and arms with cycle 1 in
+  // t + 12 to t + 16.
+  task automatic t_tx_fr_arm();
+    int     go_offs[9]  = '{0, 11, 12, 13, 14, 15, 0, 0, 0};
+    int     arm_offs[9] = '{0, 15, 16, 0, 0, 0, 12, 13, 14};
+    int     across = 0, checked = 0;
+    longint d0 = -1;
+    max_cycles = 1_500_000;
+    reset_and_wait();
+    tx_setup(0);
+    gy_env_peer(0, PEER_SET_AUTO_REPLY, 0, 0, 0);
+    for (int pass = 0; pass < 9; pass++)
+      fr_arm_pass(pass, 4000, 64'd66000 + 64'(pass) * 1000, go_offs[pass], arm_offs[pass], d0,
+                  across, checked);
+    $display("MEASURE %s fr_arm arms_checked=%0d armed_before_aborted_after=%0d", run_name,
+             checked, across);
+    if (across == 0) fail("no order was armed before the end of fast recovery and decided after");
+    tx_expect_model(0, "timeouts", MODEL_TX_TIMEOUTS, 0);
+    tx_expect_retransmit_counter(0);
+    check_tcp_registers(0);
+    finish_test({TX_ALLOW, ",fast retransmission"});
+  endtask
+
   // ---- Dispatch -------------------------------------------------------------------------
 
   task automatic run_closure_test(input string name, output bit found);
@@ -438,6 +596,7 @@
       "reconnect_cap": t_reconnect_cap();
       "tx_karn_rto":   t_tx_karn_rto();
       "tx_rto_chain":  t_tx_rto_chain();
+      "tx_fr_arm":     t_tx_fr_arm();
       default:         found = 1'b0;
     endcase
   endtask

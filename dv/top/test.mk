@@ -49,7 +49,8 @@ TOP_LARGE     += reconnect_replay event_worst ordtab_mix
 TOP_LARGE     += order_events
 TOP_SV        += dv/top/tb_tests_session.svh
 TOP_SV        += dv/top/tb_tests_closure.svh
-TOP_SMALL     += rst_syn_sent rst_window rst_closing reconnect_cap tx_karn_rto tx_rto_chain
+TOP_SMALL     += rst_syn_sent rst_window rst_closing reconnect_cap tx_karn_rto tx_rto_chain \
+                 tx_fr_arm
 TOP_LARGE     += tx_rto_chain
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
