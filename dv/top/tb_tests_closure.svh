@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_tests_closure.svh : Venue RST, reconnect cap, Karn and timeout tests
+// tb_tests_closure.svh : Venue RST, reconnect, Karn, recovery and timeout tests
 // =============================================================================
 
   // ---- Watchdog against the retransmission timer -------------------------------------
