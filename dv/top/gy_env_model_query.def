@@ -50,8 +50,12 @@ MODEL_TX_IN_FLIGHT      = 72,
 MODEL_TX_SMSS           = 73,
 MODEL_TX_MAX_IN_FLIGHT  = 74,
 MODEL_TX_TIMER_DUE      = 75,
+MODEL_TX_FR_END         = 76,
 MODEL_RECON_ISS         = 80,
 MODEL_SEQ_LOG_COUNT     = 81,
 MODEL_RECON_ARMED       = 82,
 MODEL_LOST_PENDING      = 83,
+MODEL_RST_ACCEPTED      = 84,
+MODEL_RST_IGNORED       = 85,
+MODEL_RCV_NXT           = 86,
 MODEL_EVT_REORDERED     = 100,  // events matched ahead of an older event
