@@ -8,6 +8,7 @@
   // timeout waited, so a run that waits out an RTO, doubled or not, never
   // trips it. A test sets its own budget for everything else.
   task automatic watchdog_follows_timeouts();
+    /*verilator no_inline_task*/
     longint seen[64];
     foreach (seen[s]) seen[s] = 0;
     forever begin
@@ -39,6 +40,7 @@
   // engine sends nothing in reply either way.
   task automatic rst_probe(input int s, input string kind, input longint seq_off, input int flags,
                            input longint ack_off, input bit accept);
+    /*verilator no_inline_task*/
     logic [31:0] state_was, state_now, una, nxt;
     longint      accepted = gy_env_model_query(s, MODEL_RST_ACCEPTED);
     longint      ignored  = gy_env_model_query(s, MODEL_RST_IGNORED);
@@ -78,6 +80,7 @@
   endtask
 
   task automatic rst_session(input logic [31:0] close_ms, input logic [31:0] reconnect_ms);
+    /*verilator no_inline_task*/
     bit ok;
     reset_and_wait();
     set_tick_step(64);
@@ -88,6 +91,7 @@
   endtask
 
   task automatic rst_state(input int s, input int want, input string kind);
+    /*verilator no_inline_task*/
     longint at;
     wait_tcp_state(s, want, 40000, at);
     if (at < 0) begin
@@ -102,6 +106,7 @@
   // ACK is not ISS + 1 are ignored, and the RST that acknowledges the SYN
   // closes the session and starts the first reconnect wait.
   task automatic t_rst_syn_sent();
+    /*verilator no_inline_task*/
     bit ok;
     max_cycles = 1_500_000;
     rst_session(32'h03E8_03E8, (32'd2 << 16) | 32'd1);
@@ -130,6 +135,7 @@
   // challenge ACK, and is a lost connection. RSTs during the reconnect wait
   // are ignored and the wait keeps its deadline.
   task automatic t_rst_window();
+    /*verilator no_inline_task*/
     bit ok;
     max_cycles = 1_500_000;
     rst_session(32'h03E8_03E8, (32'd2 << 16) | 32'd1);
@@ -167,6 +173,7 @@
   // starts at the RST. TIME-WAIT: RSTs outside the window leave the timer
   // running to its end, and one inside closes at once.
   task automatic t_rst_closing();
+    /*verilator no_inline_task*/
     localparam int TW = 2;
     bit     ok;
     longint at, t_ack;
@@ -249,6 +256,7 @@
   // give 4 and 8 ms. Then F = 2 and M = 1, committed while LIVE, give 2 and
   // 2 ms, the cap at F where doubling would give 4 ms.
   task automatic t_reconnect_cap();
+    /*verilator no_inline_task*/
     max_cycles = 3_000_000;
     reconnect_setup(1, 3);
     gy_env_peer(0, PEER_SET_REFUSE_SYN, 1, 0, 0);
@@ -274,6 +282,7 @@
   // ---- Karn's rule on a timeout ---------------------------------------------------------
 
   task automatic karn_expect(input string kind, input longint samples, input longint rto_us);
+    /*verilator no_inline_task*/
     tx_expect_model(0, {kind, " RTT samples"}, MODEL_TX_SAMPLES, samples);
     tx_expect_model(0, {kind, " RTO in us"}, MODEL_TX_RTO_US, rto_us);
     $display("MEASURE %s karn %s samples=%0d rto_us=%0d timeouts=%0d", run_name, kind,
@@ -290,6 +299,7 @@
   // retransmission). An order sent once then ends the backoff, and the next
   // loss times out at the floor again.
   task automatic t_tx_karn_rto();
+    /*verilator no_inline_task*/
     ord_res_t res;
     longint   samples, floor_us;
     max_cycles = 1_500_000;
@@ -357,6 +367,7 @@
   // so the order times out at the RTO and again at the doubled RTO, two
   // timeouts in a row, before the second retransmission recovers it.
   task automatic t_tx_rto_chain();
+    /*verilator no_inline_task*/
     ord_res_t res;
     ord_req_t r;
     int       sessions = SMALL ? 2 : 4;
@@ -448,6 +459,7 @@
   // t the ACK's terminate cycle.
   task automatic fr_arm_one(input longint target, input longint unsigned clid, ref fr_arm_t arms[$],
                             ref longint unsigned sent[$]);
+    /*verilator no_inline_task*/
     ord_req_t r;
     ord_res_t res;
     r = new_order(0, clid);
@@ -467,6 +479,7 @@
   task automatic fr_arm_pass(input int pass, input longint delay, input longint unsigned clid0,
                              input int go_off, input int arm_off, ref longint d0,
                              ref int across, ref int checked);
+    /*verilator no_inline_task*/
     ord_res_t res;
     ord_req_t r;
     fr_arm_t  arms[$];
@@ -565,6 +578,7 @@
   // others place go checks in t + 11 to t + 15 and arms with cycle 1 in
   // t + 12 to t + 16.
   task automatic t_tx_fr_arm();
+    /*verilator no_inline_task*/
     int     go_offs[9]  = '{0, 11, 12, 13, 14, 15, 0, 0, 0};
     int     arm_offs[9] = '{0, 15, 16, 0, 0, 0, 12, 13, 14};
     int     across = 0, checked = 0;
@@ -588,6 +602,7 @@
   // ---- Dispatch -------------------------------------------------------------------------
 
   task automatic run_closure_test(input string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1'b1;
     case (name)
       "rst_syn_sent":  t_rst_syn_sent();
