@@ -95,6 +95,36 @@ formal: $(FORMAL_TARGETS)
 	@test -n "$(FORMAL_TARGETS)" || { echo "FAIL: no proof is defined"; exit 1; }
 	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) $(FORMAL_TARGETS)
 
+# ---- Coverage ---------------------------------------------------------------
+# COVERAGE=1 builds every simulator with line, branch and user coverage and
+# the cover points of dv/cover, so the CI tests run once and also write their
+# coverage files. coverage merges them per build and checks the figures.
+COV_ON      := --coverage-line --coverage-user -f dv/cover/gy_cover.f
+COV_DIR     := $(BUILD_DIR)/coverage
+COV_EXCLUDE := dv/cover/gy_cover_exclude.vlt
+COV_SMALL   := reset_access session_open order_idle rx_deframe rx_kill busy_port \
+               deadlines reset_traffic seq_wrap arm_refusals throttle rx_impair \
+               order_events rx_cases session_cmds window_close rx_reorder rx_ooo_full \
+               rx_ooo_overlap_delivered rx_ooo_wrap tx_fast_rtx tx_abort_ack \
+               tx_window_armed rtx_cut tcp_states
+COV_LARGE   := reset_access session_open order_idle rx_deframe two_ports deadlines \
+               seq_wrap rx_cases rx_reorder
+
+ifeq ($(COVERAGE),1)
+COV_FLAGS := $(COV_ON)
+endif
+
+cov_files = $(foreach test,$(COV_$(1)),$(RESULT_DIR)/top_$(2)_$(test).cov)
+
+.PHONY: coverage
+
+coverage: $(addprefix top_small_,$(COV_SMALL)) $(addprefix top_large_,$(COV_LARGE))
+	@test -n "$(COV_FLAGS)" || { echo "FAIL: coverage needs the instrumented build, make COVERAGE=1"; exit 1; }
+	@status=0; \
+	scripts/coverage.sh small $(COV_DIR) $(COV_EXCLUDE) $(call cov_files,SMALL,small) || status=1; \
+	scripts/coverage.sh large $(COV_DIR) $(COV_EXCLUDE) $(call cov_files,LARGE,large) || status=1; \
+	exit $$status
+
 # ---- Models -----------------------------------------------------------------
 model:
 	bash model/run.sh

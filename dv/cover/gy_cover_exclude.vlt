@@ -1,0 +1,5 @@
+// =============================================================================
+// gy_cover_exclude.vlt : coverage exclusions of the shipped RTL
+// =============================================================================
+
+`verilator_config
