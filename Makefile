@@ -108,7 +108,7 @@ COV_SMALL   := reset_access session_open order_idle rx_deframe rx_kill busy_port
                rx_ooo_overlap_delivered rx_ooo_wrap tx_fast_rtx tx_abort_ack \
                tx_window_armed rtx_cut tcp_states
 COV_LARGE   := reset_access session_open order_idle rx_deframe two_ports deadlines \
-               seq_wrap rx_cases rx_reorder
+               seq_wrap rx_cases rx_reorder tcp_states
 
 ifeq ($(COVERAGE),1)
 COV_FLAGS := $(COV_ON)

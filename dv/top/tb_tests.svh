@@ -1266,6 +1266,7 @@
       "arm_send_limit": t_arm_send_limit();
       "event_worst":   t_event_worst();
       "ordtab_mix":    t_ordtab_mix();
+      "tcp_states":    t_tcp_states();
       default:         fail({"unknown test ", name});
     endcase
   endtask

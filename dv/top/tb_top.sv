@@ -899,6 +899,7 @@ module tb_top;
   `include "tb_tests_rx.svh"
   `include "tb_tests_tx.svh"
   `include "tb_tests_session.svh"
+  `include "tb_tests_cover.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 

@@ -46,6 +46,9 @@ TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnec
 TOP_LARGE     += reconnect_replay event_worst ordtab_mix
 TOP_LARGE     += order_events
 TOP_SV        += dv/top/tb_tests_session.svh
+TOP_SV        += dv/top/tb_tests_cover.svh
+TOP_SMALL     += tcp_states
+TOP_LARGE     += tcp_states
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 TEST_TARGETS  += $(MODEL_TESTS) $(PEER_TESTS) $(TOP_TESTS)
