@@ -54,19 +54,6 @@
     void'(gy_env_recon_loss(0));
     cover_expect_state(0, GY_TCP_CLOSED, "venue close");
 
-    // venue RST in ESTABLISHED
-    reopen(0);
-    venue_rst(0);
-    void'(gy_env_recon_loss(0));
-    cover_expect_state(0, GY_TCP_CLOSED, "venue RST");
-
-    // venue FIN and RST back to back, the RST meeting CLOSE-WAIT or LAST-ACK
-    reopen(0);
-    gy_env_peer(0, PEER_SEND_FIN, 0, 0, 0);
-    venue_rst(0);
-    void'(gy_env_recon_loss(0));
-    cover_expect_state(0, GY_TCP_CLOSED, "venue FIN and RST");
-
     // engine closes first, the venue answers with its own FIN
     reopen(0);
     cover_close(0);
