@@ -75,9 +75,10 @@ for kind in line branch user; do
 done
 
 # ---- Cover points not hit ---------------------------------------------------
-# The annotation marks each point under its minimum count with %000000.
-grep -rn -B1 '^%000000 .*cover property' "$annotate" --include='*_cov.sv' \
-  | sed -n 's|^\([^ ]*\)-[0-9]*- *\([a-z_0-9]*\) *:$|  not hit: \2 (\1)|p'
+# Each record of the merged file carries its fields between \001 and \002
+# separators and ends with its count.
+tr '\001\002' '|=' < "$merged" \
+  | sed -n "s/.*|t=user|.*|o=\([^|]*\)|.*' 0\$/  not hit: \1/p" | sort -u
 
 [ "$status" -eq 0 ] && echo "PASS: coverage $build"
 exit "$status"
