@@ -116,10 +116,12 @@ endif
 
 cov_files = $(foreach test,$(COV_$(1)),$(RESULT_DIR)/top_$(2)_$(test).cov)
 
-.PHONY: coverage
+.PHONY: coverage coverage-flags
 
-coverage: $(addprefix top_small_,$(COV_SMALL)) $(addprefix top_large_,$(COV_LARGE))
+coverage-flags:
 	@test -n "$(COV_FLAGS)" || { echo "FAIL: coverage needs the instrumented build, make COVERAGE=1"; exit 1; }
+
+coverage: coverage-flags $(addprefix top_small_,$(COV_SMALL)) $(addprefix top_large_,$(COV_LARGE))
 	@status=0; \
 	scripts/coverage.sh small $(COV_DIR) $(COV_EXCLUDE) $(call cov_files,SMALL,small) || status=1; \
 	scripts/coverage.sh large $(COV_DIR) $(COV_EXCLUDE) $(call cov_files,LARGE,large) || status=1; \
