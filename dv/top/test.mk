@@ -53,6 +53,9 @@ TOP_SV        += dv/top/tb_tests_closure.svh
 TOP_SMALL     += rst_syn_sent rst_window rst_closing reconnect_cap tx_karn_rto tx_rto_chain \
                  tx_fr_arm
 TOP_LARGE     += tx_rto_chain
+TOP_SV        += dv/top/tb_tests_cover.svh
+TOP_SMALL     += tcp_states
+TOP_LARGE     += tcp_states
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
