@@ -6,6 +6,7 @@
 
   // Waits for the TCP state of a session, fails the test when it never shows
   task automatic cover_expect_state(input int s, input gy_tcp_state_e want, input string what);
+    /*verilator no_inline_task*/
     longint at;
     wait_tcp_state(s, int'(want), 4 * SES_MS, at);
     if (at < 0) fail($sformatf("%s: state %s never shown", what, want.name()));
@@ -13,6 +14,7 @@
 
   // Close command, then the venue's own FIN as it chooses
   task automatic cover_close(input int s);
+    /*verilator no_inline_task*/
     session_cmd(s, 2);
     gy_env_set_live(s, 0);
     gy_env_recon_disarm(s);
@@ -25,6 +27,7 @@
   // test checks states and no timer's precision, so both builds take tick
   // step 64, past the large build's limit for exact expiries (section 6.1).
   task automatic t_tcp_states();
+    /*verilator no_inline_task*/
     bit     ok;
     longint syns;
 
