@@ -408,7 +408,7 @@
       tx_drain(s, 8 * TX_MS);
       quiesce(s, 1000000);
     end
-    $display("MEASURE %s session0 timeouts=%0d first_cycles=%0d last_cycles=%0d model_last=%0d other_orders=%0d",
+    $display("MEASURE %s session0 timeouts=%0d rto_floor_cycles=%0d last_timeout_cycles=%0d model_last=%0d other_orders=%0d",
              run_name, timeouts, TX_MS, gy_env_model_query(0, MODEL_TX_LAST_TIMEOUT),
              gy_env_model_query(0, MODEL_TX_TIMEOUT_WANT), sent);
     if (timeouts < 2) fail($sformatf("session 0: %0d timeouts, two in a row expected", timeouts));
