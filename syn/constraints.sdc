@@ -8,18 +8,62 @@ set clk_period 2560
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# ---- Port budgets -----------------------------------------------------------
+# Every neighbour of the engine, and every neighbour of a unit laid out alone,
+# runs on clk. A minimum input delay is the fastest clock-to-output of a
+# small register at the fast corner (13 ps, rounded up to 15 ps). A minimum
+# output delay is minus the hold time of the capturing register at the fast
+# corner (up to 20 ps), with no credit taken for the wire to it.
+set fast_clk_to_q 15
+set fast_hold     20
+
+# Budgets as fractions of the period, in the order input max, output max.
+# XGMII: the PCS on the same clock drives and captures its lanes in
+# registers beside the engine, so only clock-to-output, setup and a short
+# route are spent outside.
+set budget(xgmii)    {0.25 0.25}
+# Strategy: the strategy and risk logic registers its order requests and
+# stream accepts but may decode them before the engine, so its share is the
+# same as that of a neighbouring unit.
+set budget(strategy) {0.30 0.30}
+# Host: the AXI4-Lite and AXI4-Stream ports reach the host interconnect
+# across the die, so the route outside takes the largest share.
+set budget(host)     {0.35 0.35}
+# Time: the time unit drives time_in straight from its counter register.
+set budget(time)     {0.20 0.20}
+# Units: a port between units gets the share of a neighbour's register and
+# its output logic, so a path through two units fits one period.
+set budget(unit)     {0.30 0.30}
+
+proc gy_port_budget {kind inputs outputs} {
+  global budget clk_period fast_clk_to_q fast_hold
+  lassign $budget($kind) input_share output_share
+  if {[llength $inputs]} {
+    set_input_delay -max [expr {$input_share * $clk_period}] -clock clk $inputs
+    set_input_delay -min $fast_clk_to_q -clock clk $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -max [expr {$output_share * $clk_period}] -clock clk $outputs
+    set_output_delay -min [expr {-$fast_hold}] -clock clk $outputs
+  }
+}
+
+proc gy_group {kind patterns} {
+  set inputs  [get_ports -quiet -filter "direction == input" $patterns]
+  set outputs [get_ports -quiet -filter "direction == output" $patterns]
+  gy_port_budget $kind $inputs $outputs
+}
+
 # ---- Port delays ------------------------------------------------------------
-set input_max  [expr {0.30 * $clk_period}]
-set input_min  [expr {0.02 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
-set output_min [expr {0.00 * $clk_period}]
+# The unit budget goes on every port first, and each named group then
+# replaces it on its own ports.
+gy_port_budget unit [all_inputs -no_clocks] [all_outputs]
+gy_group xgmii    {xgmii_*}
+gy_group strategy {ord_* dec_*}
+gy_group host     {s_axil_* host_* irq}
+gy_group time     {time_in*}
 
-set_input_delay  -max $input_max  -clock clk [all_inputs -no_clocks]
-set_input_delay  -min $input_min  -clock clk [all_inputs -no_clocks]
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
-
-# ---- Reset ------------------------------------------------------------------
+# ---- Exceptions -------------------------------------------------------------
 # rst_n is asynchronous and enters through gy_rst_sync only, so its arrival is
-# not timed against clk.
+# not timed against clk. Release from the synchronizer is timed as usual.
 set_false_path -from [get_ports rst_n]
