@@ -44,7 +44,7 @@ RUN_TEST     := scripts/run_test.sh
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 include dv/mutants/mutants.mk
 
-.PHONY: all lint elab test model synth pnr clean $(TEST_TARGETS)
+.PHONY: all lint elab test model synth pnr gate clean $(TEST_TARGETS)
 
 all: lint elab test
 
@@ -131,9 +131,10 @@ synth-large synth-small: synth-%:
 # pnr lays out the small build unit by unit, each unit with its small-build
 # parameters, from the same configuration and constraints. The whole block is
 # over ten times the size that the flow is run on whole. pnr-UNIT lays out
-# one unit.
-PNR_UNITS := gy_time gy_mac gy_rxparse gy_frame gy_tcprx gy_session gy_txsched \
-             gy_txspec gy_rtx gy_ordtab gy_csr
+# one unit and checks its reports with scripts/pnr_check.sh, and
+# pnr-synth-UNIT stops after synthesis so that its size can be read first.
+PNR_UNITS := gy_time gy_mac gy_txsched gy_rtx gy_frame gy_rxparse gy_session \
+             gy_txspec gy_ordtab gy_tcprx gy_csr
 
 pnr_params_gy_time     := PORTS 1
 pnr_params_gy_mac      :=
@@ -147,15 +148,50 @@ pnr_params_gy_rtx      := PORTS 1 SESSIONS 8
 pnr_params_gy_ordtab   := PORTS 1 SESSIONS 8 ORDERS 512
 pnr_params_gy_csr      := PORTS 1 SESSIONS 8 ORDERS 512
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+pnr_make  = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(ORFS_DIR)/pnr \
+            GY_SMALL=1 GY_TOP=$(1) GY_PARAMS="$(pnr_params_$(1))" NUM_CORES=$(ORFS_CORES)
+pnr_stage = $(ORFS_DIR)/pnr/$(1)/asap7/$(2)_small/base
+
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(ORFS_DIR)/pnr GY_SMALL=1 GY_TOP=$* GY_PARAMS="$(pnr_params_$*)" \
-	  NUM_CORES=$(ORFS_CORES) finish
+	$(call pnr_make,$*) finish
+	scripts/pnr_check.sh $(call pnr_stage,reports,$*) $(call pnr_stage,logs,$*)
+
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call pnr_make,$*) synth
+	sed -n '/=== design hierarchy ===/,$$p' $(call pnr_stage,reports,$*)/synth_stat.txt \
+	  | grep -m1 " cells$$"
+
+# gate runs each unit netlist of GATE_UNITS, synthesized by pnr-synth-UNIT,
+# in Icarus with the ASAP7 cell models from unknown state, and fails when a
+# control output is unknown after reset is asserted. The whole small build is
+# not simulated at gate level.
+GATE_DIR     = $(abspath $(BUILD_DIR))/gate
+GATE_UNITS  := gy_mac
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+STDCELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+MACRO_MODELS = $(shell sed -e 's|//.*||' $(MACRO_F))
+
+.PHONY: gate $(addprefix gate-,$(GATE_UNITS))
+
+gate: $(addprefix gate-,$(GATE_UNITS))
+
+$(addprefix gate-,$(GATE_UNITS)): gate-%: pnr-synth-%
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/$*.vvp -s tb_gate_$(*:gy_%=%) \
+	  dv/gate/tb_gate_$(*:gy_%=%).sv $(call pnr_stage,results,$*)/1_2_yosys.v \
+	  $(MACRO_MODELS) $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
+	  2> $(GATE_DIR)/$*.compile.log || { cat $(GATE_DIR)/$*.compile.log; exit 1; }
+	$(VVP) -n $(GATE_DIR)/$*.vvp > $(GATE_DIR)/$*.log
+	@tail -n 2 $(GATE_DIR)/$*.log
+	@grep -q "^PASS" $(GATE_DIR)/$*.log && ! grep -q "FAIL" $(GATE_DIR)/$*.log
 
 # ---- Clean ------------------------------------------------------------------
 clean:

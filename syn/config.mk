@@ -66,3 +66,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ---- Floorplan and placement ------------------------------------------------
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+# ---- Final report -----------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(GY_ROOT)/syn/corner_slack.tcl
