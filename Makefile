@@ -173,7 +173,7 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 # control output is unknown after reset is asserted. The whole small build is
 # not simulated at gate level.
 GATE_DIR     = $(abspath $(BUILD_DIR))/gate
-GATE_UNITS  := gy_mac
+GATE_UNITS  := gy_mac gy_txsched gy_csr gy_frame gy_ordtab
 IVERILOG    ?= iverilog
 VVP         ?= vvp
 STDCELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell

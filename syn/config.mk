@@ -68,4 +68,4 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
 # ---- Final report -----------------------------------------------------------
-export POST_FINAL_REPORT_TCL = $(GY_ROOT)/syn/corner_slack.tcl
+export POST_FINAL_REPORT_TCL = $(GY_ROOT)/syn/signoff.tcl
