@@ -67,5 +67,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
+# Hold is repaired to 20 ps, in ps at both corners, because timing after
+# extraction differs from the global-route estimate at which it is repaired.
+export HOLD_SLACK_MARGIN = 20
+
 # ---- Final report -----------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(GY_ROOT)/syn/signoff.tcl
