@@ -23,18 +23,17 @@ which the layout table states.
 
 The make targets are listed below.
 
-================================= ==============================================
-Target                            Action
-================================= ==============================================
-``make synth``                    Synthesis of the large build, timed at WC
-``make synth-small``              Synthesis of the small build, timed at WC
-``make synth SYNTH_TOP=u          Synthesis of unit ``u`` alone with the given
-SYNTH_PARAMS="..."``              parameters
-``make pnr-synth-u``              Synthesis of unit ``u`` at its layout size
-``make pnr-u``                    Layout of unit ``u``, then its sign-off check
-``make pnr``                      Layout of every unit
-``make gate``                     Gate-level reset check of the unit netlists
-================================= ==============================================
+====================================================== ======================================
+Target                                                 Action
+====================================================== ======================================
+``make synth``                                         Synthesis of the large build, timed at WC
+``make synth-small``                                   Synthesis of the small build, timed at WC
+``make synth SYNTH_TOP=u SYNTH_PARAMS="..."``          Synthesis of unit ``u`` alone
+``make pnr-synth-u``                                   Synthesis of unit ``u`` at its layout size
+``make pnr-u``                                         Layout of unit ``u``, then its sign-off check
+``make pnr``                                           Layout of every unit
+``make gate``                                          Gate-level reset check of the unit netlists
+====================================================== ======================================
 
 2 Timing constraints
 ====================
@@ -111,10 +110,12 @@ gy_frame     SESSIONS 8                30,112   4,535   8 fakeregfile 128x64  6,
 gy_csr       PORTS 1, SESSIONS 8,      36,711   6,590   3 fakeregfile 128x64  5,972
              ORDERS 512
 gy_rtx       PORTS 1, SESSIONS 8       39,190   5,916   4 fakeram7 256x256    16,314
+gy_ordtab    PORTS 1, SESSIONS 8,      26,982   4,561   32 fakeregfile 128x64 12,778
+             ORDERS 512
 ============ ========================= ======== ======= ===================== ===========
 
 Cells count standard cells only, and the area includes the macros. The
-units not listed (gy_txspec, gy_session, gy_tcprx and gy_ordtab) had not
+units not listed (gy_txspec, gy_session and gy_tcprx) had not
 finished synthesis when these figures were taken, so their layout size is
 not yet decided.
 
@@ -212,7 +213,7 @@ gy_csr     ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,         Pas
            ``host_rx_tvalid``, ``host_tx_tready``, host request,
            ``csr_init_done``
 gy_frame   ``dec_tvalid``, ``dec_tlast``, record valids, init done          Pass  
-gy_ordtab  ``ord_evt_valid``, record ready, sweep done, init done           @ORDTAB@
+gy_ordtab  ``ord_evt_valid``, record ready, sweep done, init done           Pass   
 ========== ================================================================ ======
 
 A copy of the gy_mac testbench that leaves ``rst_n`` unknown instead of
