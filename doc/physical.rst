@@ -183,7 +183,37 @@ when the router's DRC count is not zero, or when any of the four slacks
 4.2 Results
 -----------
 
-@LAYOUT@
+The per-unit layout results are listed below. Every unit is laid out at
+the small build's parameters. No unit has yet needed a reduced size,
+because every unit synthesized so far is under 40,000 cells (section 3.1).
+Setup is read at WC and hold at BC from ``6_gy_signoff.rpt``, and the DRC
+count is the router's.
+
+========== ================= ======= ========= ========== ========= ===== ================
+Unit       Size              Cells   Area      Setup WC   Hold BC   DRC   Make target
+========== ================= ======= ========= ========== ========= ===== ================
+gy_time    PORTS 1           --      --        --         --        --    ``make pnr-gy_time``
+gy_mac     defaults          --      --        --         --        --    ``make pnr-gy_mac``
+========== ================= ======= ========= ========== ========= ===== ================
+
+Neither layout had reached its final report when this table was written,
+so no unit has a sign-off figure yet from this tree. Both had passed
+global routing, where the flow reports the worst slack over both corners
+together. These figures are listed below and are not sign-off figures.
+
+========== ============== ================ ============= ==============
+Unit       Cells          Area (um2)       Worst setup   Worst hold
+========== ============== ================ ============= ==============
+gy_time    7,753          881              +587.0 ps     +1.7 ps
+gy_mac     7,569          939              +373.5 ps     +8.3 ps
+========== ============== ================ ============= ==============
+
+The two units were placed and routed without a hold margin. The 20 ps hold
+margin of ``syn/config.mk`` was added after their hold repair had run,
+because +1.7 ps after global routing leaves no room for the change from the
+global-route estimate to extracted parasitics. The remaining units (gy_txsched,
+gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr, then gy_txspec,
+gy_session and gy_tcprx once their size is known) have not been laid out.
 
 5 Gate-level reset check
 ========================
@@ -225,3 +255,14 @@ The whole small build is not simulated at gate level, and no top-level test
 runs on a netlist. The unit testbenches drive their neighbours' ports with
 constants, so the check covers each unit's own reset and not the start-up
 order between units.
+
+6 Not run
+=========
+
+``make synth`` and ``make synth-small`` were not run on this tree, so
+there are no whole-build figures and the chip-level paths between units
+(the record FIFO pop through the bank hash into gy_ordtab, the key RAM
+through the arm checks into gy_txspec, the drain-end selection and the tag
+check on the retransmission grant) are not timed. gy_tcprx_ooo at the large
+size did not finish technology mapping (section 3.2). No netlist was run
+against a top-level test.
