@@ -113,11 +113,12 @@ gy_rtx       PORTS 1, SESSIONS 8       39,190   5,916   4 fakeram7 256x256    16
 gy_ordtab    PORTS 1, SESSIONS 8,      26,982   4,561   32 fakeregfile 128x64 12,778
              ORDERS 512
 gy_txspec    SESSIONS 8, PORT 0        73,857   11,469  8 fakeregfile 128x64  12,131
+gy_session   PORTS 1, SESSIONS 8       78,412   16,643  --                    11,817
 ============ ========================= ======== ======= ===================== ===========
 
 Cells count standard cells only, and the area includes the macros.
-gy_session and gy_tcprx had not finished synthesis when these figures were
-taken, so their layout size is not yet decided.
+gy_tcprx had not finished synthesis when these figures were taken, so its
+layout size is not yet decided.
 
 gy_txspec is past 40,000 cells at the small size, and no parameter brings
 it below. Three RAMs of 4,096 bits or less are built in flops by the RAM
@@ -125,6 +126,12 @@ wrapper: the append buffer (21,421 cells) and the two header template
 halves (10,844 and 10,810 cells). Only the template halves shrink with
 SESSIONS, so even SESSIONS 1 leaves the unit near 55,000 cells. gy_txspec
 has therefore not been laid out.
+
+gy_session is past 40,000 cells as well. Its session-context RAM is built
+in flops (21,548 cells) for the same reason, and the rest of the unit
+(56,864 cells) holds the per-session hot fields and the event pipeline.
+A reduced size with fewer sessions has not been synthesized, so gy_session
+has not been laid out either.
 
 3.2 Mapping time of gy_tcprx_ooo at the large size
 --------------------------------------------------
@@ -191,8 +198,8 @@ when the router's DRC count is not zero, or when any of the four slacks
 -----------
 
 The per-unit layout results are listed below. Every unit is laid out at
-the small build's parameters, and only gy_txspec is past 40,000 cells
-among the units synthesized so far (section 3.1).
+the small build's parameters. Of the units synthesized so far, gy_txspec
+and gy_session are past 40,000 cells (section 3.1).
 Setup is read at WC and hold at BC from ``6_gy_signoff.rpt``, and the DRC
 count is the router's.
 
@@ -219,8 +226,8 @@ The two units were placed and routed without a hold margin. The 20 ps hold
 margin of ``syn/config.mk`` was added after their hold repair had run,
 because +1.7 ps after global routing leaves no room for the change from the
 global-route estimate to extracted parasitics. The remaining units (gy_txsched,
-gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr, then gy_session and
-gy_tcprx once their size is known, and gy_txspec) have not been laid out.
+gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr, gy_tcprx once its size
+is known, and gy_txspec and gy_session) have not been laid out.
 
 5 Gate-level reset check
 ========================
