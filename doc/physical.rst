@@ -124,8 +124,8 @@ gy_txspec is past 40,000 cells at the small size, and no parameter brings
 it below. Three RAMs of 4,096 bits or less are built in flops by the RAM
 wrapper: the append buffer (21,421 cells) and the two header template
 halves (10,844 and 10,810 cells). Only the template halves shrink with
-SESSIONS, so even SESSIONS 1 leaves the unit near 55,000 cells. gy_txspec
-has therefore not been laid out.
+SESSIONS, and the rest of the unit alone is 52,203 cells. gy_txspec has
+therefore not been laid out.
 
 gy_session is past 40,000 cells as well. Its session-context RAM is built
 in flops (21,548 cells) for the same reason, and the rest of the unit
@@ -153,7 +153,7 @@ two write queues of 4,696 cells and the store RAM wrapper) stay small.
 Step                                         Wall      CPU        Cells after
 ============================================ ========= ========== =============
 Coarse synthesis, hierarchy kept             222 s     --         10,899 word-level
-Coarse synthesis, flattened below the unit   175 s     --         10,899 word-level
+Coarse synthesis again, with flattening      175 s     --         10,899 word-level
 Fine synthesis (techmap and opt)             614 s     --         378,501 gates
 ``opt -purge``                               194 s     --         378,501 gates
 Flop mapping and ``opt``                     330 s     --         426,965 in all
@@ -169,9 +169,10 @@ It has seven 64-to-1 read ports (the merge pipeline of each port, the drain
 end of each port, the release check and the drain pick of each port) and a
 write select per session from two merges, two drain ends and the session
 reset. Counted by bits, the read ports make about 84,000 of the
-multiplexers and the write selects about 70,000. The rest is the 64 per-session subtractors that
-compare the first run with RCV.NXT every cycle, the 256 window compares of
-the block release check and four 64-block tag lookups.
+multiplexers and the write selects about 70,000. The rest is mostly the 64
+per-session subtractors that compare the first run with RCV.NXT every
+cycle, the 256 window compares of the block release check and four
+64-block tag lookups.
 
 4 Layout
 ========
