@@ -114,11 +114,11 @@ gy_ordtab    PORTS 1, SESSIONS 8,      26,982   4,561   32 fakeregfile 128x64 12
              ORDERS 512
 gy_txspec    SESSIONS 8, PORT 0        73,857   11,469  8 fakeregfile 128x64  12,131
 gy_session   PORTS 1, SESSIONS 8       78,412   16,643  --                    11,817
+gy_tcprx     PORTS 1, SESSIONS 8,      91,053   9,211   4 fakeregfile 128x64  12,613
+             OOO_BYTES 4096
 ============ ========================= ======== ======= ===================== ===========
 
 Cells count standard cells only, and the area includes the macros.
-gy_tcprx had not finished synthesis when these figures were taken, so its
-layout size is not yet decided.
 
 gy_txspec is past 40,000 cells at the small size, and no parameter brings
 it below. Three RAMs of 4,096 bits or less are built in flops by the RAM
@@ -132,6 +132,11 @@ in flops (21,548 cells) for the same reason, and the rest of the unit
 (56,864 cells) holds the per-session hot fields and the event pipeline.
 A reduced size with fewer sessions has not been synthesized, so gy_session
 has not been laid out either.
+
+gy_tcprx is the largest unit at the small size. Its out-of-order store
+gy_tcprx_ooo is 53,908 cells even at 8 sessions and 16 blocks, for the
+reasons given for the large size in section 3.2. It has not been laid
+out.
 
 3.2 Mapping time of gy_tcprx_ooo at the large size
 --------------------------------------------------
@@ -199,8 +204,9 @@ when the router's DRC count is not zero, or when any of the four slacks
 -----------
 
 The per-unit layout results are listed below. Every unit is laid out at
-the small build's parameters. Of the units synthesized so far, gy_txspec
-and gy_session are past 40,000 cells (section 3.1).
+the small build's parameters. gy_txspec, gy_session and gy_tcprx are past
+40,000 cells (section 3.1) and are not laid out until their flop RAMs and
+held-run table are restructured.
 Setup is read at WC and hold at BC from ``6_gy_signoff.rpt``, and the DRC
 count is the router's.
 
@@ -227,8 +233,8 @@ The two units were placed and routed without a hold margin. The 20 ps hold
 margin of ``syn/config.mk`` was added after their hold repair had run,
 because +1.7 ps after global routing leaves no room for the change from the
 global-route estimate to extracted parasitics. The remaining units (gy_txsched,
-gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr, gy_tcprx once its size
-is known, and gy_txspec and gy_session) have not been laid out.
+gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr) have not been laid
+out.
 
 5 Gate-level reset check
 ========================
