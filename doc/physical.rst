@@ -206,9 +206,8 @@ when the router's DRC count is not zero, or when any of the four slacks
 The per-unit layout results are listed below. Every unit is laid out at
 the small build's parameters. gy_txspec, gy_session and gy_tcprx are past
 40,000 cells (section 3.1) and are not laid out until their flop RAMs and
-held-run table are restructured.
-Setup is read at WC and hold at BC from ``6_gy_signoff.rpt``, and the DRC
-count is the router's.
+held-run table are restructured. Setup is read at WC and hold at BC from
+``6_gy_signoff.rpt``, and the DRC count is the router's.
 
 ========== ================= ======= ========= ========== ========= ===== ================
 Unit       Size              Cells   Area      Setup WC   Hold BC   DRC   Make target
@@ -232,9 +231,9 @@ gy_mac     7,569          939              +373.5 ps     +8.3 ps
 The two units were placed and routed without a hold margin. The 20 ps hold
 margin of ``syn/config.mk`` was added after their hold repair had run,
 because +1.7 ps after global routing leaves no room for the change from the
-global-route estimate to extracted parasitics. The remaining units (gy_txsched,
-gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr) have not been laid
-out.
+global-route estimate to extracted parasitics. The remaining units
+(gy_txsched, gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr) have not
+been laid out.
 
 5 Gate-level reset check
 ========================
