@@ -142,8 +142,6 @@ module gy_tcprx
 
   gy_ooo_runs_t [SESSIONS-1:0]      ooo_runs;
   logic         [SESSIONS-1:0]      drain_busy;
-  gy_ooo_held_t [SESSIONS-1:0]      ooo_held;
-  gy_ooo_held_t [SESSIONS-1:0]      held_window_q;
   gy_ooo_end_t  [   PORTS-1:0]      ooo_end;
   gy_cnt_evt_t  [   PORTS-1:0]      ooo_cnt;
   gy_cnt_evt_t  [   PORTS-1:0]      lane_cnt;
@@ -213,7 +211,6 @@ module gy_tcprx
       .reset_session (session_tcprx_reset_session),
       .ooo_runs      (ooo_runs),
       .drain_busy    (drain_busy),
-      .ooo_held      (ooo_held),
       .ooo_end       (ooo_end),
       .ooo_cnt       (ooo_cnt)
   );
@@ -261,41 +258,12 @@ module gy_tcprx
         rcv_nxt_q[s] <= value;
       end
     end
-
-    // The held bytes are taken for the window one cycle after RCV.NXT moves,
-    // when a drain end has also updated them, and kept until it moves again.
-    // Every acknowledgment of one RCV.NXT then carries one window, so the
-    // duplicate ACKs of stored segments stay duplicates for the peer.
-    logic load_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        load_q          <= 1'b0;
-        held_window_q[s] <= '0;
-      end else begin
-        load_q <= load;
-        if (load_q) begin
-          held_window_q[s] <= ooo_held[s];
-        end
-      end
-    end
   end
 
   // ---- Receive state read port -----------------------------------------------
-
-  // The window field gives up the bytes held in the store, in units of the
-  // scale, rounded up. held is at most the 16 KiB store and the scale at most
-  // 14, so the rounded sum fits 16 bits.
-  gy_ooo_held_t [PORTS-1:0] rsp_held;
-  gy_ooo_held_t [PORTS-1:0] rsp_units;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      rsp_held[p]  = held_window_q[SessW'(txspec_tcprx_rcv_session[p])];
-      rsp_units[p] = (rsp_held[p] + (GY_OOO_HELD_W'(1) << rcv_scale[SessW'(txspec_tcprx_rcv_session[p])])
-                      - 1'b1) >> rcv_scale[SessW'(txspec_tcprx_rcv_session[p])];
-    end
-  end
+  // The window field is always the unscaled maximum. Held bytes lie inside
+  // the window and take none of it, so the right edge moves with RCV.NXT
+  // alone and never moves left within a connection.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +271,7 @@ module gy_tcprx
     end else begin
       for (int p = 0; p < PORTS; p++) begin
         tcprx_txspec_rcv[p].rcv_nxt <= rcv_nxt_q[SessW'(txspec_tcprx_rcv_session[p])];
-        tcprx_txspec_rcv[p].window  <= GY_TRX_WINDOW - rsp_units[p];
+        tcprx_txspec_rcv[p].window  <= GY_TRX_WINDOW;
       end
     end
   end

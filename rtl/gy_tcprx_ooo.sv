@@ -28,7 +28,6 @@ module gy_tcprx_ooo
     input  gy_sess_t                    reset_session,
     output gy_ooo_runs_t [SESSIONS-1:0] ooo_runs,
     output logic         [SESSIONS-1:0] drain_busy,
-    output gy_ooo_held_t [SESSIONS-1:0] ooo_held,
     output gy_ooo_end_t  [   PORTS-1:0] ooo_end,
     output gy_cnt_evt_t  [   PORTS-1:0] ooo_cnt
 );
@@ -250,13 +249,11 @@ module gy_tcprx_ooo
   // ============================================================================
 
   gy_ooo_runs_t [SESSIONS-1:0]            runs_q;
-  gy_ooo_held_t [SESSIONS-1:0]            held_q;
   logic         [SESSIONS-1:0][PortW-1:0] sess_port_q;
   logic         [SESSIONS-1:0]            ready_q;
 
   // drain end runs, registered a cycle early
   gy_ooo_runs_t [   PORTS-1:0]            end_runs_q;
-  gy_ooo_held_t [   PORTS-1:0]            end_held_q;
 
   // ---- Merge pipeline per port -------------------------------------------------
   // S1 takes distances from RCV.NXT, S2 compares them, S3 builds the new runs.
@@ -268,7 +265,6 @@ module gy_tcprx_ooo
   logic     [PORTS-1:0] merge_we;
   gy_sess_t [PORTS-1:0] merge_session;
   gy_ooo_runs_t [PORTS-1:0] merge_runs;
-  gy_ooo_held_t [PORTS-1:0] merge_held;
 
   gy_ooo_end_t [PORTS-1:0] drain_end;
   logic        [PORTS-1:0] drain_end_next;
@@ -453,19 +449,15 @@ module gy_tcprx_ooo
     // ---- Run writes of the port ---------------------------------------------
     // A drain end moves the first run up to the new RCV.NXT or removes it. Its
     // session and RCV.NXT are set one cycle before it is valid, so the new runs
-    // and held count are registered in that cycle and the write starts from a
-    // flop. No merge of the session can fall in that cycle, and the checker
-    // asserts it. The held count is updated by difference from held_q.
+    // are registered in that cycle and the write starts from a flop. No merge
+    // of the session can fall in that cycle, and the checker asserts it.
 
     gy_ooo_runs_t end_runs;
-    gy_ooo_held_t end_held;
 
     always_comb begin
       gy_ooo_runs_t cur;
-      gy_ooo_held_t held;
       gy_seq_t      left;
       cur      = runs_q[SessW'(drain_end[p].session)];
-      held     = held_q[SessW'(drain_end[p].session)];
       left     = cur[0].fin - drain_end[p].rcv_nxt;
       end_runs = cur;
       if (left[GY_SEQ_W-1] || (left == '0)) begin
@@ -473,28 +465,14 @@ module gy_tcprx_ooo
           end_runs[k] = cur[k+1];
         end
         end_runs[Runs-1] = '0;
-        end_held         = held - GY_OOO_HELD_W'(cur[0].fin - cur[0].seq);
       end else begin
         end_runs[0].seq = drain_end[p].rcv_nxt;
-        end_held        = held - GY_OOO_HELD_W'(drain_end[p].rcv_nxt - cur[0].seq);
       end
     end
 
     always_ff @(posedge clk) begin
       if (drain_end_next[p]) begin
         end_runs_q[p] <= end_runs;
-        end_held_q[p] <= end_held;
-      end
-    end
-
-    // merge held count
-    always_comb begin
-      merge_held[p] = '0;
-      for (int i = 0; i < Runs; i++) begin
-        if (merge_runs[p][i].valid) begin
-          merge_held[p] = merge_held[p]
-                        + GY_OOO_HELD_W'(merge_runs[p][i].fin - merge_runs[p][i].seq);
-        end
       end
     end
   end
@@ -512,7 +490,6 @@ module gy_tcprx_ooo
     logic                   set_port;
     logic       [PortW-1:0] port;
     gy_ooo_runs_t           data;
-    gy_ooo_held_t           held;
     logic                   reset_hit;
 
     assign reset_hit = reset_valid && (reset_session == GY_SESS_W'(s));
@@ -522,12 +499,10 @@ module gy_tcprx_ooo
       set_port = 1'b0;
       port     = '0;
       data     = runs_q[s];
-      held     = held_q[s];
       for (int p = 0; p < PORTS; p++) begin
         if (drain_end[p].valid && (drain_end[p].session == GY_SESS_W'(s))) begin
           hit  = 1'b1;
           data = end_runs_q[p];
-          held = end_held_q[p];
         end
       end
 
@@ -537,7 +512,6 @@ module gy_tcprx_ooo
           set_port = 1'b1;
           port     = PortW'(p);
           data     = merge_runs[p];
-          held     = merge_held[p];
         end
       end
     end
@@ -547,13 +521,10 @@ module gy_tcprx_ooo
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         runs_q[s] <= '0;
-        held_q[s] <= '0;
       end else if (reset_hit) begin
         runs_q[s] <= '0;
-        held_q[s] <= '0;
       end else if (hit) begin
         runs_q[s] <= data;
-        held_q[s] <= held;
       end
     end
 
@@ -579,7 +550,6 @@ module gy_tcprx_ooo
   end
 
   assign ooo_runs = runs_q;
-  assign ooo_held = held_q;
 
   // ============================================================================
   // Drains

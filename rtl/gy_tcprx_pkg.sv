@@ -66,12 +66,10 @@ package gy_tcprx_pkg;
   localparam int unsigned GY_OOO_WIN_W = GY_SEQ_W - $clog2(GY_OOO_BLOCK_BYTES);
   localparam int unsigned GY_OOO_WNUM_W = GY_SEQ_W - $clog2(GY_OOO_WORD_BYTES);
   localparam int unsigned GY_OOO_OFF_W = GY_LEN_W + 1;
-  localparam int unsigned GY_OOO_HELD_W = 16;
 
   typedef logic [GY_OOO_WIN_W-1:0] gy_ooo_win_t;
   typedef logic [GY_OOO_WNUM_W-1:0] gy_ooo_wnum_t;
   typedef logic [GY_OOO_OFF_W-1:0] gy_ooo_off_t;
-  typedef logic [GY_OOO_HELD_W-1:0] gy_ooo_held_t;
 
   // Held run of contiguous bytes [seq, fin)
   typedef struct packed {

@@ -957,7 +957,6 @@ typedef struct {
   uint32_t csum_err;
   uint32_t stored;
   uint32_t drain_due;
-  uint32_t held_snap;
 } rx_sess_t;
 
 static rx_sess_t rx[GYM_SESSIONS];
@@ -1058,7 +1057,6 @@ static void rx_sync(int s) {
   if (!r->open || !seq_gt(done, r->nxt) || done - r->nxt > (1u << 20)) return;
   r->nxt = done;
   rx_drain(r);
-  r->held_snap = rx_held_bytes(r);
   rx_syncs++;
 }
 
@@ -1121,7 +1119,6 @@ int gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_ba
   } else if (!seq_gt(off, r->nxt)) {
     r->nxt = end;
     rx_drain(r);
-    r->held_snap = rx_held_bytes(r);
     return GYM_RX_DELIVERED;
   } else if (off - r->nxt >= window) {
     out = GYM_RX_DROP_WINDOW;
@@ -1151,12 +1148,11 @@ uint32_t gym_rx_held(int s) {
 }
 uint32_t gym_rx_nxt(int s) { return rx[s].nxt; }
 
-// Window field of the engine's ACKs, from the bytes held when RCV.NXT last
-// moved
+// Window field of the engine's ACKs. Held bytes take no room in the window
+// (Interface Specification, section 4.6).
 uint32_t gym_rx_window(int s) {
-  rx_sync(s);
-  uint32_t unit = 1u << rx[s].wscale;
-  return 0xFFFFu - (rx[s].held_snap + unit - 1) / unit;
+  (void)s;
+  return 0xFFFFu;
 }
 
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------

@@ -109,8 +109,8 @@
                      gy_env_model_query(s, MODEL_CSUM_ERR)));
   endtask
 
-  // A one-byte duplicate draws an immediate ACK, whose window field shows
-  // the bytes the session holds in the store.
+  // A one-byte duplicate draws an immediate ACK, whose window field must
+  // match the model whatever the session holds in the store.
   task automatic rx_check_window(input int s, input string where, input bit exact = 1'b1);
     longint acks = gy_env_peer_query(s, PEER_ENG_ACKS);
     void'(gy_env_peer_range(s, 0, 1, SEG_GOOD));
@@ -154,7 +154,7 @@
   // ---- Four runs and the fifth ----------------------------------------------------------
 
   // A fifth run is dropped and counted, the four held drain once the gaps
-  // are filled, and the window field tracks the bytes held.
+  // are filled, and the window field stays whole while bytes are held.
   task automatic t_rx_ooo_fifth();
     int hole, gap[5], seg[5];
     reset_and_wait();

@@ -39,14 +39,15 @@ module gy_tcprx_chk
     input gy_acc_beat_t    [   PORTS-1:0] drain_beat,
     input gy_cnt_evt_t     [   PORTS-1:0] ooo_cnt,
     input gy_cnt_evt_t     [   PORTS-1:0] lane_cnt,
-    input gy_ooo_end_t     [   PORTS-1:0] ooo_end
+    input gy_ooo_end_t     [   PORTS-1:0] ooo_end,
+    input logic            [SESSIONS-1:0][GY_WSCALE_W-1:0] rcv_scale
 );
 
   localparam int unsigned SessW = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
 
   // Inputs kept for the uniform port list are not all used
   logic unused_chk;
-  assign unused_chk = ^{session_hot, txspec_tcprx_rcv_session, tcprx_txspec_rcv, txspec_commit,
+  assign unused_chk = ^{session_hot, txspec_commit,
                         time_us_tick, tcprx_csr_cnt, tcprx_init_done, csr_session_cfg};
 
   function automatic logic contiguous(input logic [7:0] lanes);
@@ -305,6 +306,77 @@ module gy_tcprx_chk
     session_tcprx_reset_valid |=> (rcv_nxt_q[SessW'($past(
       session_tcprx_reset_session
   ))] == '0));
+
+  // ---- Right edge of the window ---------------------------------------------
+  // RCV.NXT + RCV.WND never moves left within a connection (RFC 9293, section
+  // 3.8.6). Every ACK takes RCV.NXT and the window field from the read port,
+  // so each read is checked against the last edge read for its session. A
+  // session reset or a SYN-ACK starts a new connection, and the read port
+  // shows it one cycle later, so the first edge after it is taken as it is.
+
+  gy_sess_t [PORTS-1:0]                  rsp_session_q;
+  logic     [PORTS-1:0][GY_WSCALE_W-1:0] rsp_scale_q;
+  gy_seq_t  [PORTS-1:0]                  rsp_edge;
+  logic     [SESSIONS-1:0]               restart;
+  logic     [SESSIONS-1:0]               restart_q;
+  logic     [SESSIONS-1:0]               edge_known_q;
+  gy_seq_t  [SESSIONS-1:0]               edge_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_session_q <= '0;
+      rsp_scale_q   <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        rsp_session_q[p] <= txspec_tcprx_rcv_session[p];
+        rsp_scale_q[p]   <= rcv_scale[SessW'(txspec_tcprx_rcv_session[p])];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rsp_edge[p] = tcprx_txspec_rcv[p].rcv_nxt
+                  + (GY_SEQ_W'(tcprx_txspec_rcv[p].window) << rsp_scale_q[p]);
+    end
+    for (int s = 0; s < SESSIONS; s++) begin
+      restart[s] = session_tcprx_reset_valid && (session_tcprx_reset_session == GY_SESS_W'(s));
+      for (int p = 0; p < PORTS; p++) begin
+        restart[s] = restart[s]
+                  || (evt[p].valid && evt[p].clear && (evt[p].session == GY_SESS_W'(s)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q    <= '0;
+      edge_known_q <= '0;
+      edge_q       <= '0;
+    end else begin
+      restart_q <= restart;
+      for (int p = 0; p < PORTS; p++) begin
+        edge_known_q[SessW'(rsp_session_q[p])] <= 1'b1;
+        edge_q[SessW'(rsp_session_q[p])]       <= rsp_edge[p];
+      end
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (restart[s] || restart_q[s]) begin
+          edge_known_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_edge
+    gy_seq_t gain;
+    logic    known;
+
+    assign gain  = rsp_edge[p] - edge_q[SessW'(rsp_session_q[p])];
+    assign known = edge_known_q[SessW'(rsp_session_q[p])] && !restart_q[SessW'(rsp_session_q[p])];
+
+    a_edge_not_left :
+    assert property (@(posedge clk) disable iff (!rst_n) known |-> !gain[GY_SEQ_W-1]);
+  end
 
   // ---- Deframer clear and ACK requests ---------------------------------------
 

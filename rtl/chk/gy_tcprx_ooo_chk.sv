@@ -19,7 +19,6 @@ module gy_tcprx_ooo_chk
     input gy_ooo_end_t      [   PORTS-1:0]        ooo_end,
     // internal
     input gy_ooo_runs_t     [SESSIONS-1:0]        runs_q,
-    input gy_ooo_held_t     [SESSIONS-1:0]        held_q,
     input logic             [SESSIONS-1:0]        run_written,
     input logic             [   PORTS-1:0]        drain_end_next,
     input logic             [  Blocks-1:0]        tag_valid_q,
@@ -179,26 +178,6 @@ module gy_tcprx_ooo_chk
 
   logic unused_rcv;
   assign unused_rcv = ^rcv_nxt;
-
-  // Held count of every session
-  function automatic bit held_wrong(input gy_ooo_runs_t [SESSIONS-1:0] runs,
-                                    input gy_ooo_held_t [SESSIONS-1:0] held);
-    for (int s = 0; s < SESSIONS; s++) begin
-      gy_ooo_held_t sum;
-      sum = '0;
-      for (int i = 0; i < Runs; i++) begin
-        if (runs[s][i].valid) sum = sum + GY_OOO_HELD_W'(runs[s][i].fin - runs[s][i].seq);
-      end
-      if (sum != held[s]) return 1;
-    end
-    return 0;
-  endfunction
-
-  logic held_bad;
-  assign held_bad = held_wrong(runs_q, held_q);
-
-  a_held_matches_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) !held_bad);
 
   // The runs of a drain end are taken one cycle early, so the session must
   // not be written in that cycle unless a reset cancels the end

@@ -356,7 +356,7 @@ static void test_rx_store(void) {
   CHECK(gym_rx_csum_errors(0) == 1, "checksum errors %u", gym_rx_csum_errors(0));
   CHECK(gym_rx_held(0) == 150 && gym_rx_runs(0) == 1, "held %u runs %d", gym_rx_held(0),
         gym_rx_runs(0));
-  // The window follows the bytes held when RCV.NXT last moved
+  // Held bytes take no room in the window
   CHECK(gym_rx_window(0) == 0xFFFF, "window %u", gym_rx_window(0));
   for (i = 0; i < 3; i++)
     CHECK(gym_rx_segment(0, 400 + 100 * i, 50, 0, 0) == GYM_RX_STORED, "run %d", i + 2);
@@ -366,8 +366,8 @@ static void test_rx_store(void) {
   CHECK(gym_rx_segment(0, 50, 160, 0, 0) == GYM_RX_DELIVERED, "overlap of delivered bytes");
   CHECK(gym_rx_drain_due(0) == 240 && gym_rx_runs(0) == 2, "drained %u runs %d",
         gym_rx_drain_due(0), gym_rx_runs(0));
-  CHECK(gym_rx_window(0) == 0xFFFF - (gym_rx_held(0) + 7) / 8 && gym_rx_held(0) != 0,
-        "window %u held %u", gym_rx_window(0), gym_rx_held(0));
+  CHECK(gym_rx_window(0) == 0xFFFF && gym_rx_held(0) != 0, "window %u held %u",
+        gym_rx_window(0), gym_rx_held(0));
   CHECK(gym_rx_segment(0, 10, 20, 0, 0) == GYM_RX_DROP_DUPLICATE, "below RCV.NXT");
   CHECK(gym_rx_segment(0, 450 + (0xFFFFu << 3), 10, 0, 0) == GYM_RX_DROP_WINDOW,
         "beyond the window");

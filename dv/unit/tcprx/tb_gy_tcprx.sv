@@ -134,7 +134,6 @@ module tb_gy_tcprx;
   // receive window scale in use and MSS, as configured
   int unsigned        model_scale    [SESSIONS];
   int unsigned        model_held     [SESSIONS];
-  int unsigned        model_held_ack [SESSIONS];
   int unsigned        model_cfg_scale[SESSIONS];
   int unsigned        model_mss      [SESSIONS];
 
@@ -269,11 +268,8 @@ module tb_gy_tcprx;
     txspec_tcprx_rcv_session[port] = GY_SESS_W'(session);
     @(negedge clk);
     value = tcprx_txspec_rcv[port].rcv_nxt;
-    // The window field gives up the bytes held in the store, rounded up to
-    // the scale unit
-    if (int'(tcprx_txspec_rcv[port].window)
-        != 32'hFFFF - ((model_held_ack[session] + (1 << model_scale[session]) - 1)
-                       >> model_scale[session])) begin
+    // Held bytes take no room in the window
+    if (tcprx_txspec_rcv[port].window != 16'hFFFF) begin
       fail($sformatf("window field %0d with %0d bytes held", tcprx_txspec_rcv[port].window,
                      model_held[session]));
     end
@@ -550,17 +546,12 @@ module tb_gy_tcprx;
     if (good && !cancel && x.stored) begin
       model_held[session] += len;
     end
-    // the window takes the held bytes when RCV.NXT moves
-    if (good && !cancel && x.advance) begin
-      model_held_ack[session] = model_held[session];
-    end
     if (good && !cancel && syn && ack && state == GY_TCP_SYN_SENT) begin
       model_scale[session] = opt_wscale ? model_cfg_scale[session] : 0;
     end
     if (reset_seen) begin
       model_rcv[session]   = '0;
       model_held[session] = 0;
-      model_held_ack[session] = 0;
       model_ack[session]   = 0;
       model_scale[session] = 0;
     end
@@ -640,7 +631,6 @@ module tb_gy_tcprx;
     step(3);
     model_rcv[session]   = '0;
     model_held[session] = 0;
-    model_held_ack[session] = 0;
     model_ack[session]   = 0;
     model_scale[session] = 0;
     void'(clears.pop_back());
@@ -756,7 +746,6 @@ module tb_gy_tcprx;
     for (int s = 0; s < SESSIONS; s++) begin
       model_rcv[s]       = '0;
       model_held[s] = 0;
-      model_held_ack[s] = 0;
       model_ack[s]       = 0;
       model_scale[s]     = 0;
       model_cfg_scale[s] = 0;
@@ -935,7 +924,6 @@ module tb_gy_tcprx;
       step(2);
       model_rcv[1] = '0;
       model_held[1] = 0;
-      model_held_ack[1] = 0;
       model_ack[1] = 0;
       check_ack(1, 0, "after reset");
       begin
