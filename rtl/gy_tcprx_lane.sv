@@ -283,7 +283,10 @@ module gy_tcprx_lane
   assign fin_again = (hdr_q.state == GY_TCP_TIME_WAIT) && hdr_q.fin && !hdr_q.syn && !hdr_q.rst
                   && !hdr_q.foreign && (hdr_q.end_dist == '1);
 
-  assign ack_now    = synack || store
+  // In-order data stored only because its session drains is acknowledged at
+  // the end of the run that delivers it. An ACK at once would repeat
+  // RCV.NXT, and the venue would count it as a duplicate of in-order data.
+  assign ack_now    = synack
                    || (synced && !hdr_q.rst
                        && (hdr_q.syn || !acceptable || ahead || fin_accept || refused
                            || (new_data && !data_state) || (hdr_q.fin && !fin_accept)));
