@@ -236,7 +236,7 @@ module gy_frame
   gy_fr_rec_in_t                            chain_rec;
 
   assign carry_in = pre_q.first ? state_cur : carry_q;
-  assign ses_left = GY_FR_SES_SEG_W'(GY_FR_SES_SEG) - (pre_q.first ? '0 : ses_seen_q);
+  assign ses_left = GY_FR_SES_SEG_W'(GY_FR_SES_SEG) - carry_in.ses;
 
   gy_frame_chain u_chain (
       .pre      (pre_q),

@@ -168,7 +168,7 @@ module gy_frame_chain
   // ---- Framing errors --------------------------------------------------------
   // A length of 0 or above GY_FR_LEN_MAX is a fault at its second byte, and a
   // type that is unknown or does not match the length a fault at the type
-  // byte. A session-layer message that would be the segment's
+  // byte. A session-layer message that would be the connection's
   // (GY_FR_SES_SEG + 1)th session record is a fault at its last byte. Nothing
   // is delivered from the first fault lane on.
 
@@ -337,6 +337,7 @@ module gy_frame_chain
     end
 
     carry_out.vseq = carry_in.vseq + GY_VSEQ_W'(seq_end);
+    carry_out.ses  = carry_in.ses + GY_FR_SES_SEG_W'(ses_count);
     carry_out.err  = carry_in.err || err_found;
 
     if (!live) begin

@@ -27,8 +27,8 @@ package gy_frame_pkg;
   localparam int unsigned GY_FR_APP_DEPTH = GY_FRAME_APP_RECS;
   localparam int unsigned GY_FR_SES_DEPTH = GY_FRAME_SES_RECS;
 
-  // Session records one segment may make. The next one is a framing error,
-  // which bounds what gy_tcprx must find room for.
+  // Session records one connection may make. The next one is a framing
+  // error, which bounds what gy_tcprx must find room for in one segment.
   // To move to gy_pkg as GY_FRAME_SES_SEG, shared with gy_tcprx_pkg.
   localparam int unsigned GY_FR_SES_SEG = GY_FRAME_SES_RECS / 2;
   localparam int unsigned GY_FR_SES_SEG_W = $clog2(GY_FR_SES_SEG + 1);
@@ -37,6 +37,7 @@ package gy_frame_pkg;
   typedef logic [GY_FR_LEN_W-1:0] gy_fr_len_t;
   typedef logic [GY_FR_OFF_W-1:0] gy_fr_off_t;
   typedef logic [GY_FR_FIELD_BYTES-1:0][7:0] gy_fr_field_t;
+  typedef logic [GY_FR_SES_SEG_W-1:0] gy_fr_ses_t;
 
   // ---- Carried state ---------------------------------------------------------
 
@@ -47,9 +48,12 @@ package gy_frame_pkg;
     GY_FR_HDR_BODY
   } gy_fr_hdr_e;
 
-  // Header part of the per-session state, carried from beat to beat
+  // Header part of the per-session state, carried from beat to beat. ses
+  // counts the session records of the connection, so the limit on them does
+  // not depend on where the segments were cut.
   typedef struct packed {
     logic       err;
+    gy_fr_ses_t ses;
     gy_fr_hdr_e hdr;
     logic [7:0] len_hi;
     logic       len_bad;

@@ -172,6 +172,7 @@ module tb_gy_frame_smoke #(
     bit           err;
     byte unsigned field[27];
     int unsigned  vseq;
+    int unsigned  ses;
   } mstate_t;
 
   mstate_t ms[SESSIONS];
@@ -299,7 +300,6 @@ module tb_gy_frame_smoke #(
     int unsigned               nx;
     int unsigned               nc;
     int unsigned               seq_count;
-    int unsigned               ses_count;
     bit                        activity;
     bit                        seg_err;
     bit                        dead;
@@ -316,7 +316,6 @@ module tb_gy_frame_smoke #(
     m    = ms[session];
     dead = m.err;
     seq_count = 0;
-    ses_count = 0;
     activity  = 0;
     seg_err   = 0;
     for (int k = 0; k < bytes.size(); k++) begin
@@ -344,10 +343,10 @@ module tb_gy_frame_smoke #(
             seg_err = 1;
           end
         end
-        // the segment's fifth session-layer message fails at its last byte
+        // the connection's fifth session-layer message fails at its last byte
         if (!m.err && m.pos >= 2 && m.pos == m.len + 1 && is_ses(
                 m.mtype
-            ) && ses_count == SES_SEG) begin
+            ) && m.ses == SES_SEG) begin
           m.err   = 1;
           seg_err = 1;
         end
@@ -369,7 +368,7 @@ module tb_gy_frame_smoke #(
             end
             if (is_ses(m.mtype)) begin
               new_ses.push_back(make_rec(session, m));
-              ses_count++;
+              m.ses++;
             end
             m.pos = 0;
           end else begin
@@ -952,7 +951,7 @@ module tb_gy_frame_smoke #(
       repeat (8) add_msg(8'h55, q);
       segment(0, q, 6);
       check_room("full FIFO held");
-      // four session records per segment, two segments fill the FIFO
+      // four session records on each of two connections fill the FIFO
       q = {};
       add_msg(8'h41, q);
       add_msg(8'h4F, q);
@@ -966,13 +965,14 @@ module tb_gy_frame_smoke #(
       check_room("application FIFO drained");
       segment(0, q, 3);
       check_room("4 session records held");
+      clear_session(1);
       q = {};
       add_msg(8'h4F, q);
       add_msg(8'h48, q);
       add_msg(8'h4A, q);
       add_msg(8'h41, q);
       add_msg(8'h4F, q);
-      segment(0, q, 0);
+      segment(1, q, 0);
       check_room("8 session records held");
       q = {};
       add_msg(8'h48, q);
@@ -991,8 +991,9 @@ module tb_gy_frame_smoke #(
 
     if (want("frame_smoke_ses_limit")) begin
       begin_test("frame_smoke_ses_limit");
-      // four session records in a segment are taken, the fifth is a framing
-      // error at its last byte and the session stays dead until cleared
+      // four session records of a connection are taken, the fifth, in the
+      // next segment, is a framing error at its last byte and the session
+      // stays dead until cleared
       clear_session(5);
       q = {};
       repeat (4) add_msg(8'h4F, q);
@@ -1016,7 +1017,8 @@ module tb_gy_frame_smoke #(
       repeat (4) add_msg(8'h4F, q);
       segment(5, q, 1);
       clear_session(5);
-      // three session ends in one beat across the limit
+      // three session ends in one beat across the limit, which the
+      // previous segment brought to three
       q = {};
       add_msg(8'h4F, q);
       add_msg(8'h4F, q);
