@@ -115,8 +115,8 @@ module tb_gy_rx_pair;
 
   // Outputs checked by the unit benches, not here
   logic unused_out;
-  assign unused_out = ^{tcprx_session_seg, tcprx_txsched_ack_req, dec_tdata, dec_tuser,
-                        frame_session_commit, frame_session_rec_valid, frame_session_rec};
+  assign unused_out = ^{tcprx_session_seg, tcprx_txsched_ack_req, frame_session_commit, dec_tuser,
+                        frame_session_rec};
 
   // ---- Monitors --------------------------------------------------------------
 
@@ -134,6 +134,15 @@ module tb_gy_rx_pair;
   int unsigned refused;
   int unsigned room_min;
 
+  // Decoded bytes of SESSION in stream order, with the end marks and the
+  // framing-error flag of each byte, and its session records
+  byte unsigned got_byte [$];
+  bit           got_end  [$];
+  bit           got_err  [$];
+  bit           got_drain[$];
+  gy_vrec_e     got_ses  [$];
+  int unsigned  three_end_drained;
+
   always @(negedge clk) begin
     cycle <= cycle + 1;
     // nothing is sampled before reset ends
@@ -143,6 +152,23 @@ module tb_gy_rx_pair;
       end
       if (dec_tvalid && dec_tuser.kill && !dec_tuser.drained) begin
         kills++;
+      end
+      if (dec_tvalid && (dec_tuser.session == GY_SESS_W'(SESSION))) begin
+        for (int l = 0; l < 8; l++) begin
+          if (dec_tkeep[l]) begin
+            got_byte.push_back(dec_tdata[8*l+:8]);
+            got_end.push_back(dec_tuser.msg_end[l]);
+            got_err.push_back(dec_tuser.frame_err);
+            got_drain.push_back(dec_tuser.drained);
+          end
+        end
+      end
+      if (dec_tvalid && dec_tuser.drained && ($countones(dec_tuser.msg_end) == 3)) begin
+        three_end_drained++;
+      end
+      if (frame_session_rec_valid && session_frame_rec_ready
+          && (frame_session_rec.session == GY_SESS_W'(SESSION))) begin
+        got_ses.push_back(frame_session_rec.kind);
       end
       if (rxparse_verdict[0].valid) begin
         last_verdict_cycle = cycle;
@@ -156,7 +182,9 @@ module tb_gy_rx_pair;
         if (dec_tlast && dec_tuser.commit) drained_runs++;
         if (dec_tlast && dec_tuser.kill) drained_kills++;
         if (dec_tuser.ts != '0) fail("drained transfer with a timestamp");
-        if (dec_tlast && dec_tkeep == '0 && dec_tuser.commit) fail("drained mark on a null transfer");
+        if (dec_tlast && dec_tkeep == '0 && dec_tuser.commit && !dec_tuser.frame_err) begin
+          fail("drained mark on a null transfer");
+        end
       end
       if (dec_tvalid && !dec_tuser.drained && dec_tuser.seg_first
           && (cycle == last_drained_cycle + 1)) begin
@@ -202,6 +230,26 @@ module tb_gy_rx_pair;
       end
       stream.push_back(8'(i * 3));
     end
+  endtask
+
+  // 3-byte messages only: heartbeats, and a LOGOUT at each listed index
+  task automatic make_short_stream(input int unsigned msgs, input int unsigned logouts[$]);
+    stream = {};
+    msg_at = {};
+    for (int unsigned i = 0; i < msgs; i++) begin
+      stream.push_back(8'h00);
+      stream.push_back(8'h01);
+      stream.push_back((i inside {logouts}) ? 8'h4F : 8'h48);
+    end
+  endtask
+
+  task automatic clear_got();
+    got_byte          = {};
+    got_end           = {};
+    got_err           = {};
+    got_drain         = {};
+    got_ses           = {};
+    three_end_drained = 0;
   endtask
 
   // Messages that end below offset n of the stream
@@ -564,8 +612,7 @@ module tb_gy_rx_pair;
       step(12);
       if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
       if (rcv_nxt() != base) fail("RCV.NXT moved before the gap was filled");
-      // RCV.NXT has not moved since the bytes were stored, so the window
-      // is the one of the last acknowledgment
+      // Held bytes take no room from the window
       if (tcprx_txspec_rcv[0].window != 16'hFFFF) begin
         fail($sformatf("window %0d before RCV.NXT moved", tcprx_txspec_rcv[0].window));
       end
@@ -871,14 +918,11 @@ module tb_gy_rx_pair;
       force u_tcprx.u_ooo.merge_we      = 1'b1;
       force u_tcprx.u_ooo.merge_session = GY_SESS_W'(5);
       force u_tcprx.u_ooo.merge_runs    = other_runs;
-      force u_tcprx.u_ooo.merge_held    = gy_tcprx_pkg::GY_OOO_HELD_W'(60);
       @(negedge clk);
       release u_tcprx.u_ooo.merge_we;
       release u_tcprx.u_ooo.merge_session;
       release u_tcprx.u_ooo.merge_runs;
-      release u_tcprx.u_ooo.merge_held;
       if (runs_held() != 0) fail($sformatf("%0d runs of session 3 kept over the drain end", runs_held()));
-      if (u_tcprx.u_ooo.held_q[SESSION] != '0) fail("held count of session 3 after the drain end");
       if (u_tcprx.u_ooo.runs_q[5] != other_runs) fail("merge of session 5 not written");
       step(300);
       expect_all(base, "end");
@@ -927,6 +971,136 @@ module tb_gy_rx_pair;
       step(400);
       expect_all(base, "end");
       if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_join")) begin
+      logic        [31:0] base;
+      byte unsigned       live_byte[$];
+      bit                 live_end [$];
+      bit                 live_err [$];
+      gy_vrec_e           live_ses [$];
+      int unsigned        hole;
+      int unsigned        seam;
+      int unsigned        logouts  [$];
+      int unsigned        ends;
+      test_name = "rx_pair_ooo_join";
+      errors    = 0;
+      // Two segments of 3-byte messages are stored above a hole and held as
+      // one run, the seam splitting a length prefix. Filling the hole drains
+      // the run, which must decode exactly as the same cut delivered live:
+      // with four LOGOUTs on the connection, and with a fifth, the fifth
+      // being a framing error at its last byte in both cases.
+      hole = 3 * 10 + 2;
+      seam = 3 * 70 + 1;
+      for (int unsigned variant = 0; variant < 2; variant++) begin
+        if (variant == 0) logouts = '{5, 40, 90, 120};
+        else logouts = '{20, 40, 60, 80, 100};
+        make_short_stream(140, logouts);
+
+        base = 32'h0B00_0003 + 32'(variant);
+        fresh(base);
+        clear_got();
+        send(base, 0, hole, 0);
+        step(12);
+        send(base, hole, seam - hole, 5);
+        step(12);
+        send(base, seam, stream.size() - seam, 2);
+        step(60);
+        if (drained_runs != 0) fail("live delivery went through the store");
+        live_byte = got_byte;
+        live_end  = got_end;
+        live_err  = got_err;
+        live_ses  = got_ses;
+
+        base = 32'hC0FF_EE05 + 32'(variant);
+        fresh(base);
+        clear_got();
+        send(base, hole, seam - hole, 5);
+        step(12);
+        send(base, seam, stream.size() - seam, 2);
+        step(12);
+        if (runs_held() != 1) fail($sformatf("%0d runs held, want the two segments joined", runs_held()));
+        send(base, 0, hole, 0);
+        step(400);
+        if (drained_runs != 1) fail($sformatf("%0d drained runs, want 1", drained_runs));
+        if (three_end_drained == 0) fail("no drained transfer with three message ends");
+        if (rcv_nxt() != base + 32'(stream.size())) fail("RCV.NXT short of the stream end");
+
+        // The error flag covers whole transfers, whose lanes differ
+        if (got_byte != live_byte || got_end != live_end || got_err[$] != live_err[$]) begin
+          fail($sformatf("variant %0d: drained bytes decode differently (%0d bytes, live %0d)",
+                         variant, got_byte.size(), live_byte.size()));
+        end
+        if (got_ses != live_ses) begin
+          fail($sformatf("variant %0d: %0d session records drained, %0d live", variant,
+                         got_ses.size(), live_ses.size()));
+        end
+
+        // Expected from the stream: every message ends at its third byte,
+        // and the fifth LOGOUT is an error at its last byte
+        ends = 0;
+        foreach (got_end[i]) ends += got_end[i];
+        if (variant == 0) begin
+          if (got_byte.size() != stream.size() || ends != 140 || got_ses.size() != 4
+              || got_err[$]) begin
+            fail($sformatf("four LOGOUTs: %0d bytes, %0d ends, %0d records", got_byte.size(),
+                           ends, got_ses.size()));
+          end
+        end else begin
+          if (got_byte.size() != 3 * 100 + 2 || ends != 100 || got_ses.size() != 4
+              || !got_err[$]) begin
+            fail($sformatf("fifth LOGOUT: %0d bytes, %0d ends, %0d records, error %0b",
+                           got_byte.size(), ends, got_ses.size(), got_err[$]));
+          end
+        end
+      end
+      end_test();
+    end
+
+    if (want("rx_pair_ooo_drain_last")) begin
+      logic [31:0] base;
+      int unsigned waited;
+      test_name = "rx_pair_ooo_drain_last";
+      errors    = 0;
+      // A header in the last cycle of a drain, the cycle before the run's
+      // last transfer is on the stream, reads RCV.NXT from before the run,
+      // so the segment of the draining session is stored and drained by a
+      // later run. A header one cycle later reads RCV.NXT at the end of the
+      // run and is delivered live from the deframer state the run left.
+      make_stream(60);
+      for (int unsigned variant = 0; variant < 2; variant++) begin
+        base = 32'hD000_0002 + 32'(variant * 5);
+        fresh(base);
+        clear_got();
+        send(base, 200, 400, 3);
+        step(12);
+        send(base, 0, 200, 0);
+        waited = 0;
+        while (!u_tcprx.u_ooo.drain_end_next[0] && waited < 400) begin
+          step(1);
+          waited++;
+        end
+        if (waited >= 400) fail("no drain end");
+        if (variant == 1) step(1);
+        send(base, 600, stream.size() - 600, 1);
+        if (u_tcprx.g_lane[0].u_lane.hdr_q.seq_dist != ((variant == 0) ? 32'd400 : 32'd0)) begin
+          fail($sformatf("header in drain cycle %0d read RCV.NXT %0d bytes in", variant,
+                         32'(base + 600) - u_tcprx.g_lane[0].u_lane.hdr_q.seq_dist - base));
+        end
+        if (u_tcprx.g_lane[0].u_lane.hdr_q.drain_busy != (variant == 0)) begin
+          fail($sformatf("drain under way seen as %0b by the header", variant == 1));
+        end
+        step(400);
+        expect_all(base, $sformatf("header %0d cycles before the run's last transfer",
+                                   1 - variant));
+        if (drained_runs != 2 - variant) begin
+          fail($sformatf("%0d drained runs, want %0d", drained_runs, 2 - variant));
+        end
+        if (got_drain.size() != stream.size() || got_drain[600] != (variant == 0)) begin
+          fail("byte 600 not delivered as expected");
+        end
+      end
       end_test();
     end
 

@@ -36,7 +36,7 @@ FRSMOKE_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
 PAIR_TESTS   := rx_pair_lag rx_pair_room rx_pair_reset rx_pair_ooo_drain rx_pair_ooo_fifth \
                 rx_pair_ooo_full rx_pair_ooo_overlap rx_pair_ooo_bridge rx_pair_ooo_wrap \
                 rx_pair_ooo_kill rx_pair_ooo_reset rx_pair_ooo_writeback
-PAIR_TESTS   += rx_pair_ooo_merge_end rx_pair_ooo_full_short
+PAIR_TESTS   += rx_pair_ooo_merge_end rx_pair_ooo_full_short rx_pair_ooo_join rx_pair_ooo_drain_last
 PAIR_DIR     := $(BUILD_DIR)/dv_unit_rx_pair
 PAIR_SIM     := $(PAIR_DIR)/tb_gy_rx_pair
 PAIR_SEED    ?= 3
