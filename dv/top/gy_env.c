@@ -165,6 +165,12 @@ static struct {
 
   FILE        *pcap;
   int          pcap_count;
+  // received frame waiting for its terminate, per port
+  uint8_t      pcap_rx_data[GYPCS_PORTS][GY_FRAME_MAX];
+  int          pcap_rx_len[GYPCS_PORTS];
+  uint64_t     pcap_rx_id[GYPCS_PORTS];
+  int          pcap_rx_bad[GYPCS_PORTS];
+  uint64_t     pcap_rx_cycle[GYPCS_PORTS];
   int          pcap_bad[4096];
   int          pcap_bad_count;
 
@@ -464,6 +470,19 @@ void gy_env_tick(sv_long cycle) {
     if (gym_tx_tick(s, (uint64_t)cycle, err)) gy_env_error(err);
 }
 
+// Writes the received frame of a port that waits for the capture
+static void pcap_rx_flush(int port) {
+  frame_meta_t *fm;
+  if (!env.pcap || env.pcap_rx_len[port] == 0) return;
+  gypcs_pcap_write(env.pcap, env.pcap_rx_cycle[port], env.pcap_rx_data[port],
+                   env.pcap_rx_len[port]);
+  fm = meta(env.pcap_rx_id[port]);
+  fm->pcap_index = ++env.pcap_count;
+  if (env.pcap_rx_bad[port] && env.pcap_bad_count < 4096)
+    env.pcap_bad[env.pcap_bad_count++] = fm->pcap_index;
+  env.pcap_rx_len[port] = 0;
+}
+
 void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
   hist_t *h = &env.hist[port][(uint64_t)cycle % HIST];
   gypcs_rx_beat_t *b = &h->beat;
@@ -500,18 +519,26 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
       else if (f->bad_fcs) env.rx_fcs_sent[port]++;
       else env.rx_good_sent[port]++;
     }
+    // A received frame goes into the capture once it has fully arrived, with
+    // the time of its start, as a transmitted frame does. An ACK that the
+    // engine sends while a segment is still arriving then precedes it, as
+    // it must, because the engine cannot have acted on that segment.
     if (env.pcap) {
-      gypcs_pcap_write(env.pcap, (uint64_t)cycle, f->data, f->len);
-      fm->pcap_index = ++env.pcap_count;
+      // the previous frame's terminate can share this beat
+      pcap_rx_flush(port);
+      memcpy(env.pcap_rx_data[port], f->data, (size_t)f->len);
+      env.pcap_rx_len[port] = f->len;
+      env.pcap_rx_id[port] = b->start_id;
+      env.pcap_rx_cycle[port] = (uint64_t)cycle;
       // frames outside the sessions are the test's own malformed cases
-      if ((f->bad_tcp_csum || f->bad_ip_csum || f->session < 0) && env.pcap_bad_count < 4096)
-        env.pcap_bad[env.pcap_bad_count++] = fm->pcap_index;
+      env.pcap_rx_bad[port] = f->bad_tcp_csum || f->bad_ip_csum || f->session < 0;
     }
   }
   if (b->term_lane >= 0) {
     fm = meta(b->term_id);
     fm->term_cycle = (uint64_t)cycle;
     fm->terminated = 1;
+    if (env.pcap_rx_id[port] == b->term_id) pcap_rx_flush(port);
     // the model takes the venue's ACK and window once the frame has reached
     // the engine, not when the peer builds it
     if (fm->valid && fm->session >= 0 && fm->has_ack && !fm->corrupt && !fm->discard)
@@ -1440,6 +1467,7 @@ int gy_env_finish(const char *allow, int check_streams) {
   double mean_gap;
   char buf[2048];
   if (env.pcap) {
+    for (port = 0; port < GYPCS_PORTS; port++) pcap_rx_flush(port);
     fclose(env.pcap);
     env.pcap = NULL;
   }
