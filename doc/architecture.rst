@@ -252,8 +252,9 @@ difference and hold across wraparound. The classes are given below.
    FIN again  FIN at RCV.NXT - 1 in TIME-WAIT, no    Passed to gy_session as a
               SYN or RST                             FIN, immediate ACK
    Stored     Data above RCV.NXT in the window, or   Written to the out-of-order
-              any data of a session whose drain is   store, immediate ACK
-              under way
+              any data of a session whose drain is   store, immediate ACK when
+              under way                              above RCV.NXT, otherwise
+                                                     the ACK of the run end
    Dropped    Duplicate, outside the window, no      Immediate ACK
               room, SYN after the open, data in
               another state
@@ -294,9 +295,10 @@ delayed-ACK timer, which in-order data arms for two epochs of a shared 20 us
 counter, so the ACK comes 20 to 40 us after the data. It is cleared one cycle
 after the commit broadcast of a sent frame of the session, other than a host
 frame or a SYN, that carried the current RCV.NXT, and a set in the same cycle
-wins. The window field is 65,535 less the bytes the session held in the
-out-of-order store when RCV.NXT last moved, in units of the scale, so every
-ACK of one RCV.NXT carries the same window. The in-window test uses 65,535 shifted
+wins. The window field is always 65,535, so the right edge moves with
+RCV.NXT and never moves left. Held bytes lie inside the window, and a segment
+that finds no free block is dropped and retransmitted by the venue, so the
+store needs no room in the window. The in-window test uses 65,535 shifted
 by the receive window scale, which is taken from a configuration commit in
 CLOSED, held to 14, and applied once the SYN-ACK has carried the window-scale
 option.
@@ -333,8 +335,11 @@ transfers, records or marks until a clear.
 
 Application messages are at least 12 bytes long, so each ends as the carried
 message and at most one ends per beat. Session messages (LOGIN_ACCEPT,
-LOGIN_REJECT, LOGOUT) can end three to a beat, and a segment may make four
-session records, a fifth being a framing error at its last byte. Heartbeats and
+LOGIN_REJECT, LOGOUT) can end three to a beat, and a connection may make four
+session records, a fifth being a framing error at its last byte. The count is
+a 3-bit field of the carried state, cleared with it at the SYN-ACK, so a drained
+run that joins stored segments is limited exactly as the same bytes live, and
+no segment can make more than four. Heartbeats and
 BULLETIN make no record. Every sequenced message advances the inbound count,
 and each record carries its inbound sequence number. The application commit
 FIFO holds 256 records for gy_ordtab, two 1460-byte segments of 12-byte
@@ -526,16 +531,14 @@ above the RCV.NXT it read.
 
 The end's session and new RCV.NXT are registered one cycle before the end
 is applied. In that cycle the run registers form the session's new runs and
-its new held count, the latter by subtracting the bytes that left the first
-run from the current count, and register both. The end then writes from
-these flops, which keeps the first-run compare and the held-byte sum in
-separate cycles. No merge of the session can fall in the cycle before the
+register them. The end then writes from these flops, which keeps the
+first-run compare out of the cycle of the write. No merge of the session can
+fall in the cycle before the
 end. A merge follows its verdict by 3 cycles, a run starts at least 6 cycles
 after the port's last verdict, and a frame whose header stops a run has its
 verdict after that header. A session reset in that cycle cancels the end.
 The bound checker asserts that the session is not written in that cycle
-unless the end is cancelled, and that the held count of every session
-equals the length of its runs.
+unless the end is cancelled.
 
 A merge and a drain end of one port have separate writes into the run
 registers. The same timing keeps them in different cycles, but if they met

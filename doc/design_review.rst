@@ -332,8 +332,11 @@ stand in the README's known issues.
      - minor
      - The plan does not say which RCV.NXT a header in the last cycle of a
        drain reads.
-     - Open.
-     - None.
+     - Specified. A header in the last cycle under way reads RCV.NXT and the
+       runs from before the run and its segment is stored. One cycle later
+       it reads the end of the run and is delivered live from the state the
+       run left.
+     - ``rx_pair_ooo_drain_last`` (a header in each of the two cycles)
    * - NR-08
      - minor
      - The timer bound of 2 x SESSIONS + 32 cycles is used up in the stated
@@ -374,8 +377,12 @@ stand in the README's known issues.
      - minor
      - A drained run joining two stored segments can hold five session
        records, each segment valid alone, which is a framing error.
-     - Open.
-     - None.
+     - The limit of four session records applies to the connection, counted
+       in the carried deframer state, so it does not depend on the cut and
+       no segment or run can exceed it.
+     - ``rx_pair_ooo_join`` (heartbeat segments joined in one run at a split
+       length prefix, four and five LOGOUTs, live and drained compared),
+       ``frame_smoke_ses_limit``
    * - NR-14
      - minor
      - SESSION_CMD open during a reconnect wait while the old RST is still

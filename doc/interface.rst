@@ -376,9 +376,14 @@ with L the length of the run (section 4.9.2).
 A length field of 0 or above 510 is a framing error found at its second
 byte. An unknown type, or a type whose fixed length differs from the length
 field, is a framing error found at the type byte. A LOGIN_ACCEPT,
-LOGIN_REJECT or LOGOUT that would be the fifth session message ending in
-one segment is a framing error found at its last byte. Engine message types
-that arrive from the venue count as unknown.
+LOGIN_REJECT or LOGOUT that would be the fifth session message of the
+connection, counted from the deframer clear at its SYN-ACK, is a framing
+error found at its last byte. The count is carried in the deframer state and
+written back only by a committed segment, so a byte stream decodes the same
+whether its bytes arrive live or drained and however the venue cut it into
+segments. A venue answers a login once and logs out once, so a valid stream
+never reaches the limit. Engine message types that arrive from the venue
+count as unknown.
 
 No byte from the error lane on is delivered. Messages that end before it
 keep their marks, records and sequence count. ``frame_err`` is set on every
@@ -401,18 +406,25 @@ follows the frame, which commits without writing back its deframer state.
 4.6 Receive window and acknowledgments
 --------------------------------------
 
-The engine consumes in-order data at line rate, so only bytes held in the
-out-of-order store take room in the window. Let S be the configured receive
-window scale once the SYN-ACK carried a window-scale option, and 0
-otherwise, and let H be the number of bytes the session held in the store
-one cycle after its RCV.NXT last changed. The window field sent is
-0xFFFF - ceil(H / 2^S), so every acknowledgment of one RCV.NXT carries the
-same window and the duplicate ACKs of stored segments remain duplicates. A segment is in the window when 0 <= SEG.SEQ -
-RCV.NXT < 0xFFFF << S, whatever H is. An ACK is sent at once for a SYN-ACK
-in SYN-SENT, for any unacceptable or duplicate segment, for data or a FIN
-above RCV.NXT (stored or not), for every segment of a session whose drain is
-under way, for the end of every drained run, for an accepted FIN and for
-every second segment of at least the MSS. Other data is acknowledged by a
+The engine consumes in-order data at line rate, and bytes held in the
+out-of-order store lie inside the window and take none of it, so the window
+field of every segment the engine sends is 0xFFFF. Let S be the configured
+receive window scale once the SYN-ACK carried a window-scale option, and 0
+otherwise. The right edge RCV.NXT + 0xFFFF x 2^S moves with RCV.NXT alone and
+never moves left within a connection (RFC 9293, section 3.8.6), and the
+bound checker asserts it for every read of RCV.NXT and the window. A segment
+that finds no free block is dropped and acknowledged (section 4.9.1), so the
+store needs no room in the window. A segment is in the window when
+0 <= SEG.SEQ - RCV.NXT < 0xFFFF << S.
+
+An ACK is sent at once for a SYN-ACK in SYN-SENT, for any unacceptable or
+duplicate segment, for data or a FIN
+above RCV.NXT (stored or not), for the end of every drained run, for an
+accepted FIN and for every second segment of at least the MSS. A segment of
+a session whose drain is under way that starts at or below RCV.NXT is stored
+without an ACK of its own (section 4.9.3), because RCV.NXT would be repeated
+as a duplicate ACK of in-order data. The end of the run that delivers its
+bytes is acknowledged at once. Other data is acknowledged by a
 delayed ACK 20 to 40 us later. The MSS and scale come from header
 template word 10, which the SYN carries, and are taken by each
 configuration commit to a CLOSED session (section 6.3). 536 and 0 apply
@@ -510,12 +522,32 @@ order:
    ============================================= ==========================
 
 A dropped segment leaves the runs unchanged, its blocks are freed, and it
-counts once in CNT_DROP. A stored segment is not counted. Either way the
-segment is acknowledged at once with the current RCV.NXT.
+counts once in CNT_DROP. A stored segment is not counted. Either way a
+segment that starts above RCV.NXT is acknowledged at once with the current
+RCV.NXT, and one that starts at or below it, taken because its session was
+draining, is acknowledged by the end of the run that delivers it (section
+4.6).
 
 A block is freed when its session holds no byte in its window and no frame
-in flight has written it. Blocks are freed at most SESSIONS + 8 cycles after
-the verdict, merge, drain end or reset that releases them.
+in flight has written it. The release is checked per session. A session asks
+for a check in every cycle E in which its runs can change:
+
+* the merge of a segment of the session taken into the store, 3 cycles
+  after its verdict, whatever the outcome of the merge,
+* the end of a drained run of the session, in the cycle before its last
+  transfer is on ``dec_tdata``, and the end of a run that the drain
+  discards without delivery (section 4.9.2),
+* a session reset.
+
+From cycle E + 1 the request waits. In every cycle the lowest-numbered
+session with a request is checked, and its request is cleared unless it asks
+again in that cycle. A check taken in cycle X compares the session's blocks
+with its runs as they stand in X, and is dropped when a write of the runs
+falls in X, X + 1 or X + 2, which itself asks again. A block that the check
+finds outside every run of the session and not written by a frame whose
+merge is still to come is free for allocation from cycle X + 4. Without a
+lower-numbered request ahead, X is E + 1 and the block is free from E + 5.
+Blocks are freed at most SESSIONS + 8 cycles after E.
 
 4.9.2 Drain
 '''''''''''
@@ -553,8 +585,11 @@ A drained run is one segment for the deframer. Its bytes carry over the
 session's deframer state and make records exactly as live bytes do, and its
 records are committed at its close. Every transfer has ``drained`` set and
 ``ts`` zero, the first has ``seg_first`` set, and the last has TLAST and
-``commit`` set, so no null transfer follows a drained run. A fifth session
-record in one run is a framing error as in section 4.4. RCV.NXT and the
+``commit`` set, so no null transfer follows a drained run. When a framing
+error in the run masks every lane of its last transfer, that transfer has
+TKEEP zero and ``frame_err`` set. A run can join
+bytes of several stored segments, and it decodes as the same bytes delivered
+live. RCV.NXT and the
 runs of the session move to the end of the drained run in the cycle in
 which its last transfer is on ``dec_tdata``, and an immediate ACK is
 requested.
@@ -573,6 +608,12 @@ always from a drained run and the second from a live frame.
 
 A drain is under way for its session from the cycle after it selects its
 first transfer to the cycle before its last transfer is on ``dec_tdata``. A
+header parsed in that last cycle reads RCV.NXT and the held runs as they
+stood before the run, and a segment of the draining session is taken into
+the store (table below). A header parsed one cycle later, in the cycle in
+which the last transfer is on ``dec_tdata``, reads RCV.NXT at the end of the
+run and the runs without it, and its segment is handled as any live segment,
+continuing from the deframer state that the run left. A
 run stopped before its first transfer changes nothing. A live frame on the port stops
 the drain. The drained transfer that reaches ``dec_tdata`` 3 cycles after
 the frame's header is parsed is the last of the run, and the frame's first
@@ -1243,8 +1284,8 @@ session, port, ring, table set or register.
      - The frame's header stops the drain, see section 4.9.3
    * - Both ports taking the last free store block in one cycle
      - Port 0 gets it, and the segment on port 1 is dropped
-   * - Several session records in one segment
-     - All are kept up to four. A fifth is a framing error (section 4.4)
+   * - Several session records on one connection
+     - All are kept up to four, wherever the segments were cut. A fifth is a framing error (section 4.4)
    * - SESSION_CMD or a configuration commit during a reconnect wait
      - See section 5.2
    * - A lost connection and SESSION_CMD close or reset in the same cycle range
