@@ -73,7 +73,7 @@ package tb_frame_ref;
     return kind inside {8'h41, 8'h4A, 8'h4F};
   endfunction
 
-  // Session messages ending in one segment, the next one is a framing error
+  // Session messages of one connection, the next one is a framing error
   localparam int unsigned SESSION_ENDS_MAX = 4;
 
   localparam int unsigned TYPE_COUNT = 9;
@@ -216,12 +216,14 @@ package tb_frame_ref;
     bit           error;
     int unsigned  seq_index;
     int unsigned  header_segment[3];
+    int unsigned  session_ends;
 
     function new();
-      pos       = 0;
-      total     = 0;
-      error     = 1'b0;
-      seq_index = 0;
+      pos          = 0;
+      total        = 0;
+      error        = 1'b0;
+      seq_index    = 0;
+      session_ends = 0;
     endfunction
 
     function ref_state copy();
@@ -232,6 +234,7 @@ package tb_frame_ref;
       other.error     = error;
       other.seq_index = seq_index;
       other.header_segment = header_segment;
+      other.session_ends   = session_ends;
       return other;
     endfunction
   endclass
@@ -372,7 +375,7 @@ package tb_frame_ref;
             result.header_split3++;
         end
         if (found == ERR_NONE && st.pos >= 3 && st.pos == st.total &&
-            venue_session_type(st.message[2]) && result.session_ends == SESSION_ENDS_MAX)
+            venue_session_type(st.message[2]) && st.session_ends == SESSION_ENDS_MAX)
           found = ERR_SESSION;
         if (found != ERR_NONE) begin
           // Faulty message bytes before the error lane carry no marks
@@ -393,7 +396,10 @@ package tb_frame_ref;
           note.finish = 1'b1;
           note.kind   = st.message[2];
           result.ends++;
-          if (venue_session_type(st.message[2])) result.session_ends++;
+          if (venue_session_type(st.message[2])) begin
+            st.session_ends++;
+            result.session_ends++;
+          end
           if (venue_sequenced(st.message[2])) begin
             st.seq_index++;
             result.seq_count++;
