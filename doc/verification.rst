@@ -82,27 +82,27 @@ The cover points are bound to the units below.
 
 The figures below were merged by ``scripts/coverage.sh``, the script that
 ``make COVERAGE=1 coverage`` runs, from the coverage files of the tests
-named. No exclusion was needed, and the target is not met.
+named. No exclusion was needed. The line and branch figures meet the
+target in both builds, and the cover points do not.
 
 .. table:: Coverage of the top-level tests that were run
 
    ====================== =================== ===================
    Figure                 Small build         Large build
    ====================== =================== ===================
-   Line                   94.8 % (1324/1397)  92.2 % (1502/1629)
-   Branch                 92.5 % (1911/2066)  87.4 % (2060/2358)
-   Cover points hit       53 of 59            25 of 59
+   Line                   94.8 % (1324/1397)  93.3 % (1520/1629)
+   Branch                 92.5 % (1911/2066)  90.8 % (2142/2358)
+   Cover points hit       53 of 59            34 of 59
    Exclusions             0                   0
-   Tests merged           23 of 25            5 of 10
+   Tests merged           23 of 25            10 of 10
    ====================== =================== ===================
 
 In the small build ``rtx_cut`` did not finish, and ``tcp_states`` ran in a
 first version that stopped with a failure after TIME-WAIT, because it
-polled a TIME-WAIT of 0 ms, before the CLOSING reset step. The large build
-merged ``tcp_states``, ``reset_access``, ``session_open``, ``two_ports`` and
-``order_idle``. The large list has no test that refuses an arm, aborts an
-order, takes a segment into the store or receives an order event, so 34 of
-its cover points stay unhit until such tests join it.
+polled a TIME-WAIT of 0 ms, before the CLOSING reset step. The large list
+has no test that refuses an arm, receives an order event, aborts an order
+at its send limit or trims a stored segment, so 25 of its cover points stay
+unhit until such tests join it.
 
 The cover points that no test of either list reaches are listed below.
 
@@ -126,8 +126,8 @@ Most of the lines that are not covered in both builds are the keepalive,
 silence, reconnect and venue logout paths of gy_session and the shadow
 register readback of gy_csr, which the regression tests outside the lists
 (``timer_regs``, ``heartbeat``, ``reconnect`` and others) reach. The large
-build also misses the drain, merge and throttle logic that its list does
-not exercise.
+build also misses the order-table and throttle logic that its list does not
+exercise.
 
 The coverage build was not compared with a plain build of the same tree.
 ``order_idle`` took 80 s of CPU in the small build with the cover modules
