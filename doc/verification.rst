@@ -91,14 +91,13 @@ target in both builds, and the cover points do not.
    Figure                 Small build         Large build
    ====================== =================== ===================
    Line                   94.8 % (1324/1397)  93.3 % (1520/1629)
-   Branch                 92.5 % (1911/2066)  90.8 % (2142/2358)
+   Branch                 92.6 % (1913/2066)  90.8 % (2142/2358)
    Cover points hit       53 of 59            34 of 59
    Exclusions             0                   0
-   Tests merged           23 of 25            10 of 10
+   Tests merged           25 of 25            10 of 10
    ====================== =================== ===================
 
-In the small build ``rtx_cut`` did not finish, and ``tcp_states`` ran in a
-first version that stopped with a failure after TIME-WAIT, because it
+In the small build ``tcp_states`` ran in a first version that stopped with a failure after TIME-WAIT, because it
 polled a TIME-WAIT of 0 ms, before the CLOSING reset step. The large list
 has no test that refuses an arm, receives an order event, aborts an order
 at its send limit or trims a stored segment, so 25 of its cover points stay

@@ -183,7 +183,7 @@ sequence number.
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
 | Session events at the worst rate of section 5.3 | no event queue overflow with 64-byte segments at the 5-byte gap on both ports, orders sent and every session's timer expiring | 11,700-cycle flood at 99 and 100 frames per 1,000 cycles on each port, 141 order and cancel pairs per port (98 arms refused at the send limit and retried), the heartbeats of all 64 sessions within 500 cycles starting 8,200 cycles into the flood, no segment dropped, queue assertions armed throughout, 774 s of CPU | `top_large_event_worst` |
-| Line and branch coverage of the shipped RTL, cover points | at least 90 % of lines and of branches per build, every cover point hit | small build 94.8 % of lines, 92.5 % of branches, 53 of 59 cover points from 23 of its 25 tests; large build 93.3 %, 90.8 % and 34 of 59 from its 10 tests; no exclusion (`doc/verification.rst`, section 1.4) | `make COVERAGE=1 coverage` |
+| Line and branch coverage of the shipped RTL, cover points | at least 90 % of lines and of branches per build, every cover point hit | small build 94.8 % of lines, 92.6 % of branches, 53 of 59 cover points from its 25 tests; large build 93.3 %, 90.8 % and 34 of 59 from its 10 tests; no exclusion (`doc/verification.rst`, section 1.4) | `make COVERAGE=1 coverage` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
