@@ -97,8 +97,9 @@ target in both builds, and the cover points do not.
    Tests merged           25 of 25            10 of 10
    ====================== =================== ===================
 
-In the small build ``tcp_states`` ran in a first version that stopped with a failure after TIME-WAIT, because it
-polled a TIME-WAIT of 0 ms, before the CLOSING reset step. The large list
+In the small build ``tcp_states`` ran in a first version that stopped with
+a failure after TIME-WAIT, because it polled a TIME-WAIT of 0 ms, before
+the CLOSING reset step. The large list
 has no test that refuses an arm, receives an order event, aborts an order
 at its send limit or trims a stored segment, so 25 of its cover points stay
 unhit until such tests join it.
