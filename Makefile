@@ -115,22 +115,19 @@ REGRESS_TARGETS += $(FORMAL_TARGETS) $(FORMAL_REGRESS_TARGETS)
 regress: $(FORMAL_TARGETS) $(FORMAL_REGRESS_TARGETS)
 
 # ---- Coverage ---------------------------------------------------------------
-# COVERAGE=1 builds every simulator with line, branch and user coverage and
-# the cover points of dv/cover, so the CI tests run once and also write their
-# coverage files. coverage merges them per build and checks the figures.
+# COVERAGE=1 builds the top-level simulators with line, branch and user
+# coverage and the cover points of dv/cover, so the CI tests run once and also
+# write their coverage files. coverage merges the files of every top-level CI
+# test per build and checks the figures. A simulator built without coverage
+# must be removed before a COVERAGE=1 run.
 COV_ON      := --coverage-line --coverage-user -f dv/cover/gy_cover.f
 COV_DIR     := $(BUILD_DIR)/coverage
 COV_EXCLUDE := dv/cover/gy_cover_exclude.vlt
-COV_SMALL   := reset_access session_open order_idle rx_deframe rx_kill busy_port \
-               deadlines reset_traffic seq_wrap arm_refusals throttle rx_impair \
-               order_events rx_cases session_cmds window_close rx_reorder rx_ooo_full \
-               rx_ooo_overlap_delivered rx_ooo_wrap tx_fast_rtx tx_abort_ack \
-               tx_window_armed rtx_cut tcp_states
-COV_LARGE   := reset_access session_open order_idle rx_deframe two_ports deadlines \
-               seq_wrap rx_cases rx_reorder tcp_states
+COV_SMALL   = $(patsubst top_small_%,%,$(filter top_small_%,$(TEST_TARGETS)))
+COV_LARGE   = $(patsubst top_large_%,%,$(filter top_large_%,$(TEST_TARGETS)))
 
 ifeq ($(COVERAGE),1)
-COV_FLAGS := $(COV_ON)
+TOP_COV_FLAGS := $(COV_ON)
 endif
 
 cov_files = $(foreach test,$(COV_$(1)),$(RESULT_DIR)/top_$(2)_$(test).cov)
@@ -138,7 +135,7 @@ cov_files = $(foreach test,$(COV_$(1)),$(RESULT_DIR)/top_$(2)_$(test).cov)
 .PHONY: coverage coverage-flags
 
 coverage-flags:
-	@test -n "$(COV_FLAGS)" || { echo "FAIL: coverage needs the instrumented build, make COVERAGE=1"; exit 1; }
+	@test -n "$(TOP_COV_FLAGS)" || { echo "FAIL: coverage needs the instrumented build, make COVERAGE=1"; exit 1; }
 
 coverage: coverage-flags $(addprefix top_small_,$(COV_SMALL)) $(addprefix top_large_,$(COV_LARGE))
 	@status=0; \

@@ -121,7 +121,7 @@ TOP_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno
 $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_DIR)/pcap
 	@rm -f $@
-	@$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) \
+	@$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) $(TOP_COV_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  --top-module tb_top -GSMALL=$(small_$*) -Idv/top -Mdir $(TOP_DIR)/obj_$* \
 	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
