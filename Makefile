@@ -132,16 +132,21 @@ endif
 
 cov_files = $(foreach test,$(COV_$(1)),$(RESULT_DIR)/top_$(2)_$(test).cov)
 
-.PHONY: coverage coverage-flags
+.PHONY: coverage coverage-flags coverage_small coverage_large
 
 coverage-flags:
 	@test -n "$(TOP_COV_FLAGS)" || { echo "FAIL: coverage needs the instrumented build, make COVERAGE=1"; exit 1; }
 
-coverage: coverage-flags $(addprefix top_small_,$(COV_SMALL)) $(addprefix top_large_,$(COV_LARGE))
-	@status=0; \
-	scripts/coverage.sh small $(COV_DIR) $(COV_EXCLUDE) $(call cov_files,SMALL,small) || status=1; \
-	scripts/coverage.sh large $(COV_DIR) $(COV_EXCLUDE) $(call cov_files,LARGE,large) || status=1; \
-	exit $$status
+coverage_small: coverage-flags $(addprefix top_small_,$(COV_SMALL))
+	@$(RUN_TEST) $@ $(RESULT_DIR) 600 scripts/coverage.sh small $(COV_DIR) $(COV_EXCLUDE) \
+	  $(call cov_files,SMALL,small)
+
+coverage_large: coverage-flags $(addprefix top_large_,$(COV_LARGE))
+	@$(RUN_TEST) $@ $(RESULT_DIR) 600 scripts/coverage.sh large $(COV_DIR) $(COV_EXCLUDE) \
+	  $(call cov_files,LARGE,large)
+
+coverage: coverage_small coverage_large
+	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) coverage_small coverage_large
 
 # ---- Models -----------------------------------------------------------------
 model:

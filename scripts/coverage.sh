@@ -20,7 +20,7 @@ target=90
 status=0
 
 fail() {
-  echo "FAIL: coverage $build: $*"
+  echo "FAIL: coverage_$build: $*"
   status=1
 }
 
@@ -80,5 +80,5 @@ done
 tr '\001\002' '|=' < "$merged" \
   | sed -n "s/.*|t=user|.*|o=\([^|]*\)|.*' 0\$/  not hit: \1/p" | sort -u
 
-[ "$status" -eq 0 ] && echo "PASS: coverage $build"
+[ "$status" -eq 0 ] && echo "PASS: coverage_$build"
 exit "$status"
