@@ -730,8 +730,7 @@ The events below are a lost connection.
 * The retransmission timer expires with the retry count at the retry limit,
   in SYN-SENT (no RST is sent) or in a later state (RST sent).
 * The keepalive timer expires with the keepalive count at the retry limit.
-* An RST from the venue is accepted, that is an in-window RST, or in
-  SYN-SENT an RST that acknowledges the SYN.
+* An RST from the venue is accepted (section 5.5).
 * The silence timer expires in ESTABLISHED with venue state LOGIN_SENT,
   SWEEP or LIVE.
 * A FIN from the venue is taken in ESTABLISHED with venue state LOGIN_SENT,
@@ -944,6 +943,75 @@ SND.NXT - SND.UNA.
 The timer expires between RTO - 1 us and RTO after its start, and the
 expiry is acted on within 2 x SESSIONS + 32 cycles. When the peer window opens from zero,
 the RTO is recomputed from SRTT8 and RTTVAR4 at once.
+
+5.5 Resets from the venue
+-------------------------
+
+An RST from the venue is taken as a received segment (section 5.3). The
+session either accepts it and closes, or ignores it. The engine never
+answers an RST, with an ACK or with an RST of its own, in any state. The
+rule below is RFC 9293, section 3.10.7, with three adaptations: the
+blind-reset checks of RFC 5961 are not applied, so an RST anywhere in the
+window closes the connection and no challenge ACK is sent, a segment for a
+CLOSED session is never answered with an RST, and the SYN-RECEIVED and
+LISTEN states do not exist because the engine opens actively only.
+
+The table below gives, for each state, when an RST is accepted. RCV.NXT
+and the window are those of section 4.6, so an RST is in the window when
+0 <= SEG.SEQ - RCV.NXT < 0xFFFF << S.
+
+.. table:: RST acceptance by state
+
+   =============================== ==================================================
+   State                           RST accepted when
+   =============================== ==================================================
+   SYN-SENT                        The ACK flag is set, the SYN has been sent and
+                                   SEG.ACK = ISS + 1. SEG.SEQ is not checked
+   ESTABLISHED, FIN-WAIT-1,        SEG.SEQ is in the window. SEG.ACK and the other
+   FIN-WAIT-2, CLOSING,            flags are not looked at
+   TIME-WAIT, CLOSE-WAIT, LAST-ACK
+   CLOSED, in a reconnect wait or  Never
+   not
+   =============================== ==================================================
+
+An accepted RST closes the connection at once, in every state of the
+table, in the cycle in which the session retires the segment's event. The
+session enters CLOSED and venue state IDLE and sends nothing, neither an
+RST nor a FIN, nor a LOGOUT. It resets its receive side as section 5.2
+states for every close, frees its retransmit ring (SND.UNA is set to
+SND.NXT), drops its pending frame requests and stops its timers, and keeps
+its order-table entries. Payload carried by the RST is not delivered and
+counts once in CNT_DROP. Every later arm of the session is refused SESSION,
+and an order of the session whose go deadline check comes after the close
+is aborted with ABORT_SESSION (section 3.3).
+
+An accepted RST is a lost connection (section 5.2). A session that is armed
+for reconnect with F not zero starts a reconnect wait in the cycle of the
+close, and a session that is not armed stays CLOSED. The states of the
+table meet this rule as follows.
+
+* SYN-SENT. The wait that starts follows the rule of section 5.2, so an RST
+  to the SYN of a reconnect starts a wait twice as long as the one before,
+  at most the larger of F and M.
+* FIN-WAIT-1 and FIN-WAIT-2. The close is not waited for. A session that
+  is closing after SESSION_CMD close, a framing error or a venue LOGOUT is
+  disarmed and stays CLOSED. A session that is closing after a silence
+  timeout is still armed, and its wait starts at the RST.
+* TIME-WAIT. The TIME-WAIT timer is stopped and the session is CLOSED at
+  once, without waiting for the TIME-WAIT interval. The reconnect wait, if
+  any, starts at the RST.
+* CLOSING, CLOSE-WAIT and LAST-ACK. As FIN-WAIT-1.
+
+An RST that is not accepted is ignored whole. It sends nothing, counts in
+CNT_DROP only when it carries payload, and changes no state: no ACK
+processing or window update is done, no timer is started or restarted
+(the keepalive idle time and count and the TIME-WAIT timer included), and
+no lost connection is taken. This holds for an RST whose sequence number is
+outside the window in a synchronized state, for an RST in SYN-SENT without
+the ACK flag or with another SEG.ACK, and for every RST of a CLOSED
+session. During a reconnect wait the wait keeps its deadline and
+SESSION_STATE[9] stays one. A segment without RST for a CLOSED session is
+not answered either, and its payload counts in CNT_DROP.
 
 6 Registers
 ===========

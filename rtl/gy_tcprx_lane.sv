@@ -559,7 +559,7 @@ module gy_tcprx_lane
       seg_q.window       <= rxparse_tcprx_hdr.window;
       seg_q.pay_len      <= hdr_q.pay_len;
       seg_q.acc_len      <= (deliver && !hdr_cancel_q) ? hdr_q.end_dist[GY_LEN_W-1:0] : '0;
-      seg_q.in_window    <= acceptable || synack;
+      seg_q.in_window    <= hdr_q.rst ? in_wnd : (acceptable || synack);
       seg_q.mss_valid    <= rxparse_tcprx_hdr.mss_valid;
       seg_q.mss          <= rxparse_tcprx_hdr.mss;
       seg_q.wscale_valid <= rxparse_tcprx_hdr.wscale_valid;
