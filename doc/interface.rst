@@ -232,7 +232,11 @@ ABORT_LATE         2      Late fields missed their deadline
 ABORT_GO           3      Go missed its deadline
 ABORT_SEND_LIMIT   4      Send limit failed at the go deadline
 ABORT_SESSION      5      Session no longer logged in at the go deadline
+ABORT_TEMPLATE     6      Message template written while the order was
+                          undecided (section 6.3)
 ================== ====== ================================================
+
+When more than one abort applies, the first in the table is reported.
 
 3.4 Send limit
 --------------
@@ -1144,8 +1148,30 @@ for every read in or after its own cycle, so a read in the cycle of the
 write returns the new word. A frame can therefore carry the old words of
 rows read before the write and the new words of later rows, with IP and TCP
 checksums that match the words sent. Words 3 and 7 are held in flops and
-follow the same rule with cycle ``g`` as their read. A message template must
-not be written while an order that uses it is armed and undecided.
+follow the same rule with cycle ``g`` as their read.
+
+A message template can be written while orders that use it are armed. An
+MTPL_DATA write takes effect in cycle ``b``, the first cycle in which BVALID
+is high for it. Its outcome for an order that uses the template and was
+armed in cycle 0 is given below, with the last go cycle of section 3.3.
+
+.. table:: Message template write and an order that uses it
+
+   ============================== ==============================================
+   Write takes effect in          Outcome
+   ============================== ==============================================
+   Cycle -1 or before             The arm checks and the frame use the new words
+   Cycle 0 up to the last go      An accepted order is aborted with
+   cycle                          ABORT_TEMPLATE, so no frame ever carries words
+                                  of both writes
+   After the last go cycle        The order is decided with the old words
+   ============================== ==============================================
+
+An arm refused in cycle 3 is not affected by a write, whatever its cause.
+A write to another template leaves the order unchanged. Because the words of
+a template must be written in ascending order after word 0, an arm that
+names a template whose word 0 was rewritten is refused TEMPLATE until every
+word up to its length has been written again.
 
 ======= ==================== ==== =============================================
 Offset  Name                 Type Fields
@@ -1313,6 +1339,10 @@ session, port, ring, table set or register.
      - Port 0 gets it, and the segment on port 1 is dropped
    * - Several session records in one segment
      - All are kept up to four. A fifth is a framing error (section 4.4)
+   * - MTPL_DATA write to the template of an undecided order
+     - The order is aborted with ABORT_TEMPLATE, see section 6.3
+   * - RST from the venue and an undecided order of the session
+     - The order is aborted with ABORT_SESSION when its go deadline check follows the close, see section 5.5
    * - SESSION_CMD or a configuration commit during a reconnect wait
      - See section 5.2
    * - A lost connection and SESSION_CMD close or reset in the same cycle range
