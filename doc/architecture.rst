@@ -1029,6 +1029,23 @@ the session's timer flag with its epoch, and stage 2 drops an expiry whose
 epoch no longer matches. Deadlines compare by the sign of the difference, so a
 deadline must lie within half the wrap of its counter.
 
+The latency of an expiry has three parts: the sweep, which finds it within
+SESSIONS + 2 cycles of the tick, the wait of its flag, and about 16 cycles
+of pick register and context pipeline. The flag search gives every other
+session at most one pick before the flag's own session comes round again,
+and a session's own flags go in the fixed order of the flag search, each
+taking a round. A pick needs a slow grant, and the slow arbiter serves the
+record queue of each port and the flag candidate round robin in the cycles
+that no fast queue holds an event. The fast queues take at most 6 of any 9
+cycles in the large build and 3 in the small build, so with every source
+busy a pick waits 3 slow grants of 3 cycles each in the large build and 2 of
+1.5 cycles in the small build. The worst case is therefore 9 cycles per pick
+and SESSIONS picks per round in the large build, about 10 x SESSIONS cycles
+for a flag with nothing of its own session ahead, and 3 cycles per pick in
+the small build. Serving timers ahead of the fast queues would not shorten
+this, because the fast queues must be served within 9 cycles to hold one
+entry each.
+
 6 Retransmit store and order table
 ==================================
 
@@ -1236,10 +1253,10 @@ No consumer of the ticks relies on a minimum spacing. The session counts
 ``now_us`` and ``now_ms`` by one per tick, the timer sweep compares deadlines
 by the sign of the difference, gy_tcprx_ack counts 20 ticks per delayed-ACK
 epoch, and gy_time counts 1,000 microsecond ticks per millisecond. Each of
-these handles a tick in every cycle. The software limit on the step in the
-Gauley-TOE Interface Specification, section 6.1, keeps the tick spacing above
-the timer latency of 2 x SESSIONS + 32 cycles, so that timers stay exact to
-one microsecond.
+these handles a tick in every cycle. A timer is acted on before the next
+tick while the tick spacing is above the timer latency of the Gauley-TOE
+Interface Specification, section 5.3, and up to that latency after its
+deadline otherwise.
 
 7.2 Registers and shadow set
 ----------------------------

@@ -339,8 +339,13 @@ stand in the README's known issues.
      - The timer bound of 2 x SESSIONS + 32 cycles is used up in the stated
        worst case of 0.6 fast events per cycle with every session's timer
        expiring.
-     - Open.
-     - None.
+     - Specification fault. The bound holds only with no event queued. The
+       specification now states the latency at the worst event rate,
+       (9h + 10) x SESSIONS + 32 cycles in the large build and
+       (3h + 4) x SESSIONS + 32 in the small build for a flag with h flags
+       of its session ahead, and the tick-step rule follows it.
+     - None. The figure comes from the arbiter's service rate. No test
+       measures the latency.
    * - NR-09
      - minor
      - A message half-delivered when a connection closes is replayed in

@@ -681,7 +681,7 @@ freed, and outbound numbering resumes from it.
 The session timers count the millisecond time base, which ticks once every
 390,625 cycles of ``clk`` on average. A timer of T ms started in cycle c
 expires between T - 1 and T ms after c, and its expiry is acted on within
-2 x SESSIONS + 32 cycles. The intervals come from the session's last
+the timer latency of section 5.3. The intervals come from the session's last
 configuration commit, and a commit does not move a deadline that is already
 running. The timers of a session and the registers that set them are listed
 below.
@@ -893,6 +893,34 @@ both ports receiving back-to-back 64-byte segments at the 5-byte gap, each
 carrying a complete venue message for a session, while both ports send
 minimum-size orders or heartbeats, with timers expiring on every session.
 
+The timer latency is the time from the microsecond tick that reaches a
+deadline to the cycle in which the session acts on the expiry. A sweep reads
+the deadlines of every session once in SESSIONS cycles and sets a flag for
+each expired timer. Flags are served one per pick, round robin over the
+sessions, and a session with several flags gives the one listed first in
+the order command, configuration commit, sweep completion, retransmission
+timer, state timer, silence timer, heartbeat timer. A pick takes a cycle
+left free by the three kinds, shared round robin with the venue session
+records of each port. At the rates above at least 3 cycles in any 9 are
+free in the large build and 6 in any 9 in the small build, so a pick waits
+at most 9 cycles in the large build and 3 in the small build while every
+source is busy. An expiry whose session has h flags ahead of it in that
+order is acted on within the latency below, which holds at the worst rate
+of this section.
+
+.. table:: Timer latency
+
+   ======== ============================ =======================
+   Build    Latency, h flags ahead       No flag ahead (h = 0)
+   ======== ============================ =======================
+   Large    (9h + 10) x SESSIONS + 32    672 cycles
+   Small    (3h + 4) x SESSIONS + 32     64 cycles
+   ======== ============================ =======================
+
+When fewer events arrive, the latency is shorter. With no event queued and
+one flag on every session, an expiry is acted on within 2 x SESSIONS + 32
+cycles in both builds.
+
 5.4 Send side
 -------------
 
@@ -945,7 +973,8 @@ SND.NXT - SND.UNA.
    ===================== ==========================================================
 
 The timer expires between RTO - 1 us and RTO after its start, and the
-expiry is acted on within 2 x SESSIONS + 32 cycles. When the peer window opens from zero,
+expiry is acted on within the timer latency of section 5.3. When the peer
+window opens from zero,
 the RTO is recomputed from SRTT8 and RTTVAR4 at once.
 
 5.5 Resets from the venue
@@ -1069,13 +1098,15 @@ cycle after the write, and the accumulator keeps its value, so the tick
 interval in progress is made of both steps.
 
 Steps of 1 to 3,125 are accepted. A write of 0 or of a value above 3,125 is
-ignored and answers OKAY, and the register keeps its value. Software must
-also keep the shorter tick spacing, floor(3,125 / TIME_TICK_STEP) cycles, at
-or above the timer latency of 2 x SESSIONS + 32 cycles (section 5.4), so that
-every expiry is acted on before the next microsecond tick. The largest step
-is 19 in the large build and 65 in the small build, and the hardware does not
-enforce it. Above that step, up to 3,125, a timer can be acted on more than
-one microsecond after its deadline. Timestamps (section 4.8) and the throttle
+ignored and answers OKAY, and the register keeps its value. An expiry is
+acted on before the next microsecond tick only while
+the shorter tick spacing, floor(3,125 / TIME_TICK_STEP) cycles, is at or
+above the timer latency (section 5.3). With no event queued that latency is
+2 x SESSIONS + 32 cycles, which holds up to step 19 in the large build and
+65 in the small build. At a larger step, or under the worst event rate of
+section 5.3, a timer can be acted on one or more microsecond ticks after its
+deadline, and never later than the timer latency. The hardware accepts every
+step from 1 to 3,125. Timestamps (section 4.8) and the throttle
 window, which counts cycles, do not depend on the step.
 
 6.2 Session configuration
