@@ -366,8 +366,13 @@ stand in the README's known issues.
        ABORT_SEND_LIMIT has a third cause that the specification does not
        list, and no ACK-to-arm latency is stated.
      - Document fault for the cause, which the specification now lists. The
-       ACK-to-arm latency is still not stated.
-     - None. No test arms an order across the end of fast recovery.
+       latency from the segment's terminate to the send limit of an arm or go
+       check is now stated, t + 13 with no event waiting and t + 12 +
+       3 x PORTS at most, and the end of fast recovery follows it because it
+       is the same event.
+     - t + 13 measured on 84 of 86 ACKs of `top_large_ordtab_mix` by a
+       debug monitor, t + 14 on 2. No test arms an order across the end of
+       fast recovery.
    * - NR-12
      - minor
      - The RAM table left out the out-of-order store.

@@ -171,8 +171,19 @@ plus the message length pass the send limit, and an accepted order fails its
 go deadline with ABORT_SEND_LIMIT only when the send limit fell after cycle
 1. The send limit falls for three reasons: a peer window that closed, an RTO
 that collapsed cwnd, and the new ACK that ends fast recovery and deflates
-cwnd to ssthresh (section 5.4). The time from an ACK on ``xgmii_rx`` to the
-send limit that an arm sees is not specified.
+cwnd to ssthresh (section 5.4).
+
+A received segment changes the send limit, SND.UNA and the SESSION cause
+through one session event (section 5.3). Let ``t`` be the cycle of the
+segment's terminate character on ``xgmii_rx``. The send limit read in
+cycle 1 of an arm, or in the go deadline check of cycle F - 2, includes the
+segment from cycle ``t + 13`` when no other session event waits, and at the
+latest from cycle ``t + 12 + 3 x PORTS`` (``t + 18`` in the large build and
+``t + 15`` in the small build) at the event rates of section 5.3, where the
+event can wait for every other event queue of the round robin. The new ACK
+that ends fast recovery deflates cwnd in the same event, so the end of fast
+recovery follows the same figures. Earlier cycles read the limit from before
+the segment.
 
 3.2 Arm to wire
 ---------------
