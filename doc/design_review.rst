@@ -370,7 +370,7 @@ stand in the README's known issues.
        check is now stated, t + 13 with no event waiting and t + 12 +
        3 x PORTS at most, and the end of fast recovery follows it because it
        is the same event.
-     - t + 13 measured on 84 of 86 ACKs of `top_large_ordtab_mix` by a
+     - t + 13 measured on 84 of 86 ACKs of ``top_large_ordtab_mix`` by a
        debug monitor, t + 14 on 2. No test arms an order across the end of
        fast recovery.
    * - NR-12
