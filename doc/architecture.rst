@@ -865,9 +865,13 @@ keeps every queue at one entry or less. The frame commit queue can hold a
 second entry when a drained run stopped by a live frame commits shortly
 before that frame. The fill levels are checked by ``a_seg_fill``,
 ``a_commit_fill`` and ``a_frame_fill``, and overflow by ``a_seg_queue``,
-``a_commit_queue`` and ``a_frame_queue``. The overflow assertions stay armed
-in every test, and the fill assertions in every test that keeps to the
-specified rate.
+``a_commit_queue`` and ``a_frame_queue``. The spacing itself is checked at
+the queue inputs: ``a_seg_spacing`` holds received segments 10 cycles apart,
+``a_commit_spacing`` holds transmit commits 9 cycles apart with no two 9-cycle
+gaps in a row, and ``a_frame_spacing`` allows a gap under 9 cycles between
+delivered-segment commits only when the gap before it was not also short.
+The overflow assertions stay armed in every test, and the fill and spacing
+assertions in every test that keeps to the specified rate.
 
 .. table:: Event sources
 

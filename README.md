@@ -306,9 +306,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Order-table record rate | Missed target after two attempts. The target is that the worst mix of section 3.5 (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports, with back-to-back replace orders) refuse no segment for record room. The large build now splits the table by set bit 0 into two banks of one operation per cycle each (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank), and the application FIFO holds 256 records, two full segments, because a segment's records become readable only at its commit a few cycles before the next header. Best figure: `make top_large_ordtab_mix` refuses 2 of 20 segments (the last of each port), against 16 with either table and a 128-record FIFO. The cause of the last two has not been traced. With all IDs in one bank the table takes one operation per cycle and the mix refuses more. |
 | Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
 | Random loss runs | Each random loss test runs one seed. In the `.ci/run` of this tree neither run drew a retransmission timeout (the small run recovered by 11 fast retransmissions, the large run by one per session), so recovery by timeout under random loss and a lost retransmission with its doubled RTO are not exercised by these two tests. A seed that draws two timeouts in a row in the large build would reach the 700,000-cycle watchdog, because each timeout waits the 1 ms RTO floor. |
-| RST form | Every RST of the engine is the RFC 9293 abort segment, RST alone with Ack 0 (specification section 5.2). The venue peer fails a test on any other RST, and `top_small_tx_retry_limit` and the unit test `tx_exempt` send one. No test sends an RST on a connection in another state than ESTABLISHED. |
-| Message template write during an order | Software must not write a message template while an order that uses it is undecided (specification section 6.3). Only the RAM checker of gy_txspec_tpl flags a write that meets a read of the same word, and no test writes one under an order. |
-| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
+| RST form | Every RST of the engine is the RFC 9293 abort segment, RST alone with Ack 0 (specification section 5.2). The venue peer fails a test on any other RST, and `top_small_tx_retry_limit` and the unit test `tx_exempt` send one. An RST from the venue is handled as specification section 5.5 states. The unit test `session_rst_states` drives it in ESTABLISHED, SYN-SENT, FIN-WAIT-1, FIN-WAIT-2, TIME-WAIT and a reconnect wait, and out of the window. No top-level test sends one outside ESTABLISHED yet. |
+| Message template write during an order | A write to the template of an undecided order from its cycle 0 to its last go cycle aborts it with ABORT_TEMPLATE (specification section 6.3). The unit test `tx_mtpl_write_undecided` covers writes before the arm, in every cycle from 0 to past the go deadline, to another template and while the order waits behind a host frame. No top-level test writes one. |
+| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is now specified (section 3.1, t + 13 with no event waiting), measured by a debug monitor on `top_large_ordtab_mix` only. No test arms an order across the end of fast recovery (NR-11). |
 | Random store test | `top_small_rx_ooo_random` passes at seed 1. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the model moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those disagreements were not traced to their segments, so the test cannot show a segment stored where the specification drops it. Seed 2, which showed two tshark partial-acknowledgement flags on an earlier tree, was not run again. |
 | Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. Races between frames of unequal length are not modelled or tested. |
 | Drain end and merge | A merge and a drain end of one port in one cycle now write the runs separately (`rx_pair_ooo_merge_end`, which forces the merge because the pipelines never bring them together). On the same session the merge would still win, which the assertion `a_merge_end_apart` flags. The drain end's new runs are registered one cycle before the end, which rests on the verdict and quiet-cycle timing (`a_end_runs_current`). |
@@ -318,9 +318,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
 | Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). |
 | Repeated venue FIN | A FIN sent again restarts TIME-WAIT only when it sits at RCV.NXT - 1. Older duplicates are acknowledged and leave the timer running, as the specification states. |
-| Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
+| Timer bound | The timer latency at the worst event rate is now specified from the arbiter's service rate, (9h + 10) x SESSIONS + 32 cycles in the large build (672 with no flag of the session ahead) and (3h + 4) x SESSIONS + 32 in the small build (specification section 5.3, NR-08). 2 x SESSIONS + 32 holds only with no event queued. No test measures the latency. |
 | Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
-| Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. `top_small_rx_deframe`, where an earlier 10-cycle spacing assertion had fired, passes with them armed. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The 9-cycle figures come from reasoning on the RTL, and no test measures the spacing itself. |
+| Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. `top_small_rx_deframe`, where an earlier 10-cycle spacing assertion had fired, passes with them armed. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The spacing itself is asserted by the bound checker in every test that keeps the fill checks on (`a_seg_spacing` at 10 cycles, `a_commit_spacing` at 9 with no two 9-cycle gaps in a row, `a_frame_spacing` with no two gaps under 9 in a row). |
 | Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
 | Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time, so a slower or busier machine can fail a long test on time alone. |
 | Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. gy_ordtab alone at the large size with two banks gives +679 ps (`make synth SYNTH_TOP=gy_ordtab` with the large parameters, 141,575 cells), but its record ready now depends on the record's bank hash, and that loop through the gy_frame FIFO pop is timed only at chip level, which was not run. The 256-record application FIFO, the chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
