@@ -1042,11 +1042,11 @@ taking a round. A pick needs a slow grant, and the slow arbiter serves the
 record queue of each port and the flag candidate round robin in the cycles
 that no fast queue holds an event. The fast queues take at most 6 of any 9
 cycles in the large build and 3 in the small build, so with every source
-busy a pick waits 3 slow grants of 3 cycles each in the large build and 2 of
-1.5 cycles in the small build. The worst case is therefore 9 cycles per pick
-and SESSIONS picks per round in the large build, about 10 x SESSIONS cycles
-for a flag with nothing of its own session ahead, and 3 cycles per pick in
-the small build. Serving timers ahead of the fast queues would not shorten
+busy a pick needs 3 slow grants in the large build, which take 9 cycles, and
+2 in the small build, which take 3 cycles on average. With SESSIONS picks
+in a round, a flag with nothing of its own session ahead waits about
+10 x SESSIONS cycles in the large build and 4 x SESSIONS in the small
+build, sweep included. Serving timers ahead of the fast queues would not shorten
 this, because the fast queues must be served within 9 cycles to hold one
 entry each.
 

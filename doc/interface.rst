@@ -913,9 +913,9 @@ the order command, configuration commit, sweep completion, retransmission
 timer, state timer, silence timer, heartbeat timer. A pick takes a cycle
 left free by the three kinds, shared round robin with the venue session
 records of each port. At the rates above at least 3 cycles in any 9 are
-free in the large build and 6 in any 9 in the small build, so a pick waits
-at most 9 cycles in the large build and 3 in the small build while every
-source is busy. An expiry whose session has h flags ahead of it in that
+free in the large build and 6 in any 9 in the small build, so with every
+source busy n picks take at most 9n + 8 cycles in the large build and
+3n + 9 cycles in the small build. An expiry whose session has h flags ahead of it in that
 order is acted on within the latency below, which holds at the worst rate
 of this section.
 
