@@ -1072,10 +1072,10 @@
     setup_session(1, 1, 1'b0, 32'h2000_0000, 32'h7100_0000);
     quiesce(0);
     quiesce(1);
-    // Refused segments come back by the venue's fast retransmit and its
-    // RTO, which is kept short here. The engine acknowledges every second
-    // full segment at once, so a spurious resend stays rare.
-    gy_env_peer(0, PEER_SET_RTO, 4000, 0, 0);
+    // The venue's RTO stays above the engine's 40 us delayed ACK, so the
+    // short ACK records that answer the replaces are never sent again. A
+    // resend of bytes already taken counts in CNT_DROP as an old segment.
+    gy_env_peer(0, PEER_SET_RTO, 20000, 0, 0);
     events0 = evt_count;
 
     // flood and replace chains
@@ -1110,6 +1110,10 @@
              evt_both_banks, gy_env_model_query(0, MODEL_EVT_REORDERED));
     if (drops != 0)
       fail($sformatf("%0d segments dropped under the mix of two ports", drops));
+    for (int s = 0; s < 2; s++)
+      if (gy_env_peer_query(s, PEER_RETRANSMITS) != 0)
+        fail($sformatf("session %0d: the venue retransmitted %0d times", s,
+                       gy_env_peer_query(s, PEER_RETRANSMITS)));
     if (evt_count - events0 < 2 * REJECTS + 2 * REPLACES)
       fail($sformatf("%0d order events for %0d REJECT records and %0d replaces", evt_count - events0,
                      2 * REJECTS, 2 * REPLACES));

@@ -301,9 +301,9 @@ review findings (NR-xx) in `doc/design_review.rst`.
 |---|---|
 | CI time on 2 cores | Not measured on 2 cores. `.ci/run` on a clean clone with an empty HOME took 35 min of wall time on 8 cores, with 13,850 s of user CPU (230 min), so 2 cores need at least 115 minutes against the 120 allowed, with little margin. The top-level tests took 8,093 s of CPU in all, the longest `top_large_reconnect_replay` at 743 s, `top_large_event_worst` at 533 s (it waits for the first millisecond tick at the reset step) and `top_small_tx_rto_spec` at 445 s. |
 | Cost of timer tests | At the reset tick step every millisecond of a session timer costs about 200 to 250 s of CPU in the small build and about 700 s in the large build. At TIME_TICK_STEP 64 the small-build timer tests took 65 to 242 s of CPU (`make top_small_reconnect` and the others listed in "Timer tests at a larger tick step"), and `make top_large_reconnect_replay` at step 16 took 1,099 s against 1,776 s. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
-| Failing tests | `top_large_ordtab_mix` and `top_large_rx_ooo_random`, with the reason of each in `dv/known_issues.txt`. |
+| Failing tests | `top_large_rx_ooo_random`, with its reason in `dv/known_issues.txt`. |
 | Drain held off by short frames | A drain starts only after 6 quiet cycles following the port's last verdict (specification section 4.9.2). Frames that arrive 1 to 3 cycles apart seldom leave that gap, so a ready run can wait as long as such a burst lasts, and later segments of its session fill the store meanwhile. In a run of `top_small_tx_loss_random` at 6, 4 and 6 per mille, RCV.NXT of session 0 stayed 1,319 bytes behind the model for the 564 cycles traced, with a ready run and the store full. No bound on the wait is specified. |
-| Order-table record rate | Missed target after two attempts. The target is that the worst mix of section 3.5 (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports, with back-to-back replace orders) refuse no segment for record room. The large build now splits the table by set bit 0 into two banks of one operation per cycle each (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank), and the application FIFO holds 256 records, two full segments, because a segment's records become readable only at its commit a few cycles before the next header. Best figure: `make top_large_ordtab_mix` refuses 2 of 20 segments (the last of each port), against 16 with either table and a 128-record FIFO. The cause of the last two has not been traced. With all IDs in one bank the table takes one operation per cycle and the mix refuses more. |
+| Order-table record rate | Met. `make top_large_ordtab_mix` (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports with back-to-back replace orders) refuses no segment, and all 2,602 order events match the model. The 2 drops it reported before were not record-room refusals: the venue's RTO was set to 4,000 cycles, below the engine's 20 to 40 us delayed ACK, so the venue sent the 496 bytes of ACK records that answered the replaces again, and the engine counted the old segment in CNT_DROP. The test now sets the venue's RTO to 20,000 cycles and fails on any venue retransmission. With all IDs in one bank the table takes one operation per cycle and the mix refuses segments. |
 | Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
 | Random loss runs | Each random loss test runs one seed. In the `.ci/run` of this tree neither run drew a retransmission timeout (the small run recovered by 11 fast retransmissions, the large run by one per session), so recovery by timeout under random loss and a lost retransmission with its doubled RTO are not exercised by these two tests. A seed that draws two timeouts in a row in the large build would reach the 700,000-cycle watchdog, because each timeout waits the 1 ms RTO floor. |
 | RST form | Every RST of the engine is the RFC 9293 abort segment, RST alone with Ack 0 (specification section 5.2). The venue peer fails a test on any other RST, and `top_small_tx_retry_limit` and the unit test `tx_exempt` send one. An RST from the venue is handled as specification section 5.5 states. The unit test `session_rst_states` drives it in ESTABLISHED, SYN-SENT, FIN-WAIT-1, FIN-WAIT-2, TIME-WAIT and a reconnect wait, and out of the window. No top-level test sends one outside ESTABLISHED yet. |
