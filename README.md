@@ -183,6 +183,7 @@ sequence number.
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
 | Session events at the worst rate of section 5.3 | no event queue overflow with 64-byte segments at the 5-byte gap on both ports, orders sent and every session's timer expiring | 11,700-cycle flood at 99 and 100 frames per 1,000 cycles on each port, 141 order and cancel pairs per port (98 arms refused at the send limit and retried), the heartbeats of all 64 sessions within 500 cycles starting 8,200 cycles into the flood, no segment dropped, queue assertions armed throughout, 774 s of CPU | `top_large_event_worst` |
+| Order-table record rate at the worst mix of section 3.5 | no segment refused for record room | no segment dropped, 2,602 order events matched the model, no venue retransmission, 97 s of wall time | `top_large_ordtab_mix` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
 tshark's TCP analysis of every capture found no bad checksum and no flag the
