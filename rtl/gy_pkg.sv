@@ -230,7 +230,8 @@ package gy_pkg;
     GY_OSTAT_ABORT_LATE,
     GY_OSTAT_ABORT_GO,
     GY_OSTAT_ABORT_SEND_LIMIT,
-    GY_OSTAT_ABORT_SESSION
+    GY_OSTAT_ABORT_SESSION,
+    GY_OSTAT_ABORT_TEMPLATE
   } gy_ostat_e;
 
   typedef struct packed {
@@ -474,6 +475,7 @@ package gy_pkg;
     logic [GY_TPL_W-1:0] tpl;
     gy_clid_t            clid;
     gy_clid_t            orig_clid;
+    logic                tpl_written;
   } gy_tx_grant_t;
 
   // gy_txspec to gy_mac, frame bytes from the destination address, lane 0 aligned

@@ -86,6 +86,7 @@ module gy_txsched_arm
     logic                admitted;
     logic                was_full;
     gy_cyc_t             oldest;
+    logic                tpl_written;
   } order_slot_t;
 
   function automatic logic session_in_range(input gy_sess_t session);
@@ -148,6 +149,14 @@ module gy_txsched_arm
     end
   end
 
+  // ---- Message template writes during an order -------------------------------------
+  // A write to the template of an order from its cycle 0 until its grant is
+  // carried with the order, and the assembler aborts it at the go deadline.
+
+  function automatic logic tpl_write_hits(input logic [GY_TPL_W-1:0] tpl);
+    return csr_mtpl_wr.valid && (csr_mtpl_wr.tpl == tpl);
+  endfunction
+
   // ---- Cycle 0: handshake ----------------------------------------------------------
 
   logic     arm_fire;
@@ -162,6 +171,7 @@ module gy_txsched_arm
   logic      s1_valid_q;
   gy_arm_t   s1_arm_q;
   logic      s1_tpl_ok_q;
+  logic      s1_tpl_written_q;
   gy_okind_e s1_okind_q;
   gy_len_t   s1_len_q;
 
@@ -175,8 +185,9 @@ module gy_txsched_arm
 
   always_ff @(posedge clk) begin
     if (arm_fire) begin
-      s1_arm_q    <= ord_arm;
-      s1_tpl_ok_q <= tpl_usable[ord_arm.tpl];
+      s1_arm_q         <= ord_arm;
+      s1_tpl_ok_q      <= tpl_usable[ord_arm.tpl];
+      s1_tpl_written_q <= tpl_write_hits(ord_arm.tpl);
       s1_okind_q  <= gy_tpl_okind(tpl_type_q[ord_arm.tpl]);
       s1_len_q    <= tpl_len_q[ord_arm.tpl];
     end
@@ -243,6 +254,7 @@ module gy_txsched_arm
   gy_port_t s2_port_q;
   logic     s2_session_ok_q;
   logic     s2_tpl_ok_q;
+  logic     s2_tpl_written_q;
   gy_len_t  s2_len_q;
   logic     s2_fit_plain_q;
   logic     s2_fit_more_q;
@@ -269,6 +281,7 @@ module gy_txsched_arm
           s1_hot.port
       ) && s1_hot.arm_ok;
       s2_tpl_ok_q <= s1_tpl_ok_q;
+      s2_tpl_written_q <= s1_tpl_written_q || tpl_write_hits(s1_arm_q.tpl);
       s2_len_q <= s1_len_q;
       s2_fit_plain_q <= gy_fits_limit(s1_hot.send_limit, s1_snd_nxt, s1_len_q);
       s2_fit_more_q <= gy_fits_limit(s1_hot.send_limit, s1_snd_nxt, s1_len_q + s1_extra);
@@ -401,6 +414,7 @@ module gy_txsched_arm
     accept_slot.admitted  = throttle_arm_admitted;
     accept_slot.was_full  = throttle_arm_was_full;
     accept_slot.oldest    = throttle_arm_oldest;
+    accept_slot.tpl_written = s2_tpl_written_q || tpl_write_hits(s2_arm_q.tpl);
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_slot
@@ -448,8 +462,13 @@ module gy_txsched_arm
       end else begin
         if (accept_here) begin
           wait_q[p] <= accept_slot;
-        end else if (wait_cleared) begin
-          wait_q[p].admitted <= 1'b0;
+        end else begin
+          if (wait_cleared) begin
+            wait_q[p].admitted <= 1'b0;
+          end
+          if (tpl_write_hits(wait_q[p].tpl)) begin
+            wait_q[p].tpl_written <= 1'b1;
+          end
         end
         if (port_arm_order_grant[p]) begin
           flight_q[p] <= wait_q[p];
@@ -468,6 +487,7 @@ module gy_txsched_arm
     assign arm_port_order[p].tpl = wait_q[p].tpl;
     assign arm_port_order[p].clid = wait_q[p].clid;
     assign arm_port_order[p].orig_clid = wait_q[p].orig_clid;
+    assign arm_port_order[p].tpl_written = wait_q[p].tpl_written || tpl_write_hits(wait_q[p].tpl);
 
     // An abort gives the throttle slot back
     assign arm_throttle_restore[p]          = order_decided[p] && !txspec_commit[p].commit

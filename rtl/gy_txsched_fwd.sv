@@ -84,6 +84,7 @@ module gy_txsched_fwd
 
   logic unused_fwd;
   assign unused_fwd = ^{recent_arm_vseq_valid, recent_arm_out_vseq, txsched_txspec_grant.tpl,
-                        txsched_txspec_grant.clid, txsched_txspec_grant.orig_clid};
+                        txsched_txspec_grant.clid, txsched_txspec_grant.orig_clid,
+                        txsched_txspec_grant.tpl_written};
 
 endmodule

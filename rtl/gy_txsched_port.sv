@@ -423,6 +423,7 @@ module gy_txsched_port
       txsched_txspec_grant.tpl       = arm_port_order.tpl;
       txsched_txspec_grant.clid      = arm_port_order.clid;
       txsched_txspec_grant.orig_clid = arm_port_order.orig_clid;
+      txsched_txspec_grant.tpl_written = arm_port_order.tpl_written;
     end else if (grant_rtx) begin
       txsched_txspec_grant.kind    = GY_TXK_RTX;
       txsched_txspec_grant.session = rtx_b_key_q.session;

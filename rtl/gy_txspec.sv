@@ -68,6 +68,7 @@ module gy_txspec
   gy_len_t                 tpl_asm_msg_len;
   logic     [         7:0] tpl_asm_msg_type;
   logic     [        15:0] tpl_asm_msg_sum;
+  logic                    tpl_asm_msg_written;
 
   gy_txspec_tpl #(
       .SESSIONS(SESSIONS)
@@ -92,7 +93,8 @@ module gy_txspec
       .asm_tpl_info_tpl     (asm_tpl_info_tpl),
       .tpl_asm_msg_len      (tpl_asm_msg_len),
       .tpl_asm_msg_type     (tpl_asm_msg_type),
-      .tpl_asm_msg_sum      (tpl_asm_msg_sum)
+      .tpl_asm_msg_sum      (tpl_asm_msg_sum),
+      .tpl_asm_msg_written  (tpl_asm_msg_written)
   );
 
   // ---- Assembler ---------------------------------------------------------------------
@@ -141,6 +143,7 @@ module gy_txspec
       .tpl_asm_msg_len          (tpl_asm_msg_len),
       .tpl_asm_msg_type         (tpl_asm_msg_type),
       .tpl_asm_msg_sum          (tpl_asm_msg_sum),
+      .tpl_asm_msg_written      (tpl_asm_msg_written),
       .txspec_mac_start         (txspec_mac_start),
       .txspec_mac_beat          (txspec_mac_beat),
       .mac_txspec_ready         (mac_txspec_ready),

@@ -53,6 +53,7 @@ module gy_txspec_asm
     input  gy_len_t                 tpl_asm_msg_len,
     input  logic     [         7:0] tpl_asm_msg_type,
     input  logic     [        15:0] tpl_asm_msg_sum,
+    input  logic                    tpl_asm_msg_written,
 
     // ---- MAC -------------------------------------------------------------------
     output logic        txspec_mac_start,
@@ -388,6 +389,8 @@ module gy_txspec_asm
       .asm_order_grant          (grant_order),
       .asm_order_busy           (busy_q && is_order),
       .asm_order_session        (grant.session),
+      .asm_order_tpl_written    (grant.tpl_written),
+      .asm_order_tpl_write      (tpl_asm_msg_written),
       .asm_order_step           (step_q),
       .asm_order_decide_step    (decide_step_q),
       .asm_order_check_step     (check_step_q),

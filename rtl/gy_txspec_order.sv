@@ -20,6 +20,8 @@ module gy_txspec_order
     input logic         asm_order_grant,
     input logic         asm_order_busy,
     input gy_sess_t     asm_order_session,
+    input logic         asm_order_tpl_written,
+    input logic         asm_order_tpl_write,
     input gy_tx_step_t  asm_order_step,
     input gy_tx_step_t  asm_order_decide_step,
     input gy_tx_step_t  asm_order_check_step,
@@ -193,6 +195,8 @@ module gy_txspec_order
 
   logic session_ok_q;
   logic fit_q;
+  logic tpl_written_q;
+  logic tpl_ok_q;
   logic kill_q;
   logic kill_now;
   logic abort_seen;
@@ -203,6 +207,19 @@ module gy_txspec_order
       session_ok_q <= (asm_order_hot.tcp_state == GY_TCP_ESTABLISHED)
                     && (asm_order_hot.ven_state == GY_VEN_LIVE);
       fit_q <= gy_fits_limit(asm_order_hot.send_limit, asm_order_seq, asm_order_len);
+      tpl_ok_q <= !tpl_written_q && !asm_order_tpl_write;
+    end
+  end
+
+  // Template writes from the grant to the go deadline, added to those the
+  // scheduler saw from the arm to the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_written_q <= 1'b0;
+    end else if (asm_order_grant) begin
+      tpl_written_q <= asm_order_tpl_written;
+    end else if (asm_order_busy && asm_order_tpl_write) begin
+      tpl_written_q <= 1'b1;
     end
   end
 
@@ -222,6 +239,8 @@ module gy_txspec_order
       order_asm_status = GY_OSTAT_ABORT_SESSION;
     end else if (!fit_q) begin
       order_asm_status = GY_OSTAT_ABORT_SEND_LIMIT;
+    end else if (!tpl_ok_q) begin
+      order_asm_status = GY_OSTAT_ABORT_TEMPLATE;
     end else begin
       order_asm_status = GY_OSTAT_SENT;
     end

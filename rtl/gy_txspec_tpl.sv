@@ -38,7 +38,8 @@ module gy_txspec_tpl
     input  logic    [GY_TPL_W-1:0] asm_tpl_info_tpl,
     output gy_len_t                tpl_asm_msg_len,
     output logic    [         7:0] tpl_asm_msg_type,
-    output logic    [        15:0] tpl_asm_msg_sum
+    output logic    [        15:0] tpl_asm_msg_sum,
+    output logic                   tpl_asm_msg_written
 );
 
   localparam int unsigned Templates = GY_MSG_TEMPLATES;
@@ -175,10 +176,13 @@ module gy_txspec_tpl
   assign msg_raddr   = {asm_tpl_msg_tpl, asm_tpl_msg_word};
   assign msg_wdata   = gy_lanes32(csr_mtpl_wr.data);
 
+  // A write can meet the read of an undecided order of the same template.
+  // The read takes the old word and the order is aborted, so neither word
+  // reaches a committed frame.
   gy_ram_1r1w #(
       .WIDTH          (32),
       .DEPTH          (MsgDepth),
-      .ALLOW_COLLISION(1'b0)
+      .ALLOW_COLLISION(1'b1)
   ) u_msg_even (
       .clk  (clk),
       .re   (asm_tpl_msg_re),
@@ -192,7 +196,7 @@ module gy_txspec_tpl
   gy_ram_1r1w #(
       .WIDTH          (32),
       .DEPTH          (MsgDepth),
-      .ALLOW_COLLISION(1'b0)
+      .ALLOW_COLLISION(1'b1)
   ) u_msg_odd (
       .clk  (clk),
       .re   (asm_tpl_msg_re),
@@ -276,6 +280,9 @@ module gy_txspec_tpl
   assign tpl_asm_msg_len  = len_q[asm_tpl_info_tpl];
   assign tpl_asm_msg_type = type_q[asm_tpl_info_tpl];
   assign tpl_asm_msg_sum  = sum_q[asm_tpl_info_tpl];
+
+  // Write to the template of the frame in this cycle
+  assign tpl_asm_msg_written = csr_mtpl_wr.valid && (csr_mtpl_wr.tpl == asm_tpl_info_tpl);
 
   logic unused_tpl;
   assign unused_tpl = ^{csr_tpl_wr.session, asm_tpl_hdr_session, asm_tpl_field_session};

@@ -110,7 +110,7 @@ module gy_txsched_chk
     gy_seq_t      rtx_room;
 
     assign grant        = txsched_txspec_grant[p];
-    assign unused_grant = ^{grant.tpl, grant.clid, grant.orig_clid};
+    assign unused_grant = ^{grant.tpl, grant.clid, grant.orig_clid, grant.tpl_written};
 
     // Offsets from SND.UNA of the cycle before the grant
     assign rtx_hot      = hot_prev_q[rtx_txsched_stage[p].session[SESS_IDX_W-1:0]];

@@ -1431,6 +1431,110 @@ task automatic test_tpl_write_live();
            checked, same_cycle);
 endtask
 
+// ---- Message template written during an order --------------------------------------------
+
+// Rewrites template 0 with other symbol bytes from cycle a + offset while
+// an order that uses it is undecided. A rewrite that ends before the arm
+// gives the new words, one that starts by the last go cycle aborts the
+// order, and a later one leaves it with the old words.
+task automatic mtpl_case(input string name, input int offset, input bit behind_host,
+                         input int other_tpl);
+  bytes_t         old_msg;
+  bytes_t         new_msg;
+  order_t         o;
+  longint         a;
+  longint         b;
+  longint         s_at;
+  longint         f_cycle;
+  longint         st_at;
+  bit             lane4;
+  int             mark;
+  int             written;
+  gy_ostat_e      want;
+  wire_t          w;
+  frame_t         f;
+  gy_ord_status_t st;
+  old_msg = order_template(TypeNew, 41);
+  new_msg = old_msg;
+  for (int i = 11; i < 19; i++) new_msg[i] = new_msg[i] ^ 8'h55;
+  written = (other_tpl >= 0) ? other_tpl : 0;
+  o       = new_order(0, 0, 64'h7F00_0000 + 64'(offset + 64) + (behind_host ? 64'h100 : 64'h0));
+  mark    = start_count[port_of(0)];
+  b       = -1;
+  if (offset < 0) begin
+    write_mtpl(0, new_msg);
+    b = cyc - 1;
+    idle(-offset - 1);
+  end
+  if (behind_host) begin
+    arm_behind_host(o, 200, a);
+    mark = start_count[port_of(0)];
+  end else begin
+    a = cyc;
+    fork
+      begin
+        arm(o.session, o.tpl, o.clid, o.orig, a);
+        late_and_go(o.session, o.price, o.qty);
+      end
+      begin
+        if (offset >= 0) begin
+          wait_cycle(a + offset);
+          b = cyc;
+          write_mtpl(written, (other_tpl >= 0) ? tpl_bytes[other_tpl] : new_msg);
+        end
+      end
+    join
+  end
+  if (behind_host) begin
+    late_and_go(o.session, o.price, o.qty);
+    b = cyc;
+    write_mtpl(0, new_msg);
+  end
+  wait_start(port_of(0), mark, 60, s_at, lane4);
+  wait_wire(port_of(0), s_at, w);
+  wait_status(0, s_at, st_at, st);
+  f_cycle = fcs_cycle(s_at, frame_len(0, 41), lane4);
+  if (offset < 0 || other_tpl >= 0 || b > f_cycle - 2) begin
+    want = GY_OSTAT_SENT;
+  end else begin
+    want = GY_OSTAT_ABORT_TEMPLATE;
+  end
+  $display("INFO: %s: %s arm %0d write %0d start %0d F %0d status %0d", test_name, name, a, b,
+           s_at, f_cycle, st.status);
+  if (st.status != want) begin
+    fail($sformatf("%s: write in %0d, F %0d: status %0d, expected %0d", name, b, f_cycle,
+                   st.status, want));
+  end else if (want == GY_OSTAT_SENT) begin
+    f = parse_frame(w.data);
+    if (w.killed || !f.ok) begin
+      fail($sformatf("%s: sent frame killed %0d or bad: %s", name, w.killed, f.error));
+    end else begin
+      for (int i = 11; i < 19; i++) begin
+        if (f.payload[i] != ((offset < 0) ? new_msg[i] : old_msg[i])) begin
+          fail($sformatf("%s: message byte %0d is %h, expected the %s word", name, i,
+                         f.payload[i], (offset < 0) ? "new" : "old"));
+          break;
+        end
+      end
+    end
+  end else if (!w.killed) begin
+    fail($sformatf("%s: aborted frame ended with a terminate", name));
+  end
+  idle(20);
+  write_mtpl(0, old_msg);
+  idle(SessionLatency + 20);
+endtask
+
+task automatic test_mtpl_write_undecided();
+  mtpl_case("before the arm", -1, 1'b0, -1);
+  mtpl_case("two cycles before the arm", -2, 1'b0, -1);
+  for (int offset = 0; offset <= 16; offset++) begin
+    mtpl_case($sformatf("cycle %0d", offset), offset, 1'b0, -1);
+  end
+  mtpl_case("other template", 1, 1'b0, 6);
+  mtpl_case("waiting behind a host frame", 0, 1'b1, -1);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "tx_order_idle":        test_order_idle();
@@ -1455,6 +1559,7 @@ task automatic run_test(input string name);
     "tx_recent_rtx":        test_recent_rtx();
     "tx_rtx_tag_cut":       test_rtx_tag_cut();
     "tx_tpl_write_live":    test_tpl_write_live();
+    "tx_mtpl_write_undecided": test_mtpl_write_undecided();
     default:                fail("unknown test");
   endcase
 endtask
