@@ -150,6 +150,62 @@ module gy_session_chk
     assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
       32'(frc_count[p]) <= GY_SS_FRC_FILL);
 
+    // Event spacing of specification section 5.3: received segments 10
+    // cycles apart, transmit and delivered-segment commits 9, and no two
+    // short gaps in a row. Only a drained run followed by a live frame's
+    // commit may put two delivered-segment commits closer than 9 cycles.
+    localparam int unsigned GapMax = 31;
+
+    logic            txc_event;
+    logic            frc_event;
+    logic [     4:0] seg_gap_q;
+    logic [     4:0] txc_gap_q;
+    logic [     4:0] txc_prev_q;
+    logic [     4:0] frc_gap_q;
+    logic [     4:0] frc_prev_q;
+
+    assign txc_event = txspec_commit[p].valid && txspec_commit[p].commit
+                    && (gy_ss_is_request(txspec_commit[p].kind)
+                        || (txspec_commit[p].kind == GY_TXK_ORDER));
+    assign frc_event = frame_session_commit[p].valid
+                    && ((frame_session_commit[p].seq_count != '0)
+                        || frame_session_commit[p].activity || frame_session_commit[p].frame_err);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seg_gap_q  <= 5'(GapMax);
+        txc_gap_q  <= 5'(GapMax);
+        txc_prev_q <= 5'(GapMax);
+        frc_gap_q  <= 5'(GapMax);
+        frc_prev_q <= 5'(GapMax);
+      end else begin
+        seg_gap_q <= tcprx_session_seg[p].valid ? 5'd1
+                   : (seg_gap_q == 5'(GapMax)) ? seg_gap_q : seg_gap_q + 5'd1;
+        txc_gap_q <= txc_event ? 5'd1
+                   : (txc_gap_q == 5'(GapMax)) ? txc_gap_q : txc_gap_q + 5'd1;
+        frc_gap_q <= frc_event ? 5'd1
+                   : (frc_gap_q == 5'(GapMax)) ? frc_gap_q : frc_gap_q + 5'd1;
+        if (txc_event) begin
+          txc_prev_q <= txc_gap_q;
+        end
+        if (frc_event) begin
+          frc_prev_q <= frc_gap_q;
+        end
+      end
+    end
+
+    a_seg_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+      tcprx_session_seg[p].valid |-> (seg_gap_q >= 5'd10));
+
+    a_commit_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+      txc_event |-> ((txc_gap_q >= 5'd9) && (6'(txc_gap_q) + 6'(txc_prev_q) >= 6'd19)));
+
+    a_frame_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+      frc_event |-> ((frc_gap_q >= 5'd9) || (frc_prev_q >= 5'd9)));
+
     a_rec_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       (frame_session_rec_valid[p] && !session_frame_rec_ready[p]) |=>
