@@ -78,6 +78,7 @@ typedef struct {
   int      und_kind;
   int      und_tpl;
   uint64_t und_clid;
+  uint64_t und_fcs;
   uint64_t und_orig;
 
   uint64_t pred_cycle;
@@ -769,10 +770,14 @@ static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t
     pred->cause = GYM_REFUSE_PORT_BUSY;
     return;
   }
-  if (s->undecided) {
+  if (s->undecided && !(s->und_fcs && cycle + 2 >= s->und_fcs)) {
     pred->cause = GYM_REFUSE_UNDECIDED;
     return;
   }
+  // An order that decides by cycle 2 counts when it commits, which the
+  // ports do not show until its status
+  if (s->undecided && inflight + m.tpl_len[s->und_tpl] + len > limit)
+    pred->alt_cause = GYM_REFUSE_SEND_LIMIT;
   if (inflight + len > limit) {
     pred->cause = GYM_REFUSE_SEND_LIMIT;
     if (gym_tx_recent_room(si, cycle, inflight + len)) pred->alt_cause = GYM_REFUSE_NONE;
@@ -826,6 +831,7 @@ int gym_arm_result(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t orig
     s->thr_count++;
   }
   s->undecided = 1;
+  s->und_fcs = 0;
   s->und_kind = kind;
   s->und_tpl = tpl;
   s->und_clid = clid;
@@ -845,6 +851,14 @@ int gym_arm_result(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t orig
 }
 
 void gym_order_started(int si) { m.port_wait[m.s[si].port] = 0; }
+
+// The FCS cycle F of the undecided order. Its decision falls in F - 1, so
+// an arm whose cycle 2 is F or later finds it decided.
+void gym_order_fcs(int si, uint64_t start, int lane4) {
+  sess_t *s = &m.s[si];
+  uint32_t n = 54 + (s->vlan ? 4 : 0) + m.tpl_len[s->und_tpl];
+  s->und_fcs = start + 1 + (n + 4 * (uint32_t)lane4) / 8;
+}
 int gym_port_waiting(int port) { return m.port_wait[port]; }
 int gym_undecided(int si) { return m.s[si].undecided; }
 

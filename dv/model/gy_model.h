@@ -35,7 +35,8 @@ enum {
   GYM_OSTAT_ABORT_LATE,
   GYM_OSTAT_ABORT_GO,
   GYM_OSTAT_ABORT_SEND_LIMIT,
-  GYM_OSTAT_ABORT_SESSION
+  GYM_OSTAT_ABORT_SESSION,
+  GYM_OSTAT_ABORT_TEMPLATE
 };
 
 // Event kinds follow the order-event enumeration of the shared package
@@ -162,6 +163,7 @@ void gym_arm_predict(uint64_t cycle, int s, int tpl, uint64_t clid, uint64_t ori
 int  gym_arm_result(uint64_t cycle, int s, int tpl, uint64_t clid, uint64_t orig, int cause,
                     char *err);
 void gym_order_started(int s);
+void gym_order_fcs(int s, uint64_t start, int lane4);
 int  gym_order_status(int s, int status, uint64_t clid, uint32_t vseq, uint32_t qty,
                       char *err);
 int  gym_port_waiting(int port);

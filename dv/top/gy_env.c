@@ -1315,6 +1315,7 @@ void gy_env_order_start(int s, sv_long start, int port, int lane4, sv_long sec, 
                         int frac) {
   gym_ts_t at, want;
   gym_order_started(s);
+  gym_order_fcs(s, (uint64_t)start, lane4);
   time_at((uint64_t)start, &at);
   gym_ts_frame(&at, lane4, port, 1, &want);
   env.ts_checked++;

@@ -451,25 +451,38 @@
 
   // The venue loses every new data segment and lets retransmissions through,
   // so the timer of the first lost order runs while more orders pile up in
-  // flight, and the first RTO retransmission ends the pass. Orders are armed
-  // back to back across the model's expiry. An order decided after the
-  // expiry ends beyond the collapsed cwnd of one SMSS and must abort, one
-  // decided before it commits, and arms after it are refused until the
-  // recovery ends. The model checks every committed order against the send
-  // limit of its decision, and the environment checks the retransmitted
-  // bytes.
+  // flight. Across the model's expiry the orders form a chain: each is armed
+  // in cycle F - 2 of the one before, the first cycle in which that one no
+  // longer refuses it UNDECIDED, and its go comes at its own F - 2. Every
+  // cycle from the first arm on then belongs to the send-limit checks of
+  // one order, its arm check in cycle 1 or its go deadline check in F - 2.
+  // The collapse of cwnd at the expiry therefore either aborts an undecided
+  // order (ABORT_SEND_LIMIT) or falls on the one cycle between an order's
+  // go deadline check and the next arm check, which sends that order and
+  // refuses the next arm. The chain ends at the first refusal, which must be
+  // SESSION. One pass is enough, because the chain needs the cwnd room of
+  // about 8 links that only the first timeout leaves. The model checks every
+  // committed order against the send limit of its decision, and the
+  // environment checks the retransmitted bytes.
   task automatic t_tx_rto_spec();
-    localparam int PASSES = 2;
+    localparam int PASSES = 1;
+    localparam int LINKS  = 40;
     ord_req_t        r;
     ord_res_t        res;
-    int              sent_near = 0, aborted_near = 0, refused = 0;
+    int              aborted_near = 0, bracketed = 0, refused = 0;
     longint unsigned filled[$];
     int unsigned     qty[$];
     reset_and_wait();
+    set_tick_step(64);
     tx_setup(0);
     for (int k = 0; k < PASSES; k++) begin
-      longint due;
-      int     clid = 60000 + 100 * k;
+      longint   due;
+      longint   fcs_prev;
+      int       clid = 60000 + 100 * k;
+      int       last;
+      ord_req_t chain_req[LINKS];
+      ord_res_t chain_res[LINKS];
+      bit       chain_done[LINKS];
       gy_env_peer(0, PEER_DROP_TX_NEW, 1, 0, 0);
       for (int i = 0; i < 6; i++) begin
         r = new_order(0, 64'(clid + i));
@@ -483,28 +496,69 @@
         fail("no retransmission timer running in the model");
         break;
       end
-      // Arms start 500 cycles before the model's expiry, so cwnd still has
-      // room for about 16 orders when the engine's timer fires up to 1 us
-      // earlier. Go comes at F - 2 to keep each order undecided longest.
-      wait_until(due - 500 + 13 * k);
-      for (int i = 6; i < 95 && cycle < due + 4000; i++) begin
-        r = new_order(0, 64'(clid + i));
-        r.expect_idle   = 1'b0;
-        r.expect_status = -1;
-        r.go_off        = -2;
-        do_order(r, res);
-        if (res.cause == int'(GY_REFUSE_SESSION)) begin
-          refused++;
-          break;
-        end
-        if (res.cause == int'(GY_REFUSE_SEND_LIMIT)) wait_cycles(20);
-        if (res.status == 0) begin
-          filled.push_back(r.clid);
-          qty.push_back(r.qty);
-          if (res.start_cycle > due - 800) sent_near++;
-        end
-        if (res.status == int'(GY_OSTAT_ABORT_SEND_LIMIT)) aborted_near++;
+
+      // chain across the expiry window, one tick early to the timer
+      // latency late, with cwnd room for about 16 links
+      for (int i = 0; i < LINKS; i++) begin
+        chain_req[i] = new_order(0, 64'(clid + 10 + i));
+        chain_req[i].expect_idle   = 1'b0;
+        chain_req[i].expect_status = -1;
+        chain_req[i].go_off        = -2;
+        chain_done[i]              = 1'b0;
       end
+      order_fcs_cycle[0] = -1;
+      fcs_prev = -1;
+      last = -1;
+      wait_until(due - ms_cycles() / 1000 - 60);
+      for (int i = 0; i < LINKS; i++) begin
+        fork
+          automatic int link = i;
+          begin
+            do_order(chain_req[link], chain_res[link]);
+            chain_done[link] = 1'b1;
+          end
+        join_none
+        last = i;
+        // the next link waits for this one's FCS cycle, or ends the chain
+        // at its refusal
+        while (!chain_done[i] && order_fcs_cycle[0] == fcs_prev) @(posedge clk);
+        if (order_fcs_cycle[0] == fcs_prev) break;
+        fcs_prev = order_fcs_cycle[0];
+        wait_until(fcs_prev - 2);
+      end
+      wait fork;
+
+      // the chain must have no slip and must end at the expiry
+      for (int i = 1; i <= last; i++)
+        if (chain_res[i].cause == 0 || i == last) begin
+          if (chain_res[i].arm_cycle != chain_res[i - 1].fcs_cycle - 2)
+            fail($sformatf("pass %0d link %0d armed in %0d, F - 2 of the link before is %0d", k,
+                           i, chain_res[i].arm_cycle, chain_res[i - 1].fcs_cycle - 2));
+        end
+      for (int i = 0; i <= last; i++)
+        if (chain_res[i].cause == 0 && chain_res[i].status == 0) begin
+          filled.push_back(chain_req[i].clid);
+          qty.push_back(chain_req[i].qty);
+        end
+      if (last < 1 || chain_res[last].cause != int'(GY_REFUSE_SESSION)) begin
+        fail($sformatf("pass %0d: chain of %0d links ended with cause %0d before the expiry", k,
+                       last + 1, (last >= 0) ? chain_res[last].cause : -1));
+      end else begin
+        refused++;
+        if (chain_res[last - 1].status == int'(GY_OSTAT_ABORT_SEND_LIMIT)) aborted_near++;
+        else if (chain_res[last - 1].status == 0) bracketed++;
+        else
+          fail($sformatf("pass %0d: link %0d before the refusal ended with status %0d", k,
+                         last - 1, chain_res[last - 1].status));
+        for (int i = 0; i < last - 1; i++)
+          if (chain_res[i].cause != 0 || chain_res[i].status != 0)
+            fail($sformatf("pass %0d link %0d before the expiry: cause %0d status %0d", k, i,
+                           chain_res[i].cause, chain_res[i].status));
+        $display("MEASURE %s pass=%0d links=%0d model_due=%0d refused_arm=%0d last_go_check=%0d last_status=%0d",
+                 run_name, k, last + 1, due, chain_res[last].arm_cycle,
+                 chain_res[last - 1].fcs_cycle - 2, chain_res[last - 1].status);
+      end
+
       gy_env_peer(0, PEER_DROP_TX_NEW, 0, 0, 0);
       tx_drain(0, 3 * TX_MS);
       quiesce(0);
@@ -517,12 +571,11 @@
       tx_drain(0, 20000);
       quiesce(0);
     end
-    $display("MEASURE %s passes=%0d sent_near_expiry=%0d aborted_send_limit=%0d refused_in_recovery=%0d timeouts=%0d",
-             run_name, PASSES, sent_near, aborted_near, refused,
+    $display("MEASURE %s passes=%0d aborted_send_limit=%0d sent_then_refused=%0d refused_in_recovery=%0d timeouts=%0d",
+             run_name, PASSES, aborted_near, bracketed, refused,
              gy_env_model_query(0, MODEL_TX_TIMEOUTS));
     if (refused != PASSES)
       fail($sformatf("arms refused in recovery in %0d of %0d passes", refused, PASSES));
-    if (aborted_near == 0) fail("no order met the collapsed cwnd at its go deadline");
     tx_expect_retransmit_counter(0);
     check_tcp_registers(0);
     finish_test(TX_ALLOW);

@@ -728,6 +728,10 @@ module tb_top;
     return gy_env_mtpl_len(tpl);
   endfunction
 
+  // FCS cycle of each session's last started order, for tests that arm the
+  // next order against it
+  longint order_fcs_cycle [64];
+
   task automatic do_order(input ord_req_t r, output ord_res_t res);
     int     port = session_port[r.session];
     int     pred_cause, pred_alt;
@@ -810,6 +814,7 @@ module tb_top;
           end
       if (started && res.fcs_cycle < 0) begin
         res.fcs_cycle = res.start_cycle + 1 + (frame_len + 4 * res.lane4) / 8;
+        order_fcs_cycle[r.session] = res.fcs_cycle;
         if (r.late_mode == LATE_FROM_START) begin
           res.late_cycle = res.start_cycle + r.late_off;
           if (res.late_cycle <= cycle) fail("late field scheduled in the past");

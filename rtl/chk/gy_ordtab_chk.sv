@@ -78,10 +78,24 @@ module gy_ordtab_chk
     txsched_ordtab_arm_take |->
       (ordtab_txsched_arm_rsp.valid && (ordtab_txsched_arm_rsp.cause == GY_REFUSE_NONE)));
 
+  // The order before may decide in the cycle of the take, which frees its
+  // reservation at the end of that cycle
+  logic take_session_done;
+
+  always_comb begin
+    take_session_done = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (txspec_commit[p].valid && (txspec_commit[p].kind == GY_TXK_ORDER)
+          && (txspec_commit[p].session == arm_q.session)) begin
+        take_session_done = 1'b1;
+      end
+    end
+  end
+
   a_one_undecided :
   assert property (@(posedge clk) disable iff (!rst_n)
     (txsched_ordtab_arm_take && (arm_q.kind != GY_OKIND_CANCEL)) |->
-      !res_valid[arm_q.session[SESS_IDX_W-1:0]]);
+      (!res_valid[arm_q.session[SESS_IDX_W-1:0]] || take_session_done));
 
   // The key reads of cycle 1 were addressed from the arm port in cycle 0
   for (genvar w = 0; w < OT_WAYS; w++) begin : g_way

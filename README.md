@@ -90,7 +90,7 @@ the large build.
 | `top_small_tx_rtx_loss` | pass | 258 s | 1.1 ms |
 | `top_small_tx_rto` | pass | 512 s | 2.4 ms |
 | `top_large_tx_wrap_loss` | pass | 814 s | 1.1 ms |
-| `top_small_tx_rto_spec` | pass after a model fix | 470 s | 2.2 ms |
+| `top_small_tx_rto_spec` | pass, at tick step 64 | 25 s | |
 | `top_small_tx_loss_random` | pass (`make top_small_tx_loss_random`, under `.ci/run`) | 106 s | |
 | `top_large_tx_loss_random` | pass (`make top_large_tx_loss_random`, under `.ci/run`) | 76 s | |
 
@@ -166,7 +166,7 @@ sequence number.
 | Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
 | RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | at tick step 64, with the venue delay scaled to the same 589 us, 53,648 cycles (model 53,515, RTO 1,096 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
-| RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | 21 orders sent near the expiry, 1 aborted with ABORT_SEND_LIMIT, arms refused in recovery in both passes | `top_small_tx_rto_spec` |
+| RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | at tick step 64, 11 orders chained across the expiry, each armed in F - 2 of the one before, so every cycle belongs to an arm check or a go deadline check; the last accepted order aborted with ABORT_SEND_LIMIT and the next arm was refused SESSION | `top_small_tx_rto_spec` |
 | Random loss in both directions | every venue byte once and in order, no new data outside the send limit, every byte sent again equal to the first copy | 20, 10 and 20 per mille loss, duplication and reordering of venue data, engine data and pure ACKs, 600 orders on 2 sessions and 203 on 4 sessions over 2 ports, all matched the model, with 11 fast retransmissions in the small run and 3 fast retransmissions and 1 timeout in the large run | `top_small_tx_loss_random`, `top_large_tx_loss_random` |
 | Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
 | Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
@@ -211,15 +211,19 @@ after from runs of the make target named, two at a time on a shared machine.
 | `top_small_tx_retry_limit` | 64 | 594 s | 91 s | pass |
 | `top_small_heartbeat` | 64 | 559 s | 91 s | pass |
 | `top_small_tx_rto` | 64 | 455 s | 83 s | pass |
-| `top_small_tx_rto_spec` | 8 | 420 s | 516 s | pass |
+| `top_small_tx_rto_spec` | 64 | 420 s | 25 s | pass |
 | `top_small_tx_window_armed` | 64 | 364 s | 65 s | pass |
 
 `top_small_tx_rto` scales its venue delay, given in cycles, so that the RTT
-stays 589 us at the new step. `top_small_tx_rto_spec` stays at the reset
-step. At step 64 it failed its abort check twice (no order was still
-undecided when the timer fired), once as written and once with its arms
-started 1.28 us instead of 500 cycles before the model's expiry, and the
-cause has not been found.
+stays 589 us at the new step. `top_small_tx_rto_spec` failed its abort
+check at step 64 because of its timing, not the design. Its arms started
+500 cycles before the model's expiry and used up the cwnd room of about 16
+orders some 100 cycles before it, and from then on every arm was refused
+SEND_LIMIT and retried 20 cycles later, so no order was undecided when the
+timer fired about one microsecond (48 cycles at step 64) before the model's
+expiry. At step 8 the engine fires up to 390 cycles early, while room was
+left. The test now chains its orders from 108 cycles before the expiry,
+each armed in cycle F - 2 of the one before.
 
 ### Synthesis and timing
 
@@ -322,7 +326,7 @@ review findings (NR-xx) in `doc/design_review.rst`.
 | Timer bound | The timer latency at the worst event rate is now specified from the arbiter's service rate, (9h + 10) x SESSIONS + 32 cycles in the large build (672 with no flag of the session ahead) and (3h + 4) x SESSIONS + 32 in the small build (specification section 5.3, NR-08). 2 x SESSIONS + 32 holds only with no event queued. No test measures the latency. |
 | Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
 | Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. `top_small_rx_deframe`, where an earlier 10-cycle spacing assertion had fired, passes with them armed. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The spacing itself is asserted by the bound checker in every test that keeps the fill checks on (`a_seg_spacing` at 10 cycles, `a_commit_spacing` at 9 with no two 9-cycle gaps in a row, `a_frame_spacing` with no two gaps under 9 in a row). |
-| Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
+| Transmit test margins | `top_small_tx_rto_spec` runs one pass, because the chain needs the cwnd room of about 8 orders that a second timeout no longer leaves. Its expiry can fall on the one cycle between an order's go deadline check and the next arm's check, and the test then accepts a sent order followed by a refused arm. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
 | Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time, so a slower or busier machine can fail a long test on time alone. |
 | Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. gy_ordtab alone at the large size with two banks gives +679 ps (`make synth SYNTH_TOP=gy_ordtab` with the large parameters, 141,575 cells), but its record ready now depends on the record's bank hash, and that loop through the gy_frame FIFO pop is timed only at chip level, which was not run. The 256-record application FIFO, the chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
