@@ -396,3 +396,32 @@ stand in the README's known issues.
        specification (section 5.2) now states that the open is held.
      - ``session_reconnect_cmds`` (open after the retry limit with the RST
        still requested)
+   * - NR-15
+     - minor
+     - An RST with SEG.SEQ below RCV.NXT and payload reaching past it, or an
+       RST with a FIN at RCV.NXT - 1, passed the acceptability test of data
+       segments and closed the connection, although RFC 9293 takes an RST
+       only with its sequence number in the window.
+     - Fixed. gy_tcprx marks an RST in the window only when 0 <= SEG.SEQ -
+       RCV.NXT < 0xFFFF << S. The specification (section 5.5) states the
+       handling of an RST in every state.
+     - ``tcprx_out_of_window`` (RSTs out of the window, from below RCV.NXT
+       and in the window) and ``session_rst_states``, both written and not
+       yet run
+   * - NR-16
+     - minor
+     - A message template written while an order that uses it is undecided
+       could leave with words of both writes and checksums that do not match
+       them. The specification only forbade the write.
+     - Fixed. A write to the template from cycle 0 of the order to its last
+       go cycle aborts it with ABORT_TEMPLATE (specification section 6.3).
+     - ``tx_mtpl_write_undecided``
+   * - NR-17
+     - minor
+     - An arm in cycle F - 2 of the order before it on the same session is
+       accepted by the specification, but the order-table checker asserted
+       that no reservation was held in the cycle of the take, while the
+       order before frees its reservation at the end of that cycle.
+     - Checker fault. ``a_one_undecided`` allows the reservation of an order
+       that decides in the cycle of the take.
+     - ``top_small_tx_rto_spec`` (orders chained at F - 2)

@@ -95,8 +95,13 @@ module gy_session_chk
   // specified rate, pass +session_overdrive to turn the fill checks off. The
   // overflow checks stay on.
   bit fill_check;
+  bit spacing_check;
 
   initial fill_check = !$test$plusargs("session_overdrive");
+
+  // Unit tests that post events closer than the specified spacing, at a
+  // rate the queues still take, pass +session_fast_events
+  initial spacing_check = fill_check && !$test$plusargs("session_fast_events");
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_seg_session :
@@ -195,15 +200,15 @@ module gy_session_chk
     end
 
     a_seg_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+    assert property (@(posedge clk) disable iff (!rst_n || !spacing_check)
       tcprx_session_seg[p].valid |-> (seg_gap_q >= 5'd10));
 
     a_commit_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+    assert property (@(posedge clk) disable iff (!rst_n || !spacing_check)
       txc_event |-> ((txc_gap_q >= 5'd9) && (6'(txc_gap_q) + 6'(txc_prev_q) >= 6'd19)));
 
     a_frame_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n || !fill_check)
+    assert property (@(posedge clk) disable iff (!rst_n || !spacing_check)
       frc_event |-> ((frc_gap_q >= 5'd9) || (frc_prev_q >= 5'd9)));
 
     a_rec_held :

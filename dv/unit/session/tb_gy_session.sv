@@ -1867,10 +1867,127 @@ module tb_gy_session;
     check(tcprx_reset_log.size() == 1, "no receive side reset at the RST commit or the open");
   endtask
 
+  // An RST from the venue in each state it can meet. Out of the window and
+  // in CLOSED it changes nothing, in SYN-SENT only an ACK of the SYN counts,
+  // and in the other states it closes at once with no RST of our own. The
+  // reconnect wait follows the arming of the session.
+  task automatic rst_seg(input int s, input bit ack_flag, input int unsigned ack_num,
+                         input bit in_window);
+    @(negedge clk);
+    set_seg(0, s, 1'b0, ack_flag, 1'b0, 1'b1, peer_seq[s], ack_num, 1000);
+    tcprx_session_seg[0].in_window = in_window;
+    end_pulse();
+  endtask
+
+  // From LIVE through SESSION_CMD close to FIN-WAIT-1, FIN-WAIT-2 or TIME-WAIT
+  task automatic close_to(input int s, input gy_tcp_state_e target);
+    int          waited;
+    int unsigned fin_seq;
+    command(s, GY_SCMD_CLOSE);
+    wait_req(s, GY_TXK_LOGOUT, 40, waited);
+    commit(0, s, GY_TXK_LOGOUT, session_hot[s].snd_nxt, GY_VLEN_LOGOUT);
+    wait_req(s, GY_TXK_FIN, 40, waited);
+    fin_seq = session_hot[s].snd_nxt;
+    commit(0, s, GY_TXK_FIN, fin_seq, 0);
+    settle();
+    if (target == GY_TCP_FIN_WAIT_1) return;
+    ack_seg(0, s, peer_seq[s], fin_seq + 1, 1000);
+    settle();
+    if (target == GY_TCP_FIN_WAIT_2) return;
+    @(negedge clk);
+    set_seg(0, s, 1'b0, 1'b1, 1'b1, 1'b0, peer_seq[s], fin_seq + 1, 1000);
+    end_pulse();
+    peer_seq[s] += 1;
+    settle();
+  endtask
+
+  task automatic test_rst_states();
+    RefSession   r = new();
+    int          s = 3 % SESSIONS;
+    int          waited;
+    int unsigned iss = 32'h0C00_0000;
+    int unsigned syn_iss;
+    gy_tcp_state_e closing[3] = '{GY_TCP_FIN_WAIT_1, GY_TCP_FIN_WAIT_2, GY_TCP_TIME_WAIT};
+    bring_up(s, 0, iss, r, 0, 0, 3, 1000, 1, 10, 25);
+
+    // Out of the window in ESTABLISHED
+    tcprx_reset_log.delete();
+    rst_seg(s, 1'b1, r.nxt, 1'b0);
+    settle();
+    check_hot(s, GY_TCP_ESTABLISHED, GY_VEN_LIVE, 1'b1, "after an RST out of the window");
+    check(!session_txsched_req_valid[s], "an RST out of the window is not answered");
+    check(tcprx_reset_log.size() == 0, "no receive side reset for an RST out of the window");
+
+    // In the window in ESTABLISHED: a lost connection
+    rst_seg(s, 1'b1, r.nxt, 1'b1);
+    settle();
+    check(!session_txsched_req_valid[s], "an RST in the window is not answered");
+    expect_reconnect(s, 10, iss + IssStep, "wait after an RST in ESTABLISHED");
+
+    // SYN-SENT: no ACK, a wrong ACK, then the ACK of the SYN
+    syn_iss = iss + IssStep;
+    commit(0, s, GY_TXK_SYN, syn_iss, 0);
+    settle();
+    rst_seg(s, 1'b0, 0, 1'b1);
+    settle();
+    check(session_hot[s].tcp_state == GY_TCP_SYN_SENT, "RST without ACK ignored in SYN-SENT");
+    rst_seg(s, 1'b1, syn_iss + 2, 1'b1);
+    settle();
+    check(session_hot[s].tcp_state == GY_TCP_SYN_SENT, "RST with a wrong ACK ignored in SYN-SENT");
+    check(!session_csr_wait[s], "no wait after an ignored RST");
+    rst_seg(s, 1'b1, syn_iss + 1, 1'b1);
+    settle();
+    check(!session_txsched_req_valid[s], "an RST in SYN-SENT is not answered");
+
+    // An RST during the doubled wait keeps its deadline
+    rst_seg(s, 1'b1, syn_iss + 1, 1'b1);
+    expect_reconnect(s, 20, iss + 2 * IssStep, "wait after an RST in SYN-SENT");
+
+    // Closing states after SESSION_CMD close: disarmed, so no wait
+    for (int k = 0; k < 3; k++) begin
+      connect(s, session_hot[s].snd_nxt, 1);
+      close_to(s, closing[k]);
+      check(session_hot[s].tcp_state == closing[k], $sformatf("in state %0d", closing[k]));
+      tcprx_reset_log.delete();
+      rst_seg(s, 1'b1, session_hot[s].snd_nxt, 1'b1);
+      settle();
+      check_hot(s, GY_TCP_CLOSED, GY_VEN_IDLE, 1'b0,
+                $sformatf("after an RST in state %0d", closing[k]));
+      check(!session_txsched_req_valid[s], "no RST or FIN after an RST while closing");
+      check(tcprx_reset_log.size() == 1, "receive side reset at an RST while closing");
+      tick(30 * MsCycles);
+      check(!session_csr_wait[s] && session_hot[s].tcp_state == GY_TCP_CLOSED,
+            "a closed session is not reopened");
+      command(s, GY_SCMD_OPEN);
+      wait_req(s, GY_TXK_SYN, 40, waited);
+      commit(0, s, GY_TXK_SYN, session_hot[s].snd_nxt, 0);
+      settle();
+      peer_seq[s] = 32'h6100_0000 + 32'(cycle);
+      @(negedge clk);
+      set_seg(0, s, 1'b1, 1'b1, 1'b0, 1'b0, peer_seq[s], session_hot[s].snd_nxt, 1000, 0, 1460,
+              0);
+      end_pulse();
+      peer_seq[s] += 1;
+      wait_req(s, GY_TXK_LOGIN, 40, waited);
+      commit(0, s, GY_TXK_LOGIN, session_hot[s].snd_nxt, GY_VLEN_LOGIN);
+      settle();
+      record(0, s, GY_VREC_LOGIN_ACCEPT, 1);
+      settle();
+      sweep_done(s);
+      settle();
+      check_hot(s, GY_TCP_ESTABLISHED, GY_VEN_LIVE, 1'b1, "LIVE again after the open");
+      // back to SYN-SENT for the next connect
+      rst_seg(s, 1'b1, session_hot[s].snd_nxt, 1'b1);
+      settle();
+      wait_req(s, GY_TXK_SYN, 12 * MsCycles + 2 * TimerSlack, waited);
+    end
+  endtask
+
   // All fast queues of every port take an event in one cycle, and the
   // frame commit queue takes a second one 2 cycles later, as a drained run
-  // stopped by a live frame gives. Rounds repeat every 9 cycles, the closest
-  // spacing of one kind. The bound checker holds the fill levels, and the
+  // stopped by a live frame gives. Rounds repeat every 12 cycles, because
+  // the next drained commit comes at least 10 cycles after the live one.
+  // The bound checker holds the fill levels and the spacing, and the
   // sequence counts show that no event was lost.
   task automatic test_event_burst();
     localparam int Rounds = 60;
@@ -1901,7 +2018,7 @@ module tb_gy_session;
       end
       end_pulse();
 
-      tick(5);
+      tick(8);
     end
     settle();
 
@@ -1959,6 +2076,7 @@ module tb_gy_session;
       "session_reconnect_cmds": test_reconnect_cmds();
       "session_timers":        test_timers();
       "session_rst_abort":     test_rst_abort();
+      "session_rst_states":    test_rst_states();
       "session_event_burst":   test_event_burst();
       default: begin
         errors++;

@@ -9,7 +9,7 @@ SESSION_CASES   := session_open session_ack_window session_dupack session_rto \
                    session_aba session_zwp session_keepalive session_rtx_busy \
                    session_silence session_reset_traffic \
                    session_reconnect session_reconnect_cmds session_timers
-SESSION_CASES   += session_rst_abort session_event_burst
+SESSION_CASES   += session_rst_abort session_event_burst session_rst_states
 
 # These cases drive events of one kind in consecutive cycles, above the rate
 # that the specification allows, to exercise forwarding and reset in
@@ -39,10 +39,14 @@ $(SESSION_DIR)/%/Vtb_gy_session: $(SESSION_SOURCES) dv/unit/session/test.mk
 	  && cp $(@D)/obj/Vtb_gy_session $@ \
 	  || echo "FAIL: dv/unit/session $* build, see $(@D)/build.log"
 
+# Directed cases post events closer than the specified spacing, so only the
+# burst case, which keeps to it, runs the spacing assertions of the checker
+SESSION_SPACING = $(if $(filter session_event_burst,$*),,+session_fast_events)
+
 $(SESSION_LARGE): %_large: $(SESSION_DIR)/large/Vtb_gy_session
 	@$(RUN_TEST) $@ $(RESULT_DIR) 600 $< +test=$@ +case=$* +verilator+rand+reset+2 \
-	  $(SESSION_ARGS_$*)
+	  $(SESSION_ARGS_$*) $(SESSION_SPACING)
 
 $(SESSION_SMALL): %_small: $(SESSION_DIR)/small/Vtb_gy_session
 	@$(RUN_TEST) $@ $(RESULT_DIR) 600 $< +test=$@ +case=$* +verilator+rand+reset+2 \
-	  $(SESSION_ARGS_$*)
+	  $(SESSION_ARGS_$*) $(SESSION_SPACING)

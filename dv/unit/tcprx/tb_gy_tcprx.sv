@@ -199,7 +199,8 @@ module tb_gy_tcprx;
     end
     fin_ok      = fin && (d <= 0) && (e >= 0);
     acceptable  = ((d >= 0) && (longint'(d) < longint'(wnd))) || ((d < 0) && (e > 0)) || fin_ok;
-    x.in_window = acceptable;
+    // An RST counts only with its sequence number in the window
+    x.in_window = rst ? ((d >= 0) && (longint'(d) < longint'(wnd))) : acceptable;
     if (!synced || rst) begin
       return x;
     end
@@ -865,6 +866,11 @@ module tb_gy_tcprx;
       segment(1, 6, model_rcv[6] + 10, 64, .salt(14));
       check_ack(6, 1, "gap");
       tx_ack(1, 6, model_rcv[6]);
+      // RSTs: out of the window, and from below RCV.NXT with payload past it,
+      // neither in the window nor acknowledged
+      segment(1, 6, model_rcv[6] + 100000, 0, .rst(1), .salt(17));
+      segment(1, 6, model_rcv[6] - 40, 80, .rst(1), .salt(18));
+      segment(1, 6, model_rcv[6] + 20, 0, .rst(1), .salt(19));
       end_test();
     end
 
