@@ -406,8 +406,7 @@ stand in the README's known issues.
        RCV.NXT < 0xFFFF << S. The specification (section 5.5) states the
        handling of an RST in every state.
      - ``tcprx_out_of_window`` (RSTs out of the window, from below RCV.NXT
-       and in the window) and ``session_rst_states``, both written and not
-       yet run
+       and in the window), ``session_rst_states``
    * - NR-16
      - minor
      - A message template written while an order that uses it is undecided
