@@ -868,9 +868,13 @@ keeps every queue at one entry or less. The frame commit queue can hold a
 second entry when a drained run stopped by a live frame commits shortly
 before that frame. The fill levels are checked by ``a_seg_fill``,
 ``a_commit_fill`` and ``a_frame_fill``, and overflow by ``a_seg_queue``,
-``a_commit_queue`` and ``a_frame_queue``. The overflow assertions stay armed
-in every test, and the fill assertions in every test that keeps to the
-specified rate.
+``a_commit_queue`` and ``a_frame_queue``. The spacing itself is checked at
+the queue inputs: ``a_seg_spacing`` holds received segments 10 cycles apart,
+``a_commit_spacing`` holds transmit commits 9 cycles apart with no two 9-cycle
+gaps in a row, and ``a_frame_spacing`` allows a gap under 9 cycles between
+delivered-segment commits only when the gap before it was not also short.
+The overflow assertions stay armed in every test, and the fill and spacing
+assertions in every test that keeps to the specified rate.
 
 .. table:: Event sources
 
@@ -1031,6 +1035,23 @@ visited every 64 cycles (8 in the small build). An expired, armed deadline sets
 the session's timer flag with its epoch, and stage 2 drops an expiry whose
 epoch no longer matches. Deadlines compare by the sign of the difference, so a
 deadline must lie within half the wrap of its counter.
+
+The latency of an expiry has three parts: the sweep, which finds it within
+SESSIONS + 2 cycles of the tick, the wait of its flag, and about 16 cycles
+of pick register and context pipeline. The flag search gives every other
+session at most one pick before the flag's own session comes round again,
+and a session's own flags go in the fixed order of the flag search, each
+taking a round. A pick needs a slow grant, and the slow arbiter serves the
+record queue of each port and the flag candidate round robin in the cycles
+that no fast queue holds an event. The fast queues take at most 6 of any 9
+cycles in the large build and 3 in the small build, so with every source
+busy a pick needs 3 slow grants in the large build, which take 9 cycles, and
+2 in the small build, which take 3 cycles on average. With SESSIONS picks
+in a round, a flag with nothing of its own session ahead waits about
+10 x SESSIONS cycles in the large build and 4 x SESSIONS in the small
+build, sweep included. Serving timers ahead of the fast queues would not shorten
+this, because the fast queues must be served within 9 cycles to hold one
+entry each.
 
 6 Retransmit store and order table
 ==================================
@@ -1239,10 +1260,10 @@ No consumer of the ticks relies on a minimum spacing. The session counts
 ``now_us`` and ``now_ms`` by one per tick, the timer sweep compares deadlines
 by the sign of the difference, gy_tcprx_ack counts 20 ticks per delayed-ACK
 epoch, and gy_time counts 1,000 microsecond ticks per millisecond. Each of
-these handles a tick in every cycle. The software limit on the step in the
-Gauley-TOE Interface Specification, section 6.1, keeps the tick spacing above
-the timer latency of 2 x SESSIONS + 32 cycles, so that timers stay exact to
-one microsecond.
+these handles a tick in every cycle. A timer is acted on before the next
+tick while the tick spacing is above the timer latency of the Gauley-TOE
+Interface Specification, section 5.3, and up to that latency after its
+deadline otherwise.
 
 7.2 Registers and shadow set
 ----------------------------

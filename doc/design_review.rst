@@ -342,8 +342,13 @@ stand in the README's known issues.
      - The timer bound of 2 x SESSIONS + 32 cycles is used up in the stated
        worst case of 0.6 fast events per cycle with every session's timer
        expiring.
-     - Open.
-     - None.
+     - Specification fault. The bound holds only with no event queued. The
+       specification now states the latency at the worst event rate,
+       (9h + 10) x SESSIONS + 32 cycles in the large build and
+       (3h + 4) x SESSIONS + 32 in the small build for a flag with h flags
+       of its session ahead, and the tick-step rule follows it.
+     - None. The figure comes from the arbiter's service rate. No test
+       measures the latency.
    * - NR-09
      - minor
      - A message half-delivered when a connection closes is replayed in
@@ -364,8 +369,13 @@ stand in the README's known issues.
        ABORT_SEND_LIMIT has a third cause that the specification does not
        list, and no ACK-to-arm latency is stated.
      - Document fault for the cause, which the specification now lists. The
-       ACK-to-arm latency is still not stated.
-     - None. No test arms an order across the end of fast recovery.
+       latency from the segment's terminate to the send limit of an arm or go
+       check is now stated, t + 13 with no event waiting and t + 12 +
+       3 x PORTS at most, and the end of fast recovery follows it because it
+       is the same event.
+     - t + 13 measured on 84 of 86 ACKs of ``top_large_ordtab_mix`` by a
+       debug monitor, t + 14 on 2. No test arms an order across the end of
+       fast recovery.
    * - NR-12
      - minor
      - The RAM table left out the out-of-order store.
@@ -393,3 +403,31 @@ stand in the README's known issues.
        specification (section 5.2) now states that the open is held.
      - ``session_reconnect_cmds`` (open after the retry limit with the RST
        still requested)
+   * - NR-15
+     - minor
+     - An RST with SEG.SEQ below RCV.NXT and payload reaching past it, or an
+       RST with a FIN at RCV.NXT - 1, passed the acceptability test of data
+       segments and closed the connection, although RFC 9293 takes an RST
+       only with its sequence number in the window.
+     - Fixed. gy_tcprx marks an RST in the window only when 0 <= SEG.SEQ -
+       RCV.NXT < 0xFFFF << S. The specification (section 5.5) states the
+       handling of an RST in every state.
+     - ``tcprx_out_of_window`` (RSTs out of the window, from below RCV.NXT
+       and in the window), ``session_rst_states``
+   * - NR-16
+     - minor
+     - A message template written while an order that uses it is undecided
+       could leave with words of both writes and checksums that do not match
+       them. The specification only forbade the write.
+     - Fixed. A write to the template from cycle 0 of the order to its last
+       go cycle aborts it with ABORT_TEMPLATE (specification section 6.3).
+     - ``tx_mtpl_write_undecided``
+   * - NR-17
+     - minor
+     - An arm in cycle F - 2 of the order before it on the same session is
+       accepted by the specification, but the order-table checker asserted
+       that no reservation was held in the cycle of the take, while the
+       order before frees its reservation at the end of that cycle.
+     - Checker fault. ``a_one_undecided`` allows the reservation of an order
+       that decides in the cycle of the take.
+     - ``top_small_tx_rto_spec`` (orders chained at F - 2)

@@ -171,8 +171,19 @@ plus the message length pass the send limit, and an accepted order fails its
 go deadline with ABORT_SEND_LIMIT only when the send limit fell after cycle
 1. The send limit falls for three reasons: a peer window that closed, an RTO
 that collapsed cwnd, and the new ACK that ends fast recovery and deflates
-cwnd to ssthresh (section 5.4). The time from an ACK on ``xgmii_rx`` to the
-send limit that an arm sees is not specified.
+cwnd to ssthresh (section 5.4).
+
+A received segment changes the send limit, SND.UNA and the SESSION cause
+through one session event (section 5.3). Let ``t`` be the cycle of the
+segment's terminate character on ``xgmii_rx``. The send limit read in
+cycle 1 of an arm, or in the go deadline check of cycle F - 2, includes the
+segment from cycle ``t + 13`` when no other session event waits, and at the
+latest from cycle ``t + 12 + 3 x PORTS`` (``t + 18`` in the large build and
+``t + 15`` in the small build) at the event rates of section 5.3, where the
+event can wait for every other event queue of the round robin. The new ACK
+that ends fast recovery deflates cwnd in the same event, so the end of fast
+recovery follows the same figures. Earlier cycles read the limit from before
+the segment.
 
 3.2 Arm to wire
 ---------------
@@ -232,7 +243,11 @@ ABORT_LATE         2      Late fields missed their deadline
 ABORT_GO           3      Go missed its deadline
 ABORT_SEND_LIMIT   4      Send limit failed at the go deadline
 ABORT_SESSION      5      Session no longer logged in at the go deadline
+ABORT_TEMPLATE     6      Message template written while the order was
+                          undecided (section 6.3)
 ================== ====== ================================================
+
+When more than one abort applies, the first in the table is reported.
 
 3.4 Send limit
 --------------
@@ -718,7 +733,7 @@ freed, and outbound numbering resumes from it.
 The session timers count the millisecond time base, which ticks once every
 390,625 cycles of ``clk`` on average. A timer of T ms started in cycle c
 expires between T - 1 and T ms after c, and its expiry is acted on within
-2 x SESSIONS + 32 cycles. The intervals come from the session's last
+the timer latency of section 5.3. The intervals come from the session's last
 configuration commit, and a commit does not move a deadline that is already
 running. The timers of a session and the registers that set them are listed
 below.
@@ -771,8 +786,7 @@ The events below are a lost connection.
 * The retransmission timer expires with the retry count at the retry limit,
   in SYN-SENT (no RST is sent) or in a later state (RST sent).
 * The keepalive timer expires with the keepalive count at the retry limit.
-* An RST from the venue is accepted, that is an in-window RST, or in
-  SYN-SENT an RST that acknowledges the SYN.
+* An RST from the venue is accepted (section 5.5).
 * The silence timer expires in ESTABLISHED with venue state LOGIN_SENT,
   SWEEP or LIVE.
 * A FIN from the venue is taken in ESTABLISHED with venue state LOGIN_SENT,
@@ -931,6 +945,34 @@ both ports receiving back-to-back 64-byte segments at the 5-byte gap, each
 carrying a complete venue message for a session, while both ports send
 minimum-size orders or heartbeats, with timers expiring on every session.
 
+The timer latency is the time from the microsecond tick that reaches a
+deadline to the cycle in which the session acts on the expiry. A sweep reads
+the deadlines of every session once in SESSIONS cycles and sets a flag for
+each expired timer. Flags are served one per pick, round robin over the
+sessions, and a session with several flags gives the one listed first in
+the order command, configuration commit, sweep completion, retransmission
+timer, state timer, silence timer, heartbeat timer. A pick takes a cycle
+left free by the three kinds, shared round robin with the venue session
+records of each port. At the rates above at least 3 cycles in any 9 are
+free in the large build and 6 in any 9 in the small build, so with every
+source busy n picks take at most 9n + 8 cycles in the large build and
+3n + 9 cycles in the small build. An expiry whose session has h flags ahead of it in that
+order is acted on within the latency below, which holds at the worst rate
+of this section.
+
+.. table:: Timer latency
+
+   ======== ============================ =======================
+   Build    Latency, h flags ahead       No flag ahead (h = 0)
+   ======== ============================ =======================
+   Large    (9h + 10) x SESSIONS + 32    672 cycles
+   Small    (3h + 4) x SESSIONS + 32     64 cycles
+   ======== ============================ =======================
+
+When fewer events arrive, the latency is shorter. With no event queued and
+one flag on every session, an expiry is acted on within 2 x SESSIONS + 32
+cycles in both builds.
+
 5.4 Send side
 -------------
 
@@ -983,8 +1025,78 @@ SND.NXT - SND.UNA.
    ===================== ==========================================================
 
 The timer expires between RTO - 1 us and RTO after its start, and the
-expiry is acted on within 2 x SESSIONS + 32 cycles. When the peer window opens from zero,
+expiry is acted on within the timer latency of section 5.3. When the peer
+window opens from zero,
 the RTO is recomputed from SRTT8 and RTTVAR4 at once.
+
+5.5 Resets from the venue
+-------------------------
+
+An RST from the venue is taken as a received segment (section 5.3). The
+session either accepts it and closes, or ignores it. The engine never
+answers an RST, with an ACK or with an RST of its own, in any state. The
+rule below is RFC 9293, section 3.10.7, with three adaptations: the
+blind-reset checks of RFC 5961 are not applied, so an RST anywhere in the
+window closes the connection and no challenge ACK is sent, a segment for a
+CLOSED session is never answered with an RST, and the SYN-RECEIVED and
+LISTEN states do not exist because the engine opens actively only.
+
+The table below gives, for each state, when an RST is accepted. RCV.NXT
+and the window are those of section 4.6, so an RST is in the window when
+0 <= SEG.SEQ - RCV.NXT < 0xFFFF << S.
+
+.. table:: RST acceptance by state
+
+   =============================== ==================================================
+   State                           RST accepted when
+   =============================== ==================================================
+   SYN-SENT                        The ACK flag is set, the SYN has been sent and
+                                   SEG.ACK = ISS + 1. SEG.SEQ is not checked
+   ESTABLISHED, FIN-WAIT-1,        SEG.SEQ is in the window. SEG.ACK and the other
+   FIN-WAIT-2, CLOSING,            flags are not looked at
+   TIME-WAIT, CLOSE-WAIT, LAST-ACK
+   CLOSED, in a reconnect wait or  Never
+   not
+   =============================== ==================================================
+
+An accepted RST closes the connection at once, in every state of the
+table, in the cycle in which the session retires the segment's event. The
+session enters CLOSED and venue state IDLE and sends nothing, neither an
+RST nor a FIN, nor a LOGOUT. It resets its receive side as section 5.2
+states for every close, frees its retransmit ring (SND.UNA is set to
+SND.NXT), drops its pending frame requests and stops its timers, and keeps
+its order-table entries. Payload carried by the RST is not delivered and
+counts once in CNT_DROP. Every later arm of the session is refused SESSION,
+and an order of the session whose go deadline check comes after the close
+is aborted with ABORT_SESSION (section 3.3).
+
+An accepted RST is a lost connection (section 5.2). A session that is armed
+for reconnect with F not zero starts a reconnect wait in the cycle of the
+close, and a session that is not armed stays CLOSED. The states of the
+table meet this rule as follows.
+
+* SYN-SENT. The wait that starts follows the rule of section 5.2, so an RST
+  to the SYN of a reconnect starts a wait twice as long as the one before,
+  at most the larger of F and M.
+* FIN-WAIT-1 and FIN-WAIT-2. The close is not waited for. A session that
+  is closing after SESSION_CMD close, a framing error or a venue LOGOUT is
+  disarmed and stays CLOSED. A session that is closing after a silence
+  timeout is still armed, and its wait starts at the RST.
+* TIME-WAIT. The TIME-WAIT timer is stopped and the session is CLOSED at
+  once, without waiting for the TIME-WAIT interval. The reconnect wait, if
+  any, starts at the RST.
+* CLOSING, CLOSE-WAIT and LAST-ACK. As FIN-WAIT-1.
+
+An RST that is not accepted is ignored whole. It sends nothing, counts in
+CNT_DROP only when it carries payload, and changes no state: no ACK
+processing or window update is done, no timer is started or restarted
+(the keepalive idle time and count and the TIME-WAIT timer included), and
+no lost connection is taken. This holds for an RST whose sequence number is
+outside the window in a synchronized state, for an RST in SYN-SENT without
+the ACK flag or with another SEG.ACK, and for every RST of a CLOSED
+session. During a reconnect wait the wait keeps its deadline and
+SESSION_STATE[9] stays one. A segment without RST for a CLOSED session is
+not answered either, and its payload counts in CNT_DROP.
 
 6 Registers
 ===========
@@ -1038,13 +1150,15 @@ cycle after the write, and the accumulator keeps its value, so the tick
 interval in progress is made of both steps.
 
 Steps of 1 to 3,125 are accepted. A write of 0 or of a value above 3,125 is
-ignored and answers OKAY, and the register keeps its value. Software must
-also keep the shorter tick spacing, floor(3,125 / TIME_TICK_STEP) cycles, at
-or above the timer latency of 2 x SESSIONS + 32 cycles (section 5.4), so that
-every expiry is acted on before the next microsecond tick. The largest step
-is 19 in the large build and 65 in the small build, and the hardware does not
-enforce it. Above that step, up to 3,125, a timer can be acted on more than
-one microsecond after its deadline. Timestamps (section 4.8) and the throttle
+ignored and answers OKAY, and the register keeps its value. An expiry is
+acted on before the next microsecond tick only while
+the shorter tick spacing, floor(3,125 / TIME_TICK_STEP) cycles, is at or
+above the timer latency (section 5.3). With no event queued that latency is
+2 x SESSIONS + 32 cycles, which holds up to step 19 in the large build and
+65 in the small build. At a larger step, or under the worst event rate of
+section 5.3, a timer can be acted on one or more microsecond ticks after its
+deadline, and never later than the timer latency. The hardware accepts every
+step from 1 to 3,125. Timestamps (section 4.8) and the throttle
 window, which counts cycles, do not depend on the step.
 
 6.2 Session configuration
@@ -1117,8 +1231,30 @@ for every read in or after its own cycle, so a read in the cycle of the
 write returns the new word. A frame can therefore carry the old words of
 rows read before the write and the new words of later rows, with IP and TCP
 checksums that match the words sent. Words 3 and 7 are held in flops and
-follow the same rule with cycle ``g`` as their read. A message template must
-not be written while an order that uses it is armed and undecided.
+follow the same rule with cycle ``g`` as their read.
+
+A message template can be written while orders that use it are armed. An
+MTPL_DATA write takes effect in cycle ``b``, the first cycle in which BVALID
+is high for it. Its outcome for an order that uses the template and was
+armed in cycle 0 is given below, with the last go cycle of section 3.3.
+
+.. table:: Message template write and an order that uses it
+
+   ============================== ==============================================
+   Write takes effect in          Outcome
+   ============================== ==============================================
+   Cycle -1 or before             The arm checks and the frame use the new words
+   Cycle 0 up to the last go      An accepted order is aborted with
+   cycle                          ABORT_TEMPLATE, so no frame ever carries words
+                                  of both writes
+   After the last go cycle        The order is decided with the old words
+   ============================== ==============================================
+
+An arm refused in cycle 3 is not affected by a write, whatever its cause.
+A write to another template leaves the order unchanged. Because the words of
+a template must be written in ascending order after word 0, an arm that
+names a template whose word 0 was rewritten is refused TEMPLATE until every
+word up to its length has been written again.
 
 ======= ==================== ==== =============================================
 Offset  Name                 Type Fields
@@ -1286,6 +1422,10 @@ session, port, ring, table set or register.
      - Port 0 gets it, and the segment on port 1 is dropped
    * - Several session records on one connection
      - All are kept up to four, wherever the segments were cut. A fifth is a framing error (section 4.4)
+   * - MTPL_DATA write to the template of an undecided order
+     - The order is aborted with ABORT_TEMPLATE, see section 6.3
+   * - RST from the venue and an undecided order of the session
+     - The order is aborted with ABORT_SESSION when its go deadline check follows the close, see section 5.5
    * - SESSION_CMD or a configuration commit during a reconnect wait
      - See section 5.2
    * - A lost connection and SESSION_CMD close or reset in the same cycle range
