@@ -92,6 +92,12 @@ module gy_frame
                                                             : rxparse_verdict.good);
   assign close         = seg_open_q && (beat_last || last_done_q) && verdict_known;
 
+  // A drained segment closes at its last beat, which can meet the first beat
+  // of the next segment and that segment's verdict. The verdict is kept for
+  // the new segment whenever the closing one did not need it.
+  logic verdict_next;
+  assign verdict_next = close && beat_first && verdict_hit && (seg_drained_q || verdict_valid_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_open_q <= 1'b0;
@@ -113,8 +119,8 @@ module gy_frame
       verdict_valid_q <= 1'b0;
       verdict_good_q  <= 1'b0;
     end else if (close) begin
-      verdict_valid_q <= 1'b0;
-      verdict_good_q  <= 1'b0;
+      verdict_valid_q <= verdict_next;
+      verdict_good_q  <= verdict_next && rxparse_verdict.good;
     end else if (verdict_hit) begin
       verdict_valid_q <= 1'b1;
       verdict_good_q  <= rxparse_verdict.good;
