@@ -10,7 +10,7 @@ module fv_frame
     // and 16 adds ACK
     parameter int unsigned MSG_MAX  = 12,
     // Let a live segment's verdict come with its first beat in the close
-    // cycle of a drained run, which the design drops
+    // cycle of a drained run
     parameter bit          DRAIN_VERDICT = 1'b0
 ) (
     input logic clk,
@@ -88,9 +88,12 @@ module fv_frame
 
   // ---- Venue stream reference ------------------------------------------------
   // The position of a session's byte stream inside its current message, with
-  // the length, type, field bytes from offset 3 and the count of sequenced
-  // messages. The committed copy moves only at a commit, so a killed segment
-  // is decoded again from where the last committed one ended.
+  // the length, type, field bytes from offset 3, the count of sequenced
+  // messages and the count of session messages since the session's clear.
+  // The committed copy moves only at a commit, so a killed segment is decoded
+  // again from where the last committed one ended.
+
+  localparam int unsigned SesMax = 4;
 
   typedef struct packed {
     logic [3:0]                 off;
@@ -98,6 +101,7 @@ module fv_frame
     logic [7:0]                 mtype;
     logic [FieldBytes-1:0][7:0] field;
     gy_vseq_t                   vseq;
+    logic [2:0]                 ses;
   } ref_t;
 
   // Expected record of a message end
@@ -442,6 +446,7 @@ module fv_frame
           seq_ends = seq_ends || e.seq;
           st.off   = 4'd0;
           st.vseq  = st.vseq + GY_VSEQ_W'(e.seq);
+          st.ses   = st.ses + 3'(e.ses);
         end
       end
     end
@@ -452,12 +457,14 @@ module fv_frame
   logic [2:0] seg_ses_before;
   assign seg_ses_before = tcprx_frame_beat.first ? 3'd0 : seg_ses_q;
 
+  // The segment keeps to the session records it was given room for, and the
+  // connection to SesMax, because the next one is a framing error
   always_comb begin
     if (rst_n && tcprx_frame_beat.valid) begin
       assume (bytes_ok);
-      // A fifth session message in one segment is a framing error
       assume ({1'b0, seg_ses_before} + {1'b0, ses_ends}
               <= {1'b0, (tcprx_frame_beat.first ? seg_ses_budget : seg_budget_q)});
+      assume ({1'b0, start_state.ses} + {1'b0, ses_ends} <= 4'(SesMax));
     end
   end
 
@@ -879,7 +886,7 @@ module fv_frame
 
   function automatic logic carry_ok(input ref_t r, input gy_frame_pkg::gy_fr_carry_t c);
     logic ok;
-    ok = !c.err && (c.vseq == r.vseq);
+    ok = !c.err && (c.vseq == r.vseq) && (c.ses == gy_frame_pkg::gy_fr_ses_t'(r.ses));
     unique case (r.off)
       4'd0: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_NONE);
       4'd1: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_L0) && (c.len_hi == 8'd0);
@@ -898,9 +905,10 @@ module fv_frame
   function automatic logic ref_ok(input ref_t r);
     logic legal;
     legal = (len_type({4'd0, r.len}, 1'b0) != 8'h00);
-    return (r.off <= 4'd1)
-        || ((r.off == 4'd2) && legal)
-        || (legal && type_ok(r.len, r.mtype) && (r.off <= r.len + 4'd1));
+    return (r.ses <= 3'(SesMax))
+        && ((r.off <= 4'd1)
+            || ((r.off == 4'd2) && legal)
+            || (legal && type_ok(r.len, r.mtype) && (r.off <= r.len + 4'd1)));
   endfunction
 
   // Field bytes already taken at offsets 3 and up
