@@ -23,8 +23,8 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-~drain_verdict: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -f files.f
-drain_verdict: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -G DRAIN_VERDICT=1 -f files.f
+rec: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -f files.f
+~rec: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -G DRAIN_VERDICT=1 -f files.f
 prep -flatten -top fv_frame
 
 # The induction proves the stream, summary and state properties with their
