@@ -31,10 +31,11 @@ harness ``fv_frame`` drives the unit's inputs freely within the rules of
 section 1.2 and compares every output with a reference written from the interface
 specification (sections 4.2 to 4.5, 4.7 and 5). The reference keeps, for
 each session, the position of the committed byte stream inside its current
-message, with the length, type, the field bytes from offset 3 and the count
-of sequenced messages. A segment is decoded from a working copy that replaces
-the committed one only when the segment commits, so every killed segment
-leaves the reference where it was. Retransmitted bytes may differ from the
+message, with the length, type, the field bytes from offset 3, the count
+of sequenced messages and the count of session records since the session's
+clear. A segment is decoded from a working copy that replaces the committed
+one only when the segment commits, so every killed segment leaves the
+reference where it was. Retransmitted bytes may differ from the
 killed ones, which covers more than the venue can send.
 
 The venue stream holds HEARTBEAT and LOGOUT (3 bytes), LOGIN_REJECT
@@ -68,13 +69,16 @@ The inputs follow the rules of the acceptance lane that feeds the unit:
   session's first beat.
 * A segment starts only when the session commit FIFO has room for the
   session records it will make plus 3 for each beat of the previous 4
-  cycles, and holds at most 4 session records. The record backstop kill is
+  cycles. It makes at most 4 session records. The record backstop kill is
   taken as unused, which the bound checker asserts in every simulation.
+* A connection makes at most 4 session records (LOGIN_ACCEPT,
+  LOGIN_REJECT, LOGOUT), counted from the clear of its session over
+  committed segments. A killed segment's records do not count.
 * The record ready inputs are free.
 
-A verdict that comes with a live first beat in the cycle in which a drained
-run closes is left out of every proof but ``formal_frame_drain_verdict``,
-because the unit drops it (section 1.5).
+A live segment's verdict may come with its first beat in the cycle in which
+a drained run closes. ``formal_frame`` and ``formal_frame_drain_verdict``
+offer this case and the record runs leave it out.
 
 1.3 Properties
 --------------
@@ -122,8 +126,9 @@ it.
      - ``formal_frame``
    * - ``f_lemma_*``
      - The design state matches the reference: segment tracking, carried
-       state, state and field RAM words, field buffer, close pipeline,
-       write-back data and the records built in the record stage.
+       state with its session record count, state and field RAM words,
+       field buffer, close pipeline, write-back data and the records built
+       in the record stage.
      - ``formal_frame``
    * - ``f_ses_after_commit``, ``f_app_after_commit``
      - No record is popped before its segment commits (harness), and no
@@ -148,8 +153,11 @@ it.
 ``formal_frame`` proves every property except the record properties by
 k-induction at depth 4 (smtbmc with bitwuzla). The lemmas make the
 properties inductive, so the result holds for any number of segments,
-any interleaving of the two sessions and any kills. The record runs take those properties as
-proved and check the record properties by bounded model checking.
+any interleaving of the two sessions and any kills. The record runs take
+those properties as proved and check the record properties by bounded model
+checking. ``formal_frame_drain_verdict`` checks every property, the record
+properties included, to depth 8 with a verdict allowed at the close of a
+drained run.
 
 Reset takes step 0 and the state sweep steps 1 and 2, so the first beat is
 in step 3. A session record can be popped 3 cycles after its segment closes
@@ -162,8 +170,9 @@ between them: the first part in step 3, the killed segment in step 4, the
 second part in step 7, its close in step 8 and the pop of its record in
 step 11.
 
-The runs below were measured with ``make formal`` and ``make formal-regress``
-on an 8-core machine shared with other builds. CPU time is the process time
+The runs below were measured on an 8-core machine shared with other builds,
+the three runs of ``make formal`` together with ``make -j3`` and
+``formal_frame_records_deep`` alone. CPU time is the process time
 that sby reports, and wall time is the time the make target took.
 
 .. list-table:: Deframer runs
@@ -182,32 +191,32 @@ that sby reports, and wall time is the time the make target took.
      - 4
      - smtbmc bitwuzla
      - pass
-     - 165 s
-     - 208 s
+     - 163 s
+     - 164 s
    * - ``formal_frame_records``
      - bounded
      - 9
      - smtbmc bitwuzla
      - pass
-     - 52 s
-     - 78 s
+     - 50 s
+     - 51 s
    * - ``formal_frame_drain_verdict``
      - bounded
      - 8
      - smtbmc bitwuzla
-     - fails at step 6
-     - 36 s
-     - 70 s
+     - pass
+     - 68 s
+     - 69 s
    * - ``formal_frame_records_deep``
      - bounded
      - 12
      - smtbmc bitwuzla
      - pass
-     - 398 s
-     - 728 s
+     - 357 s
+     - 366 s
 
 ``formal_frame``, ``formal_frame_records`` and
-``formal_frame_drain_verdict`` run in ``make formal``, about 4.2 minutes of
+``formal_frame_drain_verdict`` run in ``make formal``, about 4.7 minutes of
 CPU together. ``formal_frame_records_deep`` runs in ``make formal-regress``.
 
 Two faults planted in copies of the unit show that the properties can fail.
@@ -216,25 +225,12 @@ A write-back of killed segments fails ``f_state_write`` and
 instead of 11 fails ``f_lemma_rec_app`` at step 7, each in a bounded run of
 the ``formal_frame`` properties.
 
-1.5 Known fault
----------------
-
-``formal_frame_drain_verdict`` lets a live segment's verdict come with its
-first beat in the cycle in which a drained run closes. The unit clears its
-verdict register on the close and drops the verdict, so the live segment
-stays open with no close and no mark. The interface specification lets a
-live frame's first payload transfer follow the last transfer of the drained
-run it stopped by one cycle (section 4.9.3), and a segment of one beat that
-holds the terminate character has its verdict in the cycle of that beat.
-Whether gy_tcprx can present both in one cycle has not been checked. The run
-stays in the suite and is listed as a known issue.
-
-1.6 Limits
+1.5 Limits
 ----------
 
 The stream is always well formed, so framing errors, the fifth session
-record of a segment and dead sessions are not covered by the proofs. Message
-types of 16 bytes and more (ACK, FILL, CANCEL_ACK, BULLETIN) are not
+record of a connection and dead sessions are not covered by the proofs.
+Message types of 16 bytes and more (ACK, FILL, CANCEL_ACK, BULLETIN) are not
 offered, although the harness can offer ACK (``MSG_MAX`` of 16), which was
 not run. The application FIFO never comes near full within the depth of the
 record runs, and the record properties are bounded.
