@@ -324,10 +324,13 @@ stand in the README's known issues.
    * - NR-06
      - minor
      - The architecture gave a constant window of 65,535 while the
-       specification subtracts the bytes held.
-     - The window is 65,535 less the bytes held when RCV.NXT last moved.
-       Both documents say so. The right edge can still move left.
-     - ``top_small_rx_ooo_random``, ``tcprx_*`` window checks
+       specification subtracted the bytes held, and with the subtraction
+       the right edge RCV.NXT + RCV.WND could move left.
+     - Fixed. The window field is always 0xFFFF, because held bytes lie
+       inside the window and a segment that finds no free block is dropped.
+       Both documents say so (specification section 4.6).
+     - Venue peer check of every engine ACK in every top-level test,
+       assertion ``a_edge_not_left``, ``top_small_rx_ooo_random``
    * - NR-07
      - minor
      - The plan does not say which RCV.NXT a header in the last cycle of a
@@ -373,9 +376,9 @@ stand in the README's known issues.
        check is now stated, t + 13 with no event waiting and t + 12 +
        3 x PORTS at most, and the end of fast recovery follows it because it
        is the same event.
-     - t + 13 measured on 84 of 86 ACKs of ``top_large_ordtab_mix`` by a
-       debug monitor, t + 14 on 2. No test arms an order across the end of
-       fast recovery.
+     - ``top_small_tx_fr_arm`` (arm at t + 12 accepted and at t + 13
+       refused, go check at t + 12 sent and at t + 14 aborted, across the
+       end of fast recovery)
    * - NR-12
      - minor
      - The RAM table left out the out-of-order store.
@@ -431,3 +434,31 @@ stand in the README's known issues.
      - Checker fault. ``a_one_undecided`` allows the reservation of an order
        that decides in the cycle of the take.
      - ``top_small_tx_rto_spec`` (orders chained at F - 2)
+   * - NR-18
+     - serious
+     - A drained segment closes at its last beat, in the cycle in which the
+       next live segment's first beat can arrive. A one-beat live segment
+       whose verdict came in that cycle lost the verdict to the close and
+       never closed.
+     - Fixed. A verdict that arrives with the first beat of the next segment
+       is kept for it when the closing segment did not need it.
+     - ``formal_frame_drain_verdict`` (found by this proof, passes after the
+       fix)
+   * - NR-19
+     - serious
+     - A venue retransmission that starts at or below RCV.NXT while its
+       session drains is stored, and the lane answered it at once with a
+       duplicate ACK of a value inside the segment, which the venue reads
+       as a partial acknowledgement.
+     - Fixed. Such a segment gets no ACK of its own, and the end of the run
+       that delivers it is acknowledged at once (specification section 4.6).
+     - ``top_large_rx_ooo_random`` (tshark analysis of the capture)
+   * - NR-20
+     - serious
+     - By reasoning only. The staging sequencer of gy_rtx waits for pending
+       appends but not for a commit still queued in gy_txspec's append
+       queue behind a long order of another session, so a retransmission
+       staged in that window could read a ring word before it is written.
+     - Open.
+     - None. The ring proofs do not reach the 4,096-byte ring or the depth
+       of about 65 cycles that the case needs.

@@ -212,28 +212,24 @@ held-run table are restructured. Setup is read at WC and hold at BC from
 ========== ================= ======= ========= ========== ========= ===== ================
 Unit       Size              Cells   Area      Setup WC   Hold BC   DRC   Make target
 ========== ================= ======= ========= ========== ========= ===== ================
-gy_time    PORTS 1           --      --        --         --        --    ``make pnr-gy_time``
+gy_time    PORTS 1           7,753   881 um2   +613.7 ps  +11.0 ps  0     ``make pnr-gy_time``
 gy_mac     defaults          --      --        --         --        --    ``make pnr-gy_mac``
 ========== ================= ======= ========= ========== ========= ===== ================
 
-Neither layout had reached its final report when this table was written,
-so no unit has a sign-off figure yet from this tree. Both had passed
-global routing, where the flow reports the worst slack over both corners
-together. These figures are listed below and are not sign-off figures.
+gy_time was routed with every net and passed ``scripts/pnr_check.sh``. At
+the other corners its worst setup slack is +1,255.7 ps at BC and its worst
+hold slack +23.5 ps at WC. gy_mac had not finished detailed routing when
+this table was written. After global routing, where the flow reports the
+worst slack over both corners together, it gave 7,569 cells, 939 um2,
++373.5 ps of setup and +8.3 ps of hold, which are not sign-off figures.
 
-========== ============== ================ ============= ==============
-Unit       Cells          Area (um2)       Worst setup   Worst hold
-========== ============== ================ ============= ==============
-gy_time    7,753          881              +587.0 ps     +1.7 ps
-gy_mac     7,569          939              +373.5 ps     +8.3 ps
-========== ============== ================ ============= ==============
-
-The two units were placed and routed without a hold margin. The 20 ps hold
+Both units were placed and routed without a hold margin. The 20 ps hold
 margin of ``syn/config.mk`` was added after their hold repair had run,
-because +1.7 ps after global routing leaves no room for the change from the
-global-route estimate to extracted parasitics. The remaining units
-(gy_txsched, gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr) have not
-been laid out.
+because +1.7 ps of hold on gy_time after global routing left no room for
+the change from the global-route estimate to extracted parasitics. The
+layout of gy_txsched was started and stopped before its routing. The other
+units (gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr) have not been
+laid out.
 
 5 Gate-level reset check
 ========================

@@ -37,10 +37,10 @@ timestamps exact to the byte lane.
 | Folder | Contents |
 |---|---|
 | `rtl/` | Design (`gy_*.sv`), bound checkers (`rtl/chk/`), macro simulation models (`rtl/macro/`), file lists `gy_toe_large.f` and `gy_toe_small.f` |
-| `dv/` | Unit testbenches (`dv/unit/`), top-level testbench, reference model, venue peer and PCS models, test cases, known issues |
-| `doc/` | Interface specification, architecture, design review |
+| `dv/` | Unit testbenches (`dv/unit/`), top-level testbench, reference model, venue peer and PCS models, proofs (`dv/formal/`), cover points (`dv/cover/`), gate-level checks (`dv/gate/`), mutant table, known issues |
+| `doc/` | Interface specification, architecture, design review, verification, formal proofs, physical design, longer results |
 | `model/` | Murphi models of the sequence protocol and the session pipeline |
-| `syn/` | Yosys elaboration script and OpenROAD flow configuration |
+| `syn/` | Elaboration script, OpenROAD flow configuration and constraints |
 | `sw/` | Register header |
 
 ## Running
@@ -48,50 +48,26 @@ timestamps exact to the byte lane.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -j$(nproc) lint elab test mutants
+make -j$(nproc) COVERAGE=1 lint elab test formal coverage mutants
 ```
 
-`make test` is the CI tier: every unit test, the model and venue peer
-self-tests, and every top-level test except those listed in `TOP_REGRESS`.
-`make regress` runs every test of the project, which adds the long timer,
-reconnect, replay, line-rate and event-rate tests of `TOP_REGRESS` and each
-random top-level test of `TOP_RANDOM` on the seeds of `TOP_SEEDS` (named
-`top_<build>_<test>_s<seed>`). Both lists are in `dv/top/test.mk`, and
-`doc/verification.rst` (section 1) gives the reasons, the profile and the
-budget. `make regress` has not been run on this tree.
+| Target | What it runs | In CI |
+|---|---|---|
+| `make lint` | Verilator -Wall and slang on both builds | yes |
+| `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net | yes |
+| `make test` | every unit test, the model and venue peer self-tests, and every top-level test not listed in `TOP_REGRESS` (`dv/top/test.mk`) | yes |
+| `make formal` | the SymbiYosys proofs of `FORMAL_TARGETS` | yes |
+| `make COVERAGE=1 coverage` | line, branch and cover-point coverage of each build from its top-level CI tests | yes |
+| `make mutants` | each row of `dv/mutants/table.tsv` (deliberate test bugs) against its unit test on a copy of the tree | yes |
+| `make regress` | all of the above tests and proofs, the tests of `TOP_REGRESS`, the random top-level tests on seeds 2 to 5, and `FORMAL_REGRESS_TARGETS` | no |
+| `make model` | the Murphi models with rumur | no |
+| `make synth`, `make synth-small`, `make pnr`, `make gate` | the OpenROAD flow and the gate-level reset checks | no |
 
-`make mutants` applies each row of the mutant table (`dv/mutants/table.tsv`,
-deliberate test bugs) to a copy of the tree and runs the one unit test named
-in the row there. It fails when a row survives that is not proved equivalent
-or waived. `dv/mutants/README.rst` gives the rules. `make model` runs the
-Murphi models with rumur (outside CI). `make synth`, `make synth-small` and
-`make pnr` call the OpenROAD flow and are not run in CI.
+Gauley-TOE Verification (`doc/verification.rst`) gives the tiers, the
+profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
+(`doc/formal.rst`) the proofs with their depths.
 
-Every task of the top-level testbench is compiled as a function of its own
-(`/*verilator no_inline_task*/`), so the simulators build at -O2 and run
-12 to 24 times faster than the earlier -O0 build. The figures below are CPU
-time, from single runs on a machine shared with other builds.
-
-| Figure | Before | After | Make target |
-|---|---|---|---|
-| Small simulator build | 266 s (-O0, tasks inlined) | 203 s (-O2) | `make build/dv_top/sim_small` |
-| Large simulator build | not measured | 413 s (-O2) | `make build/dv_top/sim_large` |
-| `top_small_order_idle`, 203,400 cycles | 103.5 s, 1,970 cycles/s | 4.6 s, 44,700 cycles/s | `make top_small_order_idle` |
-| `top_small_rx_deframe`, 78,516 cycles | 31.5 s | 1.3 s | `make top_small_rx_deframe` |
-| `top_large_order_idle`, 203,400 cycles | not measured | 25.4 to 31.6 s, about 7,000 cycles/s | `make top_large_order_idle` |
-| Top-level tests of CI | 8,093 s for every top-level test in the last `.ci/run` | 356 s for the 52 tests of `make test` | each `make top_*` alone |
-| CPU sum of `.ci/run` | 13,850 s in the last `.ci/run` | 3,590 s, predicted from its components | `doc/verification.rst`, section 1.4 |
-
-A profile of the same runs (`perf record -e cpu-clock` around the simulator)
-puts design evaluation at 75 to 94 % of the CPU time, the per-cycle DPI
-calls at 2 to 3 %, the testbench coroutines under 2 % and pcap writing
-under 0.2 %, and tshark's check of the capture at the end 2 to 18 %.
-
-`.ci/run` has not been timed on this tree, on 8 or on 2 cores. Its
-components, measured one at a time and partly predicted, sum to 3,590 s of
-CPU (60 core-minutes), and to 4,190 s with the room kept for the formal and
-coverage targets. That predicts about 40 minutes on 2 cores and 12 minutes
-on 8 (`doc/verification.rst`, section 1.4).
+CI_FIGURES_HERE
 
 ## Features
 
@@ -107,7 +83,11 @@ on 8 (`doc/verification.rst`, section 1.4).
   counted.
 - TCP active open with MSS and window scale, cumulative ACK, Reno with fast
   retransmit and recovery, RTO with SRTT, RTTVAR, Karn's rule and backoff,
-  FIN and RST close, keepalive and zero-window probe.
+  FIN and RST close, keepalive and zero-window probe. An RST from the venue
+  is taken only inside the window, in every state.
+- A fixed receive window of 0xFFFF, whose right edge never moves left,
+  because in-order data is consumed at line rate and the out-of-order store
+  drops what it cannot hold.
 - Automatic reconnect after an RST, a retry or keepalive limit, a silence
   timeout or a venue FIN, with a configured first wait doubling to a
   maximum, a new ISS and replay from the next expected inbound sequence.
@@ -120,7 +100,8 @@ on 8 (`doc/verification.rst`, section 1.4).
   that counts the session's own recent commits and frames in flight, late
   fields, go and abort, a per-session throttle of exactly N messages in any
   W cycles, and an own-order table with events for acks, fills, rejects,
-  cancels, replaces, lost orders, overfills and unknown IDs.
+  cancels, replaces, lost orders, overfills and unknown IDs. A template
+  written under an undecided order aborts it.
 - Deframer at 8 bytes per cycle with up to three message ends per beat,
   length prefixes split across segments, commit and kill of delivered bytes,
   and records released only at commit.
@@ -140,13 +121,13 @@ on 8 (`doc/verification.rst`, section 1.4).
 
 ## Measured results
 
-The figures below were measured by the tests named, on the integrated tree
-of this release unless the row says otherwise. Every top-level test also
-checks the send side against the model: each new-data segment must end
-inside SND.UNA + min(cwnd, peer window, 4,064), allowing 64 cycles for the
-engine to take an ACK, every retransmission and timeout must match the
-model's RTO, and every byte sent again must equal the byte first sent at its
-sequence number.
+The figures below were measured by the tests named, on the tree of this
+release. Every top-level test also checks the send side against the model:
+each new-data segment must end inside SND.UNA + min(cwnd, peer window,
+4,064), every retransmission and timeout must match the model's RTO, and
+every byte sent again must equal the byte first sent at its sequence
+number. tshark's TCP analysis of every capture must find no bad checksum
+and no flag the test did not cause, and every FCS must match zlib's crc32.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -165,7 +146,7 @@ sequence number.
 | Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
 | RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | at tick step 64, with the venue delay scaled to the same 589 us, 53,648 cycles (model 53,515, RTO 1,096 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
-| RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | 21 orders sent near the expiry, 1 aborted with ABORT_SEND_LIMIT, arms refused in recovery in both passes | `top_small_tx_rto_spec` |
+| RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | at tick step 64, 11 orders chained across the expiry, each armed in cycle F - 2 of the one before; the last accepted order aborted with ABORT_SEND_LIMIT and the next arm was refused SESSION | `top_small_tx_rto_spec` |
 | Random loss in both directions | every venue byte once and in order, no new data outside the send limit, every byte sent again equal to the first copy | 20, 10 and 20 per mille loss, duplication and reordering of venue data, engine data and pure ACKs, 600 orders on 2 sessions and 203 on 4 sessions over 2 ports, all matched the model, with 11 fast retransmissions in the small run and 3 fast retransmissions and 1 timeout in the large run | `top_small_tx_loss_random`, `top_large_tx_loss_random` |
 | Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
 | Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
@@ -176,154 +157,78 @@ sequence number.
 | Reconnect backoff | waits of F, 2F and F again after LIVE (F = 2 ms, M = 4 ms), each between T - 1 and T ms | at tick step 64, 95,483, 195,312 and 95,430 cycles from the close to the SYN, as the model gave | `top_small_reconnect` |
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
-| Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model, 168 s of CPU | `top_large_rx_ooo_last_block` |
-| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order; under `.ci/run` of this tree 17,145 bytes drained in 15 runs per session, and the test fails on a tshark partial-acknowledgement flag (`dv/known_issues.txt`) | `top_large_rx_ooo_random` |
+| Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model | `top_large_rx_ooo_last_block` |
+| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, tshark clean | `top_large_rx_ooo_random` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
-| Session events at the worst rate of section 5.3 | no event queue overflow with 64-byte segments at the 5-byte gap on both ports, orders sent and every session's timer expiring | 11,700-cycle flood at 99 and 100 frames per 1,000 cycles on each port, 141 order and cancel pairs per port (98 arms refused at the send limit and retried), the heartbeats of all 64 sessions within 500 cycles starting 8,200 cycles into the flood, no segment dropped, queue assertions armed throughout, 774 s of CPU | `top_large_event_worst` |
-| Line and branch coverage of the shipped RTL, cover points | at least 90 % of lines and of branches per build, every cover point hit | small build 94.8 % of lines, 92.6 % of branches, 53 of 59 cover points from its 25 tests; large build 93.3 %, 90.8 % and 34 of 59 from its 10 tests; no exclusion (`doc/verification.rst`, section 1.4) | `make COVERAGE=1 coverage` |
-| Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
+| Session events at the worst rate of section 5.3 | no event queue overflow with 64-byte segments at the 5-byte gap on both ports, orders sent and every session's timer expiring | 11,700-cycle flood at 99 and 100 frames per 1,000 cycles on each port, 141 order and cancel pairs per port (98 arms refused at the send limit and retried), the heartbeats of all 64 sessions within 500 cycles starting 8,200 cycles into the flood, no segment dropped, queue assertions armed throughout | `top_large_event_worst` |
+| Order-table record rate at the worst mix of section 3.5 | no segment refused for record room | no segment dropped, 2,602 order events matched the model, no venue retransmission | `top_large_ordtab_mix` |
+| Right edge of the receive window | RCV.NXT + RCV.WND never moves left (RFC 9293, section 3.8.6) | checked by the venue peer on every ACK of every top-level test and by the assertion `a_edge_not_left` | every `top_*` test |
+| Drained run joining stored segments | decodes as the same bytes delivered live | heartbeat segments joined in one run, a length prefix split at the seam, three ends in one beat, matched the live stream byte for byte | `rx_pair_ooo_join` |
+| RST from the venue in every state | as section 5.5 states | SYN-SENT, ESTABLISHED at and beyond the window, FIN-WAIT-1, FIN-WAIT-2, TIME-WAIT and a reconnect wait matched the model, nothing sent back | `top_small_rst_syn_sent`, `top_small_rst_window`, `top_small_rst_closing` |
+| Reconnect wait capped at the larger of F and M | F, 2F and so on up to the cap | at tick step 64, F = 1 ms and M = 3 ms gave 1, 2, 3 and 3 ms; F = 2 ms and M = 1 ms gave 2 and 2 ms | `top_small_reconnect_cap` |
+| Karn's rule after a timeout | no RTT sample from a segment sent again | timeouts at 48,831, 97,679 and 195,327 cycles (model 48,828, 97,656 and 195,312) | `top_small_tx_karn_rto` |
+| Two timeouts in a row under loss | second timeout at twice the RTO | 97,656 cycles in the small build, 390,592 cycles in the large build (model 390,625) | `top_small_tx_rto_chain`, `top_large_tx_rto_chain` |
+| Arm across the end of fast recovery | send limit seen at t + 13 after the new ACK (section 3.1) | arm at t + 12 accepted, at t + 13 refused; go check at t + 12 sent, at t + 14 aborted | `top_small_tx_fr_arm` |
+| Template write during an undecided order | aborted with ABORT_TEMPLATE from cycle 0 to the last go cycle (section 6.3) | every write cycle checked | `tx_mtpl_write_undecided` |
 
-tshark's TCP analysis of every capture found no bad checksum and no flag the
-test did not cause, and every FCS matched zlib's crc32, in every top-level
-test that passed.
+VERIF_ROWS_HERE
 
-### Timer tests at a larger tick step
+Gauley-TOE Measured Results (`doc/results.rst`) keeps the longer notes on
+the loss and timer tests, and Gauley-TOE Physical Design
+(`doc/physical.rst`) the synthesis, layout and gate-level figures.
 
-The timer tests write TIME_TICK_STEP after reset, 64 in the small build (a
-millisecond is 48,828 cycles) and 16 in the large build (195,312 cycles),
-which is the largest power of two within the step limit of the
-specification, section 6.1. The model and the tests' millisecond figures
-follow the step, and every check is kept. The table below gives the CPU time
-that Verilator reported, before from the last CI run at the reset step and
-after from runs of the make target named, two at a time on a shared machine.
+The units were synthesized alone at the small build's sizes
+(`make pnr-synth-UNIT`) and laid out from one configuration and one set of
+constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 
-| Make target | Step | CPU before | CPU after | Result |
-|---|---|---|---|---|
-| `top_small_reconnect` | 64 | 1,750 s | 242 s | pass |
-| `top_small_reconnect_disabled` | 64 | 1,772 s | 237 s | pass |
-| `top_small_reconnect_loss` | 64 | 1,488 s | 223 s | pass |
-| `top_large_reconnect_replay` | 16 | 1,776 s | 1,099 s | pass |
-| `top_small_timer_regs` | 64 | 1,437 s | 222 s | pass |
-| `top_small_config_live` | 64 | 805 s | 136 s | pass |
-| `top_small_tx_retry_limit` | 64 | 594 s | 91 s | pass |
-| `top_small_heartbeat` | 64 | 559 s | 91 s | pass |
-| `top_small_tx_rto` | 64 | 455 s | 83 s | pass |
-| `top_small_tx_rto_spec` | 8 | 420 s | 516 s | pass |
-| `top_small_tx_window_armed` | 64 | 364 s | 65 s | pass |
-
-`top_small_tx_rto` scales its venue delay, given in cycles, so that the RTT
-stays 589 us at the new step. `top_small_tx_rto_spec` stays at the reset
-step. At step 64 it failed its abort check twice (no order was still
-undecided when the timer fired), once as written and once with its arms
-started 1.28 us instead of 500 cycles before the model's expiry, and the
-cause has not been found.
-
-### Synthesis and timing
-
-`make synth` synthesizes the large build in the OpenROAD flow (Yosys with the
-slang frontend, hierarchy kept) and times the netlist with OpenSTA at the slow
-corner against `syn/constraints.sdc`. `make synth-small` does the same for
-the small build, and `make synth SYNTH_TOP=unit SYNTH_PARAMS="..."` for one
-unit alone. Timing is before placement, so it covers data pins only and no
-net is buffered. `scripts/synth_report.sh` prints the figures below from the
-flow's reports. The small build was synthesized on the tree of the previous
-release. The large-build figures are from an earlier tree, before the
-out-of-order store, reconnect and the arm forwarding were added. A large-build
-run of the previous release was started and had not finished its technology
-mapping (in gy_tcprx_ooo) after more than three hours on a loaded machine. No
-whole-build run includes the order-table, gy_txspec and drain-end changes listed
-further down.
-
-| Figure | Large build | Small build |
-|---|---|---|
-| Standard cells | 920,952 | 412,024 |
-| Flops | 106,988 | 63,396 |
-| Latches | 0 | 0 |
-| Macros | 246 fakeregfile 128x64, 20 fakeregfile 64x64, 32 fakeram7 256x256 | 44 fakeregfile 128x64, 4 fakeram7 256x256 |
-| Synthesis wall time, peak memory | 1 h 48 min, 2.4 GB | 1 h 22 min, 1.3 GB (on a loaded machine) |
-| Make target | `make synth` | `make synth-small` |
-
-The worst setup slack of each unit, in ps at 2,560 ps, is listed below. A
-unit with two ports gives the worse port.
-
-| Unit | Large build | Small build | Worst path in the small build |
+| Unit | Cells | Area (um2) | Layout |
 |---|---|---|---|
-| gy_tcprx | 1,356 | -16.7 | drain end register to the held-byte count in gy_tcprx_ooo |
-| gy_ordtab | -2,875 | 1,285.7 | gy_frame record FIFO to the key RAM read address |
-| gy_txspec | -32 | 605.1 | input port to the IP identification counter |
-| gy_csr | 191 | 519.1 | input port to the host transmit store read enable |
-| gy_mac | 368 | 693.7 | input port to the transmit ready flop |
-| gy_toe (glue) | 833 | 751.6 | AXI4-Lite write address ready |
-| gy_frame | 620 | 780.8 | deframer state to the stream TUSER flops |
-| gy_time | 769 | 936.4 | input port to the transmit timestamp |
-| gy_txsched | 803 | 1,058.1 | input port to the in-flight count |
-| gy_session | 1,198 | 1,124.8 | session pipeline stage 4 |
-| gy_rtx | 717 | 1,206.0 | input port to the staging state |
-| gy_rxparse | 1,280 | 1,269.7 | gy_mac to the IP checksum accumulator |
+| gy_time | 5,256 | 720 | routed, +613.7 ps setup at WC, +11.0 ps hold at BC, no DRC (`make pnr-gy_time`) |
+| gy_mac | 6,542 | 880 | not finished |
+| gy_rxparse | 9,925 | 1,430 | not run |
+| gy_ordtab | 26,982 | 12,778 | not run |
+| gy_txsched | 27,604 | 3,854 | not finished |
+| gy_frame | 30,112 | 6,267 | not run |
+| gy_csr | 36,711 | 5,972 | not run |
+| gy_rtx | 39,190 | 16,314 | not run |
+| gy_txspec | 73,857 | 12,131 | past 40,000 cells |
+| gy_session | 78,412 | 11,817 | past 40,000 cells |
+| gy_tcprx | 91,053 | 12,613 | past 40,000 cells |
 
-Three units were then changed (gy_ordtab twice) and synthesized alone from the same
-configuration and constraints. A unit alone sees every input arrive 768 ps
-into the cycle and every output leave 768 ps before its end, so these runs
-do not time the chip-level paths into the unit.
-
-| Unit and change | Before | After | Make target |
-|---|---|---|---|
-| gy_ordtab, set addresses registered one cycle ahead of the key RAM read, one read address register per way | -3,371 ps, 78,769 cells, 192 tiles | +648 ps, 85,765 cells, 256 tiles | `make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"` |
-| gy_ordtab, two banks by set bit 0 with record queues per port and bank | +648 ps, 85,765 cells, 256 tiles | +679 ps, 141,575 cells, 20,757 flops, 256 tiles. The worst path runs from the record input through the bank hash to the ready output, which is combinational | `make synth SYNTH_TOP=gy_ordtab SYNTH_PARAMS="PORTS 2 SESSIONS 64 ORDERS 4096"` |
-| gy_txspec, late-field sum restructured, shared recent-commit table | -32 ps (chip level) | +651.6 ps, 96,449 cells, 9,127 flops | `make synth SYNTH_TOP=gy_txspec SYNTH_PARAMS="SESSIONS 64"` |
-| gy_tcprx, the drain end's runs and held count registered one cycle before the end | -16.7 ps (small build) | +588.5 ps | `make synth SYNTH_TOP=gy_tcprx SYNTH_PARAMS="PORTS 1 SESSIONS 8 OOO_BYTES 4096"` |
-
-### Layout
-
-The small build has 412,024 cells and the large build over 920,000,
-both far past the 40,000 cells up to which the requirements expect a block
-to be laid out whole. `make pnr` therefore lays out the small build unit by
-unit, each unit with its small-build parameters, from the one
-`syn/config.mk` and `syn/constraints.sdc` (`make pnr-gy_txspec` lays out
-one unit). Only gy_time has been laid out so far (`make pnr-gy_time`):
-every net was routed with an empty router DRC report, and the flow's final
-report gives a worst setup slack of +652.9 ps with no setup or hold
-violation, 813 um2 of cells on a 1,891 um2 die, in 47 minutes of wall time
-on a loaded machine. That report was read at the slow corner only, so the
-fast corner of gy_time is not checked. The other ten units have not been
-laid out.
+The netlists of gy_mac, gy_txsched, gy_csr, gy_frame and gy_ordtab, started
+from unknown state in Icarus Verilog, leave reset with every control output
+known (`make gate`).
 
 ## Known issues
 
-Each line below is a feature not yet built, a missed target, a failing test
-kept in the suite or a weakness found by reasoning or review. The failing
-and unrun tests are also listed in `dv/known_issues.txt`, and the open
-review findings (NR-xx) in `doc/design_review.rst`.
+Each line is a feature not yet built, a missed target, a failing test kept
+in the suite or a weakness found by reasoning or review. Failing tests are
+also listed in `dv/known_issues.txt`, and open review findings in
+`doc/design_review.rst`.
 
 | Item | Reason |
 |---|---|
-| CI time | `.ci/run` has not been timed on this tree, on 8 or on 2 cores. Its components, each measured alone, sum to 3,590 s of CPU, 4,190 s with room for the formal and coverage targets (`doc/verification.rst`, section 1.4), against about 110 core-minutes for 75 minutes on 2 cores. The mutant figure is predicted from three rows, and the formal and coverage targets are not yet in it. |
-| Cost of timer tests | At -O2 a millisecond of session timer at the reset tick step is 390,625 cycles, about 10 s of CPU in the small build (40,000 cycles per second) and about 60 s in the large build (6,700 cycles per second). The timer tests write TIME_TICK_STEP ("Timer tests at a larger tick step"), and the longest of them run only in `make regress`. Above 19 in the large build the tick spacing falls below the timer latency (specification section 6.1), so the large build gains less. These tests no longer run at the clock's own step, which the unit tests `time_bases` and the tests that keep the reset step still cover. |
-| Failing tests | `top_large_ordtab_mix` and `top_large_rx_ooo_random`, with the reason of each in `dv/known_issues.txt`. |
-| Drain held off by short frames | A drain starts only after 6 quiet cycles following the port's last verdict (specification section 4.9.2). Frames that arrive 1 to 3 cycles apart seldom leave that gap, so a ready run can wait as long as such a burst lasts, and later segments of its session fill the store meanwhile. In a run of `top_small_tx_loss_random` at 6, 4 and 6 per mille, RCV.NXT of session 0 stayed 1,319 bytes behind the model for the 564 cycles traced, with a ready run and the store full. No bound on the wait is specified. |
-| Order-table record rate | Missed target after two attempts. The target is that the worst mix of section 3.5 (1,460-byte segments of 12-byte REJECTs at the minimum gap on both ports, with back-to-back replace orders) refuse no segment for record room. The large build now splits the table by set bit 0 into two banks of one operation per cycle each (`ordtab_banks_large`: 48 records of two ports to their last event in 28 cycles with keys in both banks, 24 in 28 cycles with keys in one bank), and the application FIFO holds 256 records, two full segments, because a segment's records become readable only at its commit a few cycles before the next header. Best figure: `make top_large_ordtab_mix` refuses 2 of 20 segments (the last of each port), against 16 with either table and a 128-record FIFO. The cause of the last two has not been traced. With all IDs in one bank the table takes one operation per cycle and the mix refuses more. |
-| Lost-order sweep | One session at a time, one set every three cycles. Each bank of the large build sweeps its own 512 sets, so a session takes about 1,536 cycles. No figure in the specification states it. |
-| Random loss runs | Each random loss test runs one seed. In the `.ci/run` of this tree neither run drew a retransmission timeout (the small run recovered by 11 fast retransmissions, the large run by one per session), so recovery by timeout under random loss and a lost retransmission with its doubled RTO are not exercised by these two tests. A seed that draws two timeouts in a row in the large build would reach the 700,000-cycle watchdog, because each timeout waits the 1 ms RTO floor. |
-| RST form | Every RST of the engine is the RFC 9293 abort segment, RST alone with Ack 0 (specification section 5.2). The venue peer fails a test on any other RST, and `top_small_tx_retry_limit` and the unit test `tx_exempt` send one. No test sends an RST on a connection in another state than ESTABLISHED. |
-| Message template write during an order | Software must not write a message template while an order that uses it is undecided (specification section 6.3). Only the RAM checker of gy_txspec_tpl flags a write that meets a read of the same word, and no test writes one under an order. |
-| Arm check window | The arm send-limit check is exact only while the hot fields show a commit within 32 cycles (four entries per port), and an entry is dropped after 255 cycles. The time from an ACK to the send limit that an arm sees is not specified (NR-11). |
-| Random store test | `top_small_rx_ooo_random` passes at seed 1. The engine may free a store block up to SESSIONS + 8 cycles after the model does, so the model moves its RCV.NXT and held runs up to the bytes committed on the stream, which it did 3 times in that run. Those disagreements were not traced to their segments, so the test cannot show a segment stored where the specification drops it. Seed 2, which showed two tshark partial-acknowledgement flags on an earlier tree, was not run again. |
-| Two-port store race | `top_large_rx_ooo_last_block` covers both ports asking for the last free block in one cycle with frames of equal length. Races between frames of unequal length are not modelled or tested. |
-| Drain end and merge | A merge and a drain end of one port in one cycle now write the runs separately (`rx_pair_ooo_merge_end`, which forces the merge because the pipelines never bring them together). On the same session the merge would still win, which the assertion `a_merge_end_apart` flags. The drain end's new runs are registered one cycle before the end, which rests on the verdict and quiet-cycle timing (`a_end_runs_current`). |
-| Drain spacing | A drained commit comes at least 10 cycles after the port's previous delivered-segment commit, but a run stopped by a live header is followed within 10 cycles by that frame's commit (NR-02, specification section 4.9.2). A drain also waits for 6 quiet cycles after a verdict and stops at the next header, so line-rate traffic of other sessions delays it. |
-| Receiving port | A segment received on a port other than its session's SHADOW_PORT is dropped and counted (specification section 4.10). Only the unit test `tcprx_foreign_port` drives it. |
-| Session records in a drained run | A drained run is one segment for the deframer, so five session messages in a run that joined two stored segments are a framing error (NR-13). |
-| Receive window | The window field is 0xFFFF less the bytes held when RCV.NXT last moved, so the right edge can move left when RCV.NXT moves while more bytes are held. |
-| Replay | Venue messages are numbered implicitly, so a venue that replays from below the requested sequence delivers those messages twice. A message left half-delivered at a close is replayed whole with no mark for the strategy (NR-09). |
-| Repeated venue FIN | A FIN sent again restarts TIME-WAIT only when it sits at RCV.NXT - 1. Older duplicates are acknowledged and leave the timer running, as the specification states. |
-| Timer bound | The stated timer latency of 2 x SESSIONS + 32 cycles is used up in the stated worst event rate (NR-08). |
-| Reconnect wait checks | The cap of the reconnect wait at the larger of F and M is checked only by `model_reconnect`, against the model and not the design. |
-| Session event queues | No backpressure. Two events of one kind on one port can come 9 cycles apart (live delivered-segment commits, and an order commit followed by a session message), which the specification (section 5.3) now states. The queue fill this allows, one entry and two in the frame commit queue, is asserted by the bound checker (`a_seg_fill`, `a_commit_fill`, `a_frame_fill`) and driven at that spacing by `session_event_burst`. `top_small_rx_deframe`, where an earlier 10-cycle spacing assertion had fired, passes with them armed. The fill assertions are off in `session_b2b` and `session_reset_traffic`, which drive events faster than the specification allows. The 9-cycle figures come from reasoning on the RTL, and no test measures the spacing itself. |
-| Transmit test margins | `top_small_tx_rto_spec` saw one abort in its two passes, so whether a pass catches an order in flight at the expiry depends on timing. Karn's rule is checked only on a fast retransmission, and the model takes no RTT sample from the SYN. |
-| Wall-clock limit | A top-level test fails after 3,000 s of wall-clock time (`TOP_TIME`), not CPU time. Every top-level test ends first on its cycle watchdog, at most 8,000,000 cycles or about 1,200 s of CPU in the large build, so only a machine more than twice as slow can fail a test on time alone. The unit testbenches of gy_tcprx, the frame smoke tests, the receive pair and gy_time have no cycle watchdog of their own and end only on the wall-clock limit of their fragment if a wait never ends. |
-| Timing | The whole design has not been synthesized since the order-table, gy_txspec and drain-end changes. gy_ordtab alone at the large size with two banks gives +679 ps (`make synth SYNTH_TOP=gy_ordtab` with the large parameters, 141,575 cells), but its record ready now depends on the record's bank hash, and that loop through the gy_frame FIFO pop is timed only at chip level, which was not run. The 256-record application FIFO, the chip-level path from the order-table key RAM through the arm checks into gy_txspec, the wider drain-end selection of the 64-session store and the tag check on the retransmission grant are not timed. No unit is laid out apart from gy_time. |
-| Session pipeline model | The Murphi model checks a three-stage pipeline. The eight-stage RTL pipeline and its per-group forwarding are covered by directed tests only. |
-| Formal and coverage | No SymbiYosys proof and no coverage target exist yet. |
-| M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port, not at 64 sessions. |
+| Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
+| Replay marks | A venue that replays from below the requested sequence delivers those messages twice, and a message half delivered at a close is replayed whole with no mark (NR-09). |
+| Store model | The reference model of the random store tests still moves its RCV.NXT up to the stream when the design frees a block later; the release timing is now stated (section 4.9.1) but the model does not follow it yet. |
+| Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
+| Two-port store race | Frames of unequal length racing for the last free block are not modelled or tested. |
+| Drain spacing and merge | A run stopped by a live header is followed within 10 cycles by that frame's commit (NR-02), and a merge and a drain end of one session in one cycle rest on an assertion (`a_merge_end_apart`). |
+| Staging behind a queued append | By reasoning only: gy_rtx's staging may read a ring word of session B while B's append still waits behind a long order of session A in gy_txspec's append queue, so a retransmission could carry stale bytes. No test or proof reaches it. |
+| Timer latency | The bound at the worst event rate is now stated (section 5.3), but no test measures it. |
+| Template write | Covered by the unit test `tx_mtpl_write_undecided` only. |
+| Arm check window | Exact only while the hot fields show a commit within 32 cycles, and an entry is dropped after 255 cycles. |
+| RST challenge ACK | The RFC 5961 challenge ACK is not built (specification section 5.5). |
+| Receiving port | A segment on a port other than its session's own is dropped and counted, driven only by the unit test `tcprx_foreign_port`. |
+| Random loss seeds | The random loss tests on seeds 1 to 4 of the small build drew no timeout, so timeouts under loss are exercised by the directed `tx_rto_chain` tests only. |
+| Capture order | A pure ACK that starts within a few cycles of a venue segment's terminate can be written to the capture after that segment. |
+| Model of closing states | The model learns that a session is CLOSED only from an RST, not from a FIN-WAIT-2 or TIME-WAIT expiry. |
+| Unit watchdogs | The gy_tcprx, deframer smoke, receive pair and gy_time unit testbenches have no cycle watchdog, so a hang there ends only at the wall-clock limit. |
+| Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the arm wait is bounded at depth 64, and no proof covers store ownership. |
+| Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
+| M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
+| Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
+| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size, and only gy_time is laid out at both corners. |
+| Gate level | The reset check runs on five unit netlists, and no top-level test has run on a netlist. |
