@@ -213,15 +213,13 @@ held-run table are restructured. Setup is read at WC and hold at BC from
 Unit       Size              Cells   Area      Setup WC   Hold BC   DRC   Make target
 ========== ================= ======= ========= ========== ========= ===== ================
 gy_time    PORTS 1           7,753   881 um2   +613.7 ps  +11.0 ps  0     ``make pnr-gy_time``
-gy_mac     defaults          --      --        --         --        --    ``make pnr-gy_mac``
+gy_mac     defaults          7,569   939 um2   +415.7 ps  +13.4 ps  0     ``make pnr-gy_mac``
 ========== ================= ======= ========= ========== ========= ===== ================
 
-gy_time was routed with every net and passed ``scripts/pnr_check.sh``. At
-the other corners its worst setup slack is +1,255.7 ps at BC and its worst
-hold slack +23.5 ps at WC. gy_mac had not finished detailed routing when
-this table was written. After global routing, where the flow reports the
-worst slack over both corners together, it gave 7,569 cells, 939 um2,
-+373.5 ps of setup and +8.3 ps of hold, which are not sign-off figures.
+Both units were routed with every net and passed ``scripts/pnr_check.sh``.
+At the other corners the worst setup slack is +1,255.7 ps (gy_time) and
++1,164.2 ps (gy_mac) at BC, and the worst hold slack +23.5 ps and +35.2 ps
+at WC.
 
 Both units were placed and routed without a hold margin. The 20 ps hold
 margin of ``syn/config.mk`` was added after their hold repair had run,

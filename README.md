@@ -186,10 +186,10 @@ constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 | Unit | Cells | Area (um2) | Layout |
 |---|---|---|---|
 | gy_time | 5,256 | 720 | routed, +613.7 ps setup at WC, +11.0 ps hold at BC, no DRC (`make pnr-gy_time`) |
-| gy_mac | 6,542 | 880 | not finished |
+| gy_mac | 6,542 | 880 | routed, +415.7 ps setup at WC, +13.4 ps hold at BC, no DRC (`make pnr-gy_mac`) |
 | gy_rxparse | 9,925 | 1,430 | not run |
 | gy_ordtab | 26,982 | 12,778 | not run |
-| gy_txsched | 27,604 | 3,854 | not finished |
+| gy_txsched | 27,604 | 3,854 | started, stopped before routing |
 | gy_frame | 30,112 | 6,267 | not run |
 | gy_csr | 36,711 | 5,972 | not run |
 | gy_rtx | 39,190 | 16,314 | not run |
@@ -230,5 +230,5 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
 | Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
-| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size, and only gy_time is laid out at both corners. |
+| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size, and only gy_time and gy_mac are laid out at both corners. |
 | Gate level | The reset check runs on five unit netlists, and no top-level test has run on a netlist. |
