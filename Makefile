@@ -132,7 +132,7 @@ endif
 
 cov_files = $(foreach test,$(COV_$(1)),$(RESULT_DIR)/top_$(2)_$(test).cov)
 
-.PHONY: coverage coverage-flags coverage_small coverage_large
+.PHONY: coverage coverage-flags coverage_small coverage_large coverage_points
 
 coverage-flags:
 	@test -n "$(TOP_COV_FLAGS)" || { echo "FAIL: coverage needs the instrumented build, make COVERAGE=1"; exit 1; }
@@ -145,8 +145,14 @@ coverage_large: coverage-flags $(addprefix top_large_,$(COV_LARGE))
 	@$(RUN_TEST) $@ $(RESULT_DIR) 600 scripts/coverage.sh large $(COV_DIR) $(COV_EXCLUDE) \
 	  $(call cov_files,LARGE,large)
 
-coverage: coverage_small coverage_large
-	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) coverage_small coverage_large
+# Cover points are test-plan items, so each must be hit in one build or the
+# other, while lines and branches are counted per build.
+coverage_points: coverage-flags $(addprefix top_small_,$(COV_SMALL)) $(addprefix top_large_,$(COV_LARGE))
+	@$(RUN_TEST) $@ $(RESULT_DIR) 600 scripts/coverage.sh points $(COV_DIR) $(COV_EXCLUDE) \
+	  $(call cov_files,SMALL,small) $(call cov_files,LARGE,large)
+
+coverage: coverage_small coverage_large coverage_points
+	@scripts/test_summary.sh $(RESULT_DIR) $(KNOWN_ISSUES) coverage_small coverage_large coverage_points
 
 # ---- Models -----------------------------------------------------------------
 model:

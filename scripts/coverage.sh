@@ -5,9 +5,10 @@
 #
 # usage: coverage.sh BUILD OUT_DIR EXCLUDE_FILE COVERAGE_FILE...
 #
-# Fails when a coverage file or the tool is missing, when the line or branch
-# figure is under the target or absent from the summary, or when a cover
-# point has no hit.
+# For a build (small, large) it fails when the line or branch figure is under
+# the target. For BUILD points, given the files of both builds, it fails when
+# a cover point has no hit in either. It also fails when a coverage file or
+# the tool is missing, or a figure is absent from the summary.
 
 set -uo pipefail
 
@@ -57,7 +58,10 @@ verilator_coverage --annotate "$annotate" --annotate-min 1 "$merged" > "$summary
 # ---- Figures ----------------------------------------------------------------
 # A summary line reads "  line      : 93.2% (1320/1416)".
 echo "Coverage of the $build build, $(grep -c '^coverage_off' "$exclude") exclusions:"
-for kind in line branch user; do
+kinds="line branch"
+[ "$build" = points ] && kinds=""
+
+for kind in $kinds; do
   counts=$(sed -n "s|^ *$kind *: *[0-9.]*% *( *\([0-9]*\)/ *\([0-9]*\)).*|\1 \2|p" "$summary")
   if [ -z "$counts" ]; then
     fail "no $kind figure in $summary"
@@ -76,9 +80,21 @@ done
 
 # ---- Cover points not hit ---------------------------------------------------
 # Each record of the merged file carries its fields between \001 and \002
-# separators and ends with its count.
-tr '\001\002' '|=' < "$merged" \
-  | sed -n "s/.*|t=user|.*|o=\([^|]*\)|.*' 0\$/  not hit: \1/p" | sort -u
+# separators and ends with its count. A point of one name can stand in both
+# builds and in several instances, and it is hit when any of them is.
+if [ "$build" = points ]; then
+  tr '\001\002' '|=' < "$merged" \
+    | sed -n "s/.*|t=user|.*|o=\([^|]*\)|.*' \([0-9]*\)\$/\1 \2/p" \
+    | sort -k1,1 -k2,2nr | awk '!seen[$1]++' > "$out_dir/points.txt"
+  names=$(wc -l < "$out_dir/points.txt")
+  missed=$(awk '$2 == 0 { print $1 }' "$out_dir/points.txt")
+  echo "Cover points hit in either build: $((names - $(echo -n "$missed" | grep -c .))) of $names"
+  [ "$names" -gt 0 ] || fail "no cover point found"
+  for name in $missed; do
+    echo "  not hit: $name"
+  done
+  [ -z "$missed" ] || fail "$(echo "$missed" | wc -l) cover points not hit"
+fi
 
 [ "$status" -eq 0 ] && echo "PASS: coverage_$build"
 exit "$status"

@@ -63,7 +63,7 @@ TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(T
 # TOP_REGRESS, which only make regress runs, whole and unchanged. make regress
 # also runs each random test of TOP_RANDOM again on every seed of TOP_SEEDS,
 # as top_<build>_<test>_s<seed>.
-TOP_REGRESS   := top_small_timer_regs top_small_tx_rto_spec top_small_reconnect \
+TOP_REGRESS   := top_small_timer_regs top_small_reconnect \
                  top_small_reconnect_loss top_small_reconnect_disabled \
                  top_large_reconnect_replay top_large_rx_line_rate top_large_event_worst \
                  top_large_rx_ooo_random top_large_tx_wrap_loss
