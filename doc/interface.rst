@@ -1098,6 +1098,46 @@ session. During a reconnect wait the wait keeps its deadline and
 SESSION_STATE[9] stays one. A segment without RST for a CLOSED session is
 not answered either, and its payload counts in CNT_DROP.
 
+5.6 Lost-order sweep
+--------------------
+
+The LOGIN_ACCEPT of a session starts the lost-order sweep of section 5.
+Every bank reads its own sets for the session, B sets per bank (128 in the
+small build and 512 in each bank of the large build), one set every three
+cycles. Each read frees the first entry of the set that is lost, and a set
+that holds more lost entries is read again for each of them. The session
+refuses arms with SESSION (section 3.1) until every bank has finished.
+
+A bank sweeps one session at a time. A session whose sweep finds the bank
+busy waits, and the waiting session with the lowest number is taken next. A
+sweep that starts at the end of another ends 3 x B + 1 cycles after it. A
+commit or retire that the bank takes in a cycle in which the sweep would
+read delays the sweep by one cycle. Venue records wait for the sweep.
+
+Let ``t`` be the cycle of the terminate character, on ``xgmii_rx``, of the
+segment that carries the LOGIN_ACCEPT, and let k be the number of sweeps
+ahead of the session's own in its bank, counting a sweep under way when the
+request arrives as one. An arm of the session passes the SESSION check when
+its cycle 0 is at or after the cycle in the table below.
+
+.. table:: End of the lost-order sweep
+
+   ======== ======== ==================== ===============================
+   Build    Sets B   No sweep ahead       k sweeps ahead
+   ======== ======== ==================== ===============================
+   Large    512      t + 1,565            t + 1,565 + 1,537 k
+   Small    128      t + 411              t + 411 + 385 k
+   ======== ======== ==================== ===============================
+
+The figures hold when no other session event waits, no commit or retire
+meets the sweep and no set holds two lost entries of the session. One cycle
+is added when the last payload byte of the segment is in the terminate beat,
+one for each commit or retire that delays the sweep and 3 for every lost
+entry after the first of a set. Under the event rates of section 5.3 the
+LOGIN_ACCEPT record and the end of the sweep each wait for a pick of that
+section. A session waits for at most one sweep under way and the sweeps of
+waiting sessions with lower numbers, so k is at most SESSIONS - 1.
+
 6 Registers
 ===========
 

@@ -1297,6 +1297,7 @@
       "rtx_cut":       t_rtx_cut();
       "arm_send_limit": t_arm_send_limit();
       "event_worst":   t_event_worst();
+      "sweep_time":    t_sweep_time();
       "ordtab_mix":    t_ordtab_mix();
       "tcp_states":    t_tcp_states();
       default:         fail({"unknown test ", name});

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_tests_session.svh : Reconnect, timer, send-limit and rate tests
+// tb_tests_session.svh : Reconnect, timer, sweep, send-limit and rate tests
 // =============================================================================
 
   // ---- Timing helpers --------------------------------------------------------------
@@ -11,6 +11,11 @@
   // grant, the frame and the venue's turnaround add under 300 cycles more.
   function automatic longint timer_slack();
     return longint'(2 * SESSIONS + 32 + 300);
+  endfunction
+
+  // Timer latency at the worst event rate with h flags of the session ahead
+  function automatic longint timer_latency_bound(input int h);
+    return SMALL ? longint'((3 * h + 4) * SESSIONS + 32) : longint'((9 * h + 10) * SESSIONS + 32);
   endfunction
 
   function automatic bit in_timer_window(input longint gap, input int ms, input int extra_ms = 0);
@@ -944,6 +949,8 @@
       gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
     end
     flood_start = cycle;
+    watch_clear();
+    watch_on[WATCH_TX] = 1'b1;
 
     fork
       order_cancel_loop(0, 64'd26000, done, pairs[0], limited[0]);
@@ -991,6 +998,7 @@
                      pairs[1], beaten, SESSIONS));
         end
         flood_end = cycle;
+        watch_on[WATCH_TX] = 1'b0;
         for (int p = 0; p < 2; p++) begin
           frames_end[p] = gy_env_model_query(0, MODEL_RX_GOOD_SENT_0 + p);
           tx_end[p] = gy_env_model_query(0, MODEL_TX_GOOD_0 + p);
@@ -1019,6 +1027,40 @@
     if (wave_first - flood_start < EVENT_RAMP)
       fail($sformatf("the first heartbeat came %0d cycles into the flood, before line rate",
                      wave_first - flood_start));
+
+    // Timer latency of the wave
+    // The millisecond ticks fall every SES_MS cycles from the reset release.
+    // Sessions 0 and 1 restart their heartbeat timers with every order, so
+    // only the other sessions have the wave's tick as their deadline.
+    begin
+      longint wave_tick, latency, worst = -1;
+      int     worst_session = -1, measured = 0;
+      wave_tick = -1;
+      for (int s = 2; s < SESSIONS; s++) begin
+        longint start, own_tick;
+        if (beat_starts[s].size() == 0) begin
+          fail($sformatf("session %0d: no heartbeat start seen in the flood", s));
+          continue;
+        end
+        start = beat_starts[s][0];
+        own_tick = reset_release_cycle + (start - reset_release_cycle) / SES_MS * SES_MS;
+        if (wave_tick < 0) wave_tick = own_tick;
+        if (own_tick != wave_tick)
+          fail($sformatf("session %0d: heartbeat after the tick of cycle %0d, the wave's is %0d",
+                         s, own_tick, wave_tick));
+        latency = start - own_tick;
+        measured++;
+        if (latency > worst) begin
+          worst = latency;
+          worst_session = s;
+        end
+      end
+      $display("MEASURE %s timer_latency sessions=%0d tick_cycle=%0d worst_deadline_to_heartbeat_start=%0d session=%0d bound=%0d",
+               run_name, measured, wave_tick, worst, worst_session, timer_latency_bound(0));
+      if (worst > timer_latency_bound(0))
+        fail($sformatf("session %0d: heartbeat started %0d cycles after its deadline, bound %0d",
+                       worst_session, worst, timer_latency_bound(0)));
+    end
 
     for (int s = 0; s < SESSIONS; s++) begin
       logic [31:0] d;
@@ -1149,4 +1191,280 @@
     check_tcp_registers(0);
     check_tcp_registers(1);
     finish_test("retransmission,ACKed segment,not captured,Previous segment,out-of-order,Dup");
+  endtask
+
+  // ---- Session frames on the lanes ------------------------------------------------------
+
+  // Frames are matched to a session by the engine's TCP port (40000 plus the
+  // session) and typed by the first message of their payload.
+  localparam int WATCH_RX = 0;
+  localparam int WATCH_TX = 1;
+  localparam int ENGINE_PORT_BASE = 40000;
+
+  bit           watch_on      [2];
+
+  initial begin
+    watch_on[WATCH_RX] = 1'b0;
+    watch_on[WATCH_TX] = 1'b0;
+  end
+  bit           watch_in_frame[2][PORTS];
+  int           watch_skip    [2][PORTS];
+  longint       watch_start   [2][PORTS];
+  byte unsigned watch_bytes   [2][PORTS][$];
+  longint       watch_cycles  [2][PORTS][$];
+
+  longint       accept_end    [64];
+  bit           accept_late   [64];
+  longint       beat_starts   [64][$];
+
+  function automatic int watch_word(input int dir, input int p, input int at);
+    return (int'(watch_bytes[dir][p][at]) << 8) | int'(watch_bytes[dir][p][at+1]);
+  endfunction
+
+  // Returns the session, or -1, with the payload's first message type and
+  // the index of its last payload byte
+  function automatic int watch_parse(input int dir, input int p, output int msg_type,
+                                     output int pay_last);
+    int eth = 14, ip, tcp, total, pay, len, port;
+    msg_type = -1;
+    pay_last = -1;
+    if (watch_bytes[dir][p].size() < 60) return -1;
+    if (watch_word(dir, p, 12) == 'h8100) eth = 18;
+    if (watch_word(dir, p, eth - 2) != 'h0800) return -1;
+    ip = eth;
+    if (watch_bytes[dir][p][ip+9] != 8'd6) return -1;
+    total = watch_word(dir, p, ip + 2);
+    tcp = ip + 4 * int'(watch_bytes[dir][p][ip] & 8'h0F);
+    pay = tcp + 4 * int'(watch_bytes[dir][p][tcp+12] >> 4);
+    len = ip + total - pay;
+    if (len < 3 || pay + len > watch_bytes[dir][p].size()) return -1;
+    port = watch_word(dir, p, dir == WATCH_RX ? tcp + 2 : tcp) - ENGINE_PORT_BASE;
+    msg_type = int'(watch_bytes[dir][p][pay+2]);
+    pay_last = pay + len - 1;
+    return (port >= 0 && port < int'(SESSIONS)) ? port : -1;
+  endfunction
+
+  task automatic watch_frame_end(input int dir, input int p);
+    /*verilator no_inline_task*/
+    int s, msg_type, pay_last;
+    s = watch_parse(dir, p, msg_type, pay_last);
+    if (s < 0) return;
+    if (dir == WATCH_RX && msg_type == 'h41 && accept_end[s] < 0) begin
+      accept_end[s] = cycle;
+      accept_late[s] = watch_cycles[dir][p][pay_last] == cycle;
+    end
+    if (dir == WATCH_TX && msg_type == 'h48) beat_starts[s].push_back(watch_start[dir][p]);
+  endtask
+
+  always @(posedge clk) begin : lane_watch
+    logic [7:0] data;
+    logic       ctrl;
+    if (rst_n && !finished) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        if (!watch_on[dir]) continue;
+        for (int p = 0; p < PORTS; p++) begin
+          for (int lane = 0; lane < 8; lane++) begin
+            data = dir == WATCH_RX ? xgmii_rx_data[p][8*lane+:8] : xgmii_tx_data[p][8*lane+:8];
+            ctrl = dir == WATCH_RX ? xgmii_rx_ctrl[p][lane] : xgmii_tx_ctrl[p][lane];
+            if (ctrl && data == GY_XGMII_START) begin
+              watch_in_frame[dir][p] = 1'b1;
+              watch_skip[dir][p] = 7;
+              watch_start[dir][p] = cycle;
+              watch_bytes[dir][p].delete();
+              watch_cycles[dir][p].delete();
+            end else if (watch_in_frame[dir][p]) begin
+              if (ctrl) begin
+                if (data == GY_XGMII_TERM) watch_frame_end(dir, p);
+                watch_in_frame[dir][p] = 1'b0;
+              end else if (watch_skip[dir][p] > 0) begin
+                watch_skip[dir][p]--;
+              end else begin
+                watch_bytes[dir][p].push_back(data);
+                watch_cycles[dir][p].push_back(cycle);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic watch_clear();
+    /*verilator no_inline_task*/
+    for (int s = 0; s < 64; s++) begin
+      accept_end[s] = -1;
+      accept_late[s] = 1'b0;
+      beat_starts[s].delete();
+    end
+  endtask
+
+  // ---- Lost-order sweep time -------------------------------------------------------------
+
+  localparam int SWEEP_SETS_SMALL = 128;
+  localparam int SWEEP_SETS_LARGE = 512;
+  localparam int SWEEP_END_SMALL  = 411;
+  localparam int SWEEP_END_LARGE  = 1565;
+
+  function automatic int sweep_sets();
+    return SMALL ? SWEEP_SETS_SMALL : SWEEP_SETS_LARGE;
+  endfunction
+
+  // Cycles from the LOGIN_ACCEPT's terminate to the first arm that passes
+  // the SESSION check, with k sweeps ahead in the bank
+  function automatic longint sweep_bound(input int s, input int ahead);
+    return longint'(SMALL ? SWEEP_END_SMALL : SWEEP_END_LARGE)
+         + longint'(ahead) * longint'(3 * sweep_sets() + 1) + longint'(accept_late[s]);
+  endfunction
+
+  // One heartbeat-template arm per cycle, refused SESSION until the sweep
+  // has ended and TEMPLATE after. Even cycles probe the lowest waiting
+  // session and odd cycles the waiting sessions in turn. A SESSION refusal
+  // at or after a session's bound fails.
+  task automatic probe_sweeps(input bit waiting_in[64], input int ahead[64], input longint limit,
+                              output longint taken_at[64]);
+    /*verilator no_inline_task*/
+    bit     waiting[64];
+    int     probed[longint];
+    int     left = 0, turn = 0, next;
+    longint t0 = cycle;
+
+    for (int s = 0; s < 64; s++) begin
+      waiting[s] = waiting_in[s];
+      taken_at[s] = -1;
+      if (waiting[s]) left++;
+    end
+    arm_lock.get(1);
+    arm_owned = 1'b1;
+    while (left > 0 && cycle - t0 < limit) begin
+      // next probe, among sessions whose login accept has arrived
+      next = -1;
+      if (cycle % 2 == 0) begin
+        for (int s = 0; s < 64 && next < 0; s++)
+          if (waiting[s] && accept_end[s] >= 0) next = s;
+      end else begin
+        for (int k = 1; k <= 64 && next < 0; k++)
+          if (waiting[(turn + k) % 64] && accept_end[(turn + k) % 64] >= 0) next = (turn + k) % 64;
+        if (next >= 0) turn = next;
+      end
+      ord_arm_valid <= next >= 0;
+      ord_arm <= '{session: 6'(next < 0 ? 0 : next), tpl: 4'd3, clid: 64'd29000 + 64'(cycle),
+                   orig_clid: 64'd0};
+      @(posedge clk);
+      if (ord_arm_valid && ord_arm_ready) probed[cycle] = int'(ord_arm.session);
+
+      // refusal of the arm of cycle - 3
+      if (probed.exists(cycle - 3)) begin
+        int s = probed[cycle - 3];
+        longint a = cycle - 3;
+        probed.delete(a);
+        if (!ord_refuse_valid || ord_refuse.session != 6'(s)) begin
+          fail($sformatf("session %0d: heartbeat-template arm of cycle %0d not refused", s, a));
+        end else if (ord_refuse.cause == 4'(GY_REFUSE_SESSION)) begin
+          if (waiting[s] && a >= accept_end[s] + sweep_bound(s, ahead[s])) begin
+            fail($sformatf("session %0d: arm refused SESSION %0d cycles after the LOGIN_ACCEPT, bound %0d (%0d sweeps ahead)",
+                           s, a - accept_end[s], sweep_bound(s, ahead[s]), ahead[s]));
+            waiting[s] = 1'b0;
+            left--;
+          end
+        end else if (waiting[s]) begin
+          if (ord_refuse.cause != 4'(GY_REFUSE_TEMPLATE))
+            fail($sformatf("session %0d: heartbeat-template arm refused %0d", s, ord_refuse.cause));
+          if (a - accept_end[s] < 3 * sweep_sets())
+            fail($sformatf("session %0d: arm taken %0d cycles after the LOGIN_ACCEPT, before %0d set reads",
+                           s, a - accept_end[s], sweep_sets()));
+          taken_at[s] = a;
+          waiting[s] = 1'b0;
+          left--;
+        end
+      end
+    end
+    arm_owned = 1'b0;
+    arm_lock.put(1);
+    wait_cycles(4);
+    for (int s = 0; s < 64; s++)
+      if (waiting[s]) fail($sformatf("session %0d: no arm passed the SESSION check", s));
+  endtask
+
+  task automatic t_sweep_time();
+    /*verilator no_inline_task*/
+    bit     waiting[64];
+    int     ahead[64];
+    longint taken_at[64];
+    longint measured, worst = 0, spacing_min = -1, prev = -1;
+    longint order[$];
+    int     worst_session = 0;
+
+    max_cycles = 400_000;
+    reset_and_wait();
+    watch_clear();
+    watch_on[WATCH_RX] = 1'b1;
+    for (int s = 0; s < int'(SESSIONS); s++) begin
+      note_session(s, s % int'(PORTS), 1'b0);
+      configure_session(s, s % int'(PORTS), 1'b0, 32'h1000_0000 + 32'(s) * 32'h0100_0000,
+                        32'h7000_0000 + 32'(s) * 32'h0010_0000);
+    end
+
+    // One sweep at a time
+    for (int s = 0; s < 64; s++) begin
+      waiting[s] = s == 0;
+      ahead[s] = 0;
+    end
+    session_cmd(0, 1);
+    gy_env_recon_open(0);
+    probe_sweeps(waiting, ahead, 20_000, taken_at);
+    if (taken_at[0] < 0) finish_test("");
+    measured = taken_at[0] - accept_end[0];
+    $display("MEASURE %s sweep_alone session=0 accept_to_arm_cycles=%0d bound=%0d late_beat=%0d",
+             run_name, measured, sweep_bound(0, 0), accept_late[0]);
+    gy_env_set_live(0, 1);
+    gy_env_recon_live(0);
+
+    // Every other session queued, opened from the highest number down, so
+    // that the lowest-first rule puts the last opened next after the first
+    for (int s = 0; s < 64; s++) begin
+      waiting[s] = s > 0 && s < int'(SESSIONS);
+      ahead[s] = s;
+    end
+    for (int s = int'(SESSIONS) - 1; s > 0; s--) begin
+      session_cmd(s, 1);
+      gy_env_recon_open(s);
+    end
+    probe_sweeps(waiting, ahead, longint'(SESSIONS + 2) * longint'(3 * sweep_sets() + 1) + 20_000,
+                 taken_at);
+    for (int s = 1; s < int'(SESSIONS); s++) begin
+      if (taken_at[s] < 0) continue;
+      measured = taken_at[s] - accept_end[s];
+      $display("MEASURE %s sweep_queued session=%0d accept_cycle=%0d accept_to_arm_cycles=%0d bound=%0d",
+               run_name, s, accept_end[s], measured, sweep_bound(s, ahead[s]));
+      if (measured > worst) begin
+        worst = measured;
+        worst_session = s;
+      end
+      gy_env_set_live(s, 1);
+      gy_env_recon_live(s);
+    end
+
+    // Spacing of the queued sweeps, in the order they ended
+    for (int s = 1; s < int'(SESSIONS); s++)
+      if (taken_at[s] >= 0) order.push_back(taken_at[s]);
+    order.sort();
+    foreach (order[i]) begin
+      if (prev >= 0 && (spacing_min < 0 || order[i] - prev < spacing_min))
+        spacing_min = order[i] - prev;
+      prev = order[i];
+    end
+    $display("MEASURE %s sweep_queued sessions=%0d worst_accept_to_arm_cycles=%0d session=%0d bound=%0d min_spacing_cycles=%0d sweep_spacing=%0d",
+             run_name, SESSIONS - 1, worst, worst_session, sweep_bound(worst_session,
+             ahead[worst_session]), spacing_min, 3 * sweep_sets() + 1);
+    watch_on[WATCH_RX] = 1'b0;
+
+    for (int s = 0; s < int'(SESSIONS); s++) begin
+      if (gy_env_model_query(s, MODEL_LOST_PENDING) != 0)
+        fail($sformatf("session %0d: arms taken with lost-order events due", s));
+    end
+    one_order(0, 64'd29001);
+    one_order(int'(SESSIONS) - 1, 64'd29002);
+    quiesce(0);
+    quiesce(int'(SESSIONS) - 1);
+    finish_test("");
   endtask

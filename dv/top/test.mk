@@ -56,6 +56,8 @@ TOP_LARGE     += tx_rto_chain
 TOP_SV        += dv/top/tb_tests_cover.svh
 TOP_SMALL     += tcp_states
 TOP_LARGE     += tcp_states
+TOP_SMALL     += sweep_time
+TOP_LARGE     += sweep_time
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
