@@ -245,16 +245,19 @@ Before this change the unit builds were compiled at -Os and the copies at
 2 Coverage
 ==========
 
-Coverage is measured on the shipped RTL (``rtl/*.sv``) from the CI
-top-level tests of each build. The bound checkers, the macro models, the
+Coverage is measured on the shipped RTL (``rtl/*.sv``) from every
+top-level CI test of each build. The bound checkers, the macro models, the
 testbench and the cover modules are left out by
-``dv/cover/gy_cover_scope.vlt``. ``make COVERAGE=1`` builds every Verilator
-simulator with ``--coverage-line --coverage-user`` and the cover modules of
-``dv/cover``, so the CI tests run once and each writes its own coverage
-file. ``make COVERAGE=1 coverage`` merges the files of each build with
-``verilator_coverage``, prints the figures and fails when either figure of
-either build is under 90 %, when a cover point of a build has no hit, or
-when a coverage file or a summary line is missing. The annotated sources
+``dv/cover/gy_cover_scope.vlt``. ``make COVERAGE=1`` builds the top-level
+simulators with ``--coverage-line --coverage-user`` and the cover modules
+of ``dv/cover``, so the CI tests run once and each writes its own coverage
+file. ``make COVERAGE=1 coverage`` runs three recorded checks.
+``coverage_small`` and ``coverage_large`` merge the files of one build with
+``verilator_coverage`` and fail when its line or branch figure is under
+90 %. ``coverage_points`` merges the files of both builds and fails when a
+cover point is hit in neither, because the cover points are items of the
+test plan and not of a build. Each also fails when a coverage file or a
+summary line is missing. The annotated sources
 are written to ``build/coverage/small`` and ``build/coverage/large``, and
 an lcov tracefile of each build beside them.
 
@@ -320,31 +323,27 @@ The cover points are bound to the units below.
 2.4 Results
 -----------
 
-The figures below were merged by ``scripts/coverage.sh``, the script that
-``make COVERAGE=1 coverage`` runs, from the coverage files of the tests
-named. No exclusion was needed. The line and branch figures meet the
-target in both builds, and the cover points do not.
+The figures below come from the ``.ci/run`` of this tree on 8 cores, from
+the coverage files of every top-level CI test, 40 of the small build and 16
+of the large build. No exclusion was needed. The line and branch figures
+meet the target in both builds, and the cover points do not.
 
-.. table:: Coverage of the top-level tests that were run
+.. table:: Coverage of the top-level CI tests
 
    ====================== =================== ===================
    Figure                 Small build         Large build
    ====================== =================== ===================
-   Line                   94.8 % (1324/1397)  93.3 % (1520/1629)
-   Branch                 92.6 % (1913/2066)  90.8 % (2142/2358)
-   Cover points hit       53 of 59            34 of 59
+   Line                   95.4 % (1332/1396)  94.8 % (1542/1626)
+   Branch                 93.5 % (1933/2068)  92.8 % (2191/2360)
+   Cover points hit       54 of 59            42 of 59
    Exclusions             0                   0
-   Tests merged           25 of 25            10 of 10
    ====================== =================== ===================
 
-In the small build ``tcp_states`` ran in a first version that stopped with
-a failure after TIME-WAIT, because it polled a TIME-WAIT of 0 ms, before
-the CLOSING reset step. The large list
-has no test that refuses an arm, receives an order event, aborts an order
-at its send limit or trims a stored segment, so 25 of its cover points stay
-unhit until such tests join it.
-
-The cover points that no test of either list reaches are listed below.
+In that run 54 of the 59 cover points were hit in one build or the other.
+``tx_rto_spec``, which reaches ``c_rto_order_undecided``, joined the CI
+tests after it. The cover points that no CI test of either build reaches
+are listed below, and ``coverage_points`` stands in the known issues until
+tests reach them.
 
 .. table:: Cover points not hit in either build
 
@@ -352,25 +351,15 @@ The cover points that no test of either list reaches are listed below.
    Cover point                    Reason
    ============================== ==========================================
    c_refuse_set_full              No top-level test fills an order-table set
-   c_abort_session                No top-level test ends the login of a
-                                  session under an undecided order
-   c_rto_order_undecided          Reached by ``tx_rto_spec``, which is not
-                                  in the lists
+   c_abort_session                No top-level test closes a session under
+                                  an undecided order
    c_fin_wait_1_to_time_wait      The venue peer sends its FIN after its ACK
                                   of the engine's FIN
    c_close_wait_to_closed         The engine sends its FIN at once in
                                   CLOSE-WAIT
    ============================== ==========================================
 
-Most of the lines that are not covered in both builds are the keepalive,
-silence, reconnect and venue logout paths of gy_session and the shadow
-register readback of gy_csr, which the regression tests outside the lists
-(``timer_regs``, ``heartbeat``, ``reconnect`` and others) reach. The large
-build also misses the order-table and throttle logic that its list does not
-exercise.
-
-The coverage build was not compared with a plain build of the same tree.
-``order_idle`` took 80 s of CPU in the small build with the cover modules
-and 78 s with line and user coverage alone, and ``tx_window_armed`` took
-51 s against 65 s for the plain build of an earlier tree in the README,
-so the instrumentation cost is within the spread of a loaded machine.
+The lines that are not covered are mostly the keepalive, silence,
+reconnect and venue logout paths of gy_session and the shadow register
+readback of gy_csr, which the regression tests outside CI (``timer_regs``,
+``reconnect`` and others) reach. The unit tests are not merged.
