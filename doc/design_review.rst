@@ -350,8 +350,8 @@ stand in the README's known issues.
        (9h + 10) x SESSIONS + 32 cycles in the large build and
        (3h + 4) x SESSIONS + 32 in the small build for a flag with h flags
        of its session ahead, and the tick-step rule follows it.
-     - None. The figure comes from the arbiter's service rate. No test
-       measures the latency.
+     - ``top_large_event_worst`` (618 cycles at most over 62 sessions
+       against 672, measured to each heartbeat's start character)
    * - NR-09
      - minor
      - A message half-delivered when a connection closes is replayed in
