@@ -341,23 +341,28 @@ meet the target in both builds, and the cover points do not.
 
 In that run 54 of the 59 cover points were hit in one build or the other.
 ``tx_rto_spec``, which reaches ``c_rto_order_undecided``, joined the CI
-tests after it. The cover points that no CI test of either build reaches
-are listed below, and ``coverage_points`` stands in the known issues until
-tests reach them.
+tests after it. The four points that no CI test reached in that run are
+reached by the small-build tests below, as read from each test's own
+coverage file. The figures of the coverage table predate these tests.
 
-.. table:: Cover points not hit in either build
+.. table:: Tests of the cover points missed in that run
 
-   ============================== ==========================================
-   Cover point                    Reason
-   ============================== ==========================================
-   c_refuse_set_full              No top-level test fills an order-table set
-   c_abort_session                No top-level test closes a session under
-                                  an undecided order
-   c_fin_wait_1_to_time_wait      The venue peer sends its FIN after its ACK
-                                  of the engine's FIN
-   c_close_wait_to_closed         The engine sends its FIN at once in
-                                  CLOSE-WAIT
-   ============================== ==========================================
+   ============================== ================ =========================================
+   Cover point                    Test             Stimulus
+   ============================== ================ =========================================
+   c_refuse_set_full              set_full         Four live orders whose IDs share one
+                                                   set, then a fifth ID of that set
+   c_abort_session                abort_session    Venue RST, with an order armed 4 cycles
+                                                   after its terminate
+   c_fin_wait_1_to_time_wait      fin_ack_close    Close command, and the venue answers
+                                                   with one FIN+ACK segment
+   c_close_wait_to_closed         close_wait_rst   Venue FIN and RST back to back, with an
+                                                   order holding the port after the FIN
+   ============================== ================ =========================================
+
+The venue peer sends FIN+ACK as one segment after PEER_SET_FIN_WITH_ACK.
+In ``close_wait_rst`` the engine's FIN of lower priority waits behind the
+order, which keeps the session in CLOSE-WAIT until the RST retires.
 
 The lines that are not covered are mostly the keepalive, silence,
 reconnect and venue logout paths of gy_session and the shadow register

@@ -647,7 +647,7 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
                          uint64_t cycle) {
   gy_parsed_t f = *fp;
   int si = sess_index(s);
-  int fin, syn, rst, ack;
+  int fin, syn, rst, ack, answer_fin;
   uint32_t seg_end;
 
   syn = (f.flags & GY_TCP_SYN) != 0;
@@ -797,8 +797,11 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
       s->closes++;
     }
   }
-  if (f.pay_len > 0 || fin) send_ack(s);
-  if (s->state == GYP_CLOSE_WAIT && !s->fin_sent && !s->hold_fin) {
+  // With fin_with_ack the venue's own FIN is the only reply to the engine's
+  // FIN, so one segment acknowledges it and closes the venue side.
+  answer_fin = s->state == GYP_CLOSE_WAIT && !s->fin_sent && !s->hold_fin;
+  if ((f.pay_len > 0 || fin) && !(answer_fin && s->fin_with_ack)) send_ack(s);
+  if (answer_fin) {
     s->fin_sent = 1;
     s->fin_seq = s->snd_max;
     send_tcp(s, s->snd_max, GY_TCP_FIN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
@@ -1116,4 +1119,5 @@ void gyp_drop_tx_new(int si, int on) { p.s[si].tx_drop_new = on; }
 void gyp_set_refuse_syn(int si, int on) { p.s[si].refuse_syn = on; }
 void gyp_set_ignore_keepalive(int si, int on) { p.s[si].ignore_keepalive = on; }
 void gyp_set_hold_fin(int si, int on) { p.s[si].hold_fin = on; }
+void gyp_set_fin_with_ack(int si, int on) { p.s[si].fin_with_ack = on; }
 void gyp_set_logout_reply(int si, int on) { p.s[si].logout_reply_off = !on; }

@@ -173,6 +173,7 @@ typedef struct {
   uint64_t ka_gap_min;
   uint64_t ka_gap_max;
   int      hold_fin;
+  int      fin_with_ack;
   int      logout_reply_off;
   uint64_t fin_rx_at;
   uint64_t fin_ack_at;
@@ -229,6 +230,7 @@ void gyp_drop_tx_new(int s, int on);
 void gyp_set_refuse_syn(int s, int on);
 void gyp_set_ignore_keepalive(int s, int on);
 void gyp_set_hold_fin(int s, int on);
+void gyp_set_fin_with_ack(int s, int on);
 void gyp_set_logout_reply(int s, int on);
 
 // ---- Traffic --------------------------------------------------------------------

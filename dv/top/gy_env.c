@@ -1128,6 +1128,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SET_REFUSE_SYN: gyp_set_refuse_syn(s, (int)a); break;
     case PEER_SET_IGNORE_KA: gyp_set_ignore_keepalive(s, (int)a); break;
     case PEER_SET_HOLD_FIN: gyp_set_hold_fin(s, (int)a); break;
+    case PEER_SET_FIN_WITH_ACK: gyp_set_fin_with_ack(s, (int)a); break;
     case PEER_SET_LOGOUT_REPLY: gyp_set_logout_reply(s, (int)a); break;
     case PEER_SEND_FIN: gyp_send_fin(s); break;
     case PEER_RESEND_FIN: gyp_resend_fin(s); break;

@@ -926,6 +926,7 @@ module tb_top;
   `include "tb_tests_session.svh"
   `include "tb_tests_closure.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_plan.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -978,6 +979,7 @@ module tb_top;
     begin
       bit found;
       run_closure_test(test_name, found);
+      if (!found) run_plan_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");
