@@ -451,7 +451,8 @@
       if (lost_tx == 0) fail("the venue lost none of the engine's frames");
       if (lost_rx == 0) fail("none of the venue's data segments was lost");
     end
-    finish_test({TX_ALLOW, ",fast retransmission"});
+    // A duplicated one-byte venue segment at RCV.NXT - 1 reads as a keep-alive
+    finish_test({TX_ALLOW, ",fast retransmission,keep-alive"});
   endtask
 
   task automatic t_tx_loss_random();

@@ -973,9 +973,6 @@ module tb_top;
                            test_name == "rx_reorder" || test_name.substr(0, 5) == "rx_ooo" ||
                            test_name == "reset_traffic" || test_name == "session_cmds" ||
                            test_name == "tx_loss_random" || test_name == "tx_rto_chain")));
-    fork
-      watchdog_follows_timeouts();
-    join_none
     begin
       bit found;
       run_closure_test(test_name, found);
@@ -983,6 +980,12 @@ module tb_top;
       if (!found) run_test(test_name);
     end
     finish_test("");
+  end
+
+  // The watchdog extension runs in a process of its own, so that a test's
+  // wait fork does not wait for it
+  initial begin
+    watchdog_follows_timeouts();
   end
 
 endmodule
