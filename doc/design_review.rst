@@ -462,3 +462,11 @@ stand in the README's known issues.
      - Open.
      - None. The ring proofs do not reach the 4,096-byte ring or the depth
        of about 65 cycles that the case needs.
+   * - NR-21
+     - serious
+     - The venue sends FIN and RST back to back while an order holds the
+       port. The RST closes the session, and the ACK of the FIN that waited
+       behind the order leaves afterwards with ACK number 0, where an
+       accepted RST must drop the session's pending frames.
+     - Open.
+     - ``top_small_close_wait_rst`` (fails, listed in the known issues)
