@@ -67,7 +67,22 @@ Gauley-TOE Verification (`doc/verification.rst`) gives the tiers, the
 profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 (`doc/formal.rst`) the proofs with their depths.
 
-CI_FIGURES_HERE
+`.ci/run` was timed on a clean clone with an empty HOME, on this machine
+with nothing else heavy running on the cores it used:
+
+| Run | Wall time | CPU time | Budget |
+|---|---|---|---|
+| 8 cores, `bash .ci/run` | 868 s (14.5 min) | 5,042 s | 30 min |
+| 2 cores, `taskset -c 0,1 bash .ci/run` | 2,673 s (44.5 min) | 5,042 s | 75 min |
+
+Both runs were of the tree before the last test changes, which added the
+sweep-time tests and four cover-point tests (under 30 s of CPU in all) and
+fixed a testbench hang. `make regress` (outside CI) was run on the same
+tree, and its results are in Gauley-TOE Verification, section 1.7.
+
+The top-level simulators compile every testbench task as a function of its
+own (`/*verilator no_inline_task*/`) at -O2 and run 12 to 24 times faster
+than the earlier -O0 build. Design evaluation takes 75 to 94 % of a run.
 
 ## Features
 
