@@ -189,11 +189,27 @@ predicted as 0.53 times their measured -Os figure, and the large gy_session
 build and its 24 tests as the small ones, because they had not been measured
 at -O0 when this was written.
 
-Spread over two cores, the total is about 35 minutes of wall time, and with
-the package installation about 40 minutes. On eight cores the large
-simulator build (about 7 minutes of wall time with its two jobs) and the
-tests that follow it set the end, at about 12 minutes. These are
-predictions from the table, and ``.ci/run`` itself was not timed.
+Spread over two cores, the table predicts about 40 minutes of wall time
+with the package installation, and about 12 minutes on eight cores.
+``.ci/run`` itself was then timed on a clean clone with an empty HOME, with
+the formal and coverage targets in the test command. Each run had the
+cores it used to itself.
+
+.. table:: Measured runs of .ci/run
+
+   ==================================== ============ =========== ==========
+   Run                                  Wall time    CPU time    Budget
+   ==================================== ============ =========== ==========
+   8 cores, ``bash .ci/run``            868 s        5,042 s     1,800 s
+   2 cores, ``taskset -c 0,1``          2,673 s      5,042 s     4,500 s
+   ==================================== ============ =========== ==========
+
+The CPU time is user and system time from ``/usr/bin/time`` around the
+script. Both runs were of the tree before the last test changes, which
+added the sweep-time tests and four cover-point tests (under 30 s of CPU in
+all) and moved the watchdog extension of the top-level testbench out of the
+test's process. In the 2-core run ``top_small_tx_rto_spec`` hit that hang
+and ran to its watchdog (64 s of CPU instead of 2 s).
 
 The CI top-level tests are those of ``TOP_SMALL`` and ``TOP_LARGE`` that
 are not in ``TOP_REGRESS``, 38 of the small build and 14 of the large build
@@ -241,6 +257,42 @@ nothing, so the unit builds keep Verilator's default split.
 
 Before this change the unit builds were compiled at -Os and the copies at
 -O0, so no model file could come from the cache.
+
+1.7 Regression results
+----------------------
+
+``make -k regress`` was run once on the integrated tree, with the same
+simulators as CI, and the results are listed below. Tests that fail stand in
+``dv/known_issues.txt`` with their traced cause.
+
+.. table:: Results of make regress
+
+   ======================================= ============================================
+   Tests                                   Result
+   ======================================= ============================================
+   CI tier                                 Every test passed except
+                                           ``top_small_rx_ooo_random`` (listed) and
+                                           ``top_small_tx_rto_spec`` (the watchdog hang
+                                           above, passes after the fix).
+                                           ``rxparse_frames`` and
+                                           ``rxparse_frames_seed2`` failed because the
+                                           run lacked the interpreter with scapy that
+                                           ``.ci/run`` selects, and passed when rerun
+                                           with it
+   Timer, reconnect, replay, line rate,    All 9 passed except
+   event rate, loss and store tests of     ``top_large_rx_ooo_random`` (listed)
+   ``TOP_REGRESS``
+   Random tests on seeds 2 to 5            13 of 16 passed.
+                                           ``top_small_rx_ooo_random_s4`` and
+                                           ``top_large_rx_ooo_random_s5`` fail
+                                           (listed). ``top_small_tx_loss_random_s2``
+                                           failed on tshark's keep-alive flag for a
+                                           duplicated one-byte venue segment, which
+                                           the test now allows, and passed when rerun
+   ``formal_frame_records_deep``,          Passed
+   ``formal_arm_deep``, ``formal_rtx_ring``
+   ``formal_rtx_stage``                    Not finished when this was written
+   ======================================= ============================================
 
 2 Coverage
 ==========

@@ -231,7 +231,8 @@ also listed in `dv/known_issues.txt`, and open review findings in
 
 | Item | Reason |
 |---|---|
-| Failing tests | `top_small_close_wait_rst` and `top_small_rx_ooo_random` (CI), with their traced causes in `dv/known_issues.txt` and the two rows below. |
+| Failing tests | `top_small_close_wait_rst` and `top_small_rx_ooo_random` in CI, and `top_large_rx_ooo_random` (seeds 1 and 5) and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
+| Order events of the large random store test | At seeds 1 and 5 UNKNOWN_ID events of one client ID on two sessions come in another order than the model's, and the change that caused it in this release has not been traced. |
 | ACK after an RST close | An ACK of the venue's FIN that waits behind an order can leave after a venue RST has closed the session, with ACK number 0, where the specification (section 5.5) drops it (NR-21, `top_small_close_wait_rst`). |
 | Partial acknowledgement at a stopped drain | A drained run stopped by a live header ends inside a stored segment, and its immediate ACK is flagged by tshark as a partial acknowledgement (`top_small_rx_ooo_random` at seeds 1 and 4). |
 | Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
