@@ -192,8 +192,9 @@ at -O0 when this was written.
 Spread over two cores, the table predicts about 40 minutes of wall time
 with the package installation, and about 12 minutes on eight cores.
 ``.ci/run`` itself was then timed on a clean clone with an empty HOME, with
-the formal and coverage targets in the test command. Each run had the
-cores it used to itself.
+the formal and coverage targets in the test command. The 2-core run had its
+two cores to itself, and the 8-core run shared the machine with one build
+of at most two jobs.
 
 .. table:: Measured runs of .ci/run
 

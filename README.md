@@ -67,8 +67,9 @@ Gauley-TOE Verification (`doc/verification.rst`) gives the tiers, the
 profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 (`doc/formal.rst`) the proofs with their depths.
 
-`.ci/run` was timed on a clean clone with an empty HOME, on this machine
-with nothing else heavy running on the cores it used:
+`.ci/run` was timed on a clean clone with an empty HOME. The 2-core run had
+its two cores to itself, and the 8-core run shared the machine with one
+build of at most two jobs:
 
 | Run | Wall time | CPU time | Budget |
 |---|---|---|---|
@@ -77,8 +78,9 @@ with nothing else heavy running on the cores it used:
 
 Both runs were of the tree before the last test changes, which added the
 sweep-time tests and four cover-point tests (under 30 s of CPU in all) and
-fixed a testbench hang. `make regress` (outside CI) was run on the same
-tree, and its results are in Gauley-TOE Verification, section 1.7.
+fixed a testbench hang. `make regress` (outside CI) was run on the tree of
+the 2-core run with the sweep-time tests, and its results are in Gauley-TOE
+Verification, section 1.7.
 
 The top-level simulators compile every testbench task as a function of its
 own (`/*verilator no_inline_task*/`) at -O2 and run 12 to 24 times faster
@@ -173,7 +175,7 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model | `top_large_rx_ooo_last_block` |
-| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order, tshark clean | `top_large_rx_ooo_random` |
+| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order at seeds 2 to 4; seeds 1 and 5 fail on the order of two order events (known issues) | `top_large_rx_ooo_random` and its seeds in `make regress` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
