@@ -376,33 +376,32 @@ The cover points are bound to the units below.
 2.4 Results
 -----------
 
-The figures below come from the ``.ci/run`` of this tree on 8 cores, from
-the coverage files of every top-level CI test, 40 of the small build and 16
-of the large build. No exclusion was needed. The line and branch figures
-meet the target in both builds, and the cover points do not.
+The figures below come from the last ``.ci/run`` of this tree, from the
+coverage files of every top-level CI test, 46 of the small build and 16 of
+the large build. No exclusion was needed. The line and branch figures meet
+the target in both builds, and every one of the 59 cover points was hit in
+one build or the other.
 
 .. table:: Coverage of the top-level CI tests
 
    ====================== =================== ===================
    Figure                 Small build         Large build
    ====================== =================== ===================
-   Line                   95.4 % (1332/1396)  94.8 % (1542/1626)
-   Branch                 93.5 % (1933/2068)  92.8 % (2191/2360)
-   Cover points hit       54 of 59            42 of 59
+   Line                   95.4 % (1332/1396)  94.9 % (1543/1626)
+   Branch                 93.6 % (1936/2068)  93.0 % (2194/2360)
    Exclusions             0                   0
    ====================== =================== ===================
 
-In that run 54 of the 59 cover points were hit in one build or the other.
-``tx_rto_spec``, which reaches ``c_rto_order_undecided``, joined the CI
-tests after it. The four points that no CI test reached in that run are
-reached by the small-build tests below, as read from each test's own
-coverage file. The figures of the coverage table predate these tests.
+An earlier run, before the tests below and ``tx_rto_spec`` joined CI, hit
+54 of the 59 cover points. The tests that reach the missing ones are listed
+below, with the cover point each was written for.
 
-.. table:: Tests of the cover points missed in that run
+.. table:: Tests of the cover points missed in the earlier run
 
    ============================== ================ =========================================
    Cover point                    Test             Stimulus
    ============================== ================ =========================================
+   c_rto_order_undecided          tx_rto_spec      Orders chained across the RTO expiry
    c_refuse_set_full              set_full         Four live orders whose IDs share one
                                                    set, then a fifth ID of that set
    c_abort_session                abort_session    Venue RST, with an order armed 4 cycles

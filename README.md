@@ -67,7 +67,9 @@ Gauley-TOE Verification (`doc/verification.rst`) gives the tiers, the
 profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 (`doc/formal.rst`) the proofs with their depths.
 
-`.ci/run` was timed on a clean clone with an empty HOME. The 2-core run had
+`.ci/run` passes on a clean clone of this release with an empty HOME (1,098 s
+on 8 cores, beside a proof of the regress tier on two of them). It was timed
+twice on an earlier tree. The 2-core run had
 its two cores to itself, and the 8-core run shared the machine with one
 build of at most two jobs:
 
@@ -191,8 +193,8 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Template write during an undecided order | aborted with ABORT_TEMPLATE from cycle 0 to the last go cycle (section 6.3) | every write cycle checked | `tx_mtpl_write_undecided` |
 | Lost-order sweep per session | t + 411 small and t + 1,565 large after the login accept's terminate, plus 385 or 1,537 per sweep queued ahead (section 5.6) | 412 and 1,566 alone (one cycle for the payload in the terminate beat), 7 and 63 queued sessions within their bounds | `top_small_sweep_time`, `top_large_sweep_time` |
 | Timer latency at the worst event rate | at most 672 cycles in the large build with no flag of the session ahead (section 5.3) | 618 cycles at most over 62 sessions, measured to the heartbeat's start character | `top_large_event_worst` |
-| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.4 % of lines and 93.5 % of branches, large build 94.8 % and 92.8 %, no exclusion | `make COVERAGE=1 coverage` |
-| Cover points of the test plan | every point hit | 54 of 59 in the CI run of this tree, 4 still unhit (known issues) | `make COVERAGE=1 coverage` |
+| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.4 % of lines and 93.6 % of branches, large build 94.9 % and 93.0 %, no exclusion | `make COVERAGE=1 coverage` |
+| Cover points of the test plan | every point hit | 59 of 59, over the CI tests of both builds | `make COVERAGE=1 coverage` |
 | Deframer proof at two sessions | every committed message delivered once, in order and intact, nothing released before its commit, a killed segment leaves its state | proved by k-induction (stream and state), records bounded at depth 9 in CI and 12 in regress | `make formal`, `make formal-regress` |
 | Retransmit ring proof | appends only on go, none from an aborted frame, frees only on ACK | bounded at depth 24 on a 64-byte ring, contents to depth 15 | `make formal` |
 | Arm wait proof | start exactly 4 cycles after an arm on an idle port, within 40 on a busy one | bounded at depth 64 in CI and 96 in regress | `make formal` |
