@@ -108,7 +108,7 @@ dec_tvalid   out   P        Transfer valid
 dec_tdata    out   P x 64   Payload bytes in their wire lanes
 dec_tkeep    out   P x 8    Lanes holding delivered payload bytes
 dec_tlast    out   P        Last transfer of a delivered segment
-dec_tuser    out   P x 145  See section 4.7
+dec_tuser    out   P x 146  See section 4.7
 ============ ===== ======== ====================================================
 
 2.5 Host queues
@@ -455,6 +455,8 @@ Field         Width   Meaning
 ============= ======= ==========================================================
 session       6       Session of the segment
 seg_first     1       First transfer of a delivered segment, ``ts`` valid
+cut           1       The message left open by the session's last deframer
+                      clear is cut (section 5.2), set only with ``seg_first``
 msg_start     8       Lane holds the first byte of a message
 msg_end       8       Lane holds the last byte of a message
 end_type      3 x 8   Types of the messages ending in this transfer, in lane
@@ -702,7 +704,9 @@ Messages sent by the venue:
 ============ ====== ====== ====== ==================================================
 Message      Type   Bytes  Seq'd  Fields (offset: width)
 ============ ====== ====== ====== ==================================================
-LOGIN_ACCEPT 0x41   7      no     3: next expected sequence from the engine 4
+LOGIN_ACCEPT 0x41   11     no     3: next expected sequence from the engine 4,
+                                  7: sequence of the venue's next sequenced
+                                  message 4
 LOGIN_REJECT 0x4A   4      no     3: reason 1
 LOGOUT       0x4F   3      no     none
 HEARTBEAT    0x48   3      no     none
@@ -722,10 +726,25 @@ REJECT of the original order with a reason of 0x80 or above, and the original
 stays live.
 
 The login message carries the next inbound sequence number the engine
-expects, and the venue replays from it. LOGIN_ACCEPT carries the next
-sequence number the venue expects from the engine. Every order-table entry
-whose outbound sequence is at or above that number is reported lost and
-freed, and outbound numbering resumes from it.
+expects, N = SESSION_IN_VSEQ + 1, and the venue replays from it.
+LOGIN_ACCEPT carries the next sequence number the venue expects from the
+engine. Every order-table entry whose outbound sequence is at or above that
+number is reported lost and freed, and outbound numbering resumes from it.
+
+LOGIN_ACCEPT also carries R, the sequence number of the venue's next
+sequenced message. A venue may replay from below N, so the engine numbers
+the venue's messages from R and drops those below N. The N - R sequenced
+messages that follow a LOGIN_ACCEPT with R < N are duplicates. Each is
+delivered with TKEEP, ``msg_start`` and ``msg_end`` clear in its lanes and
+zero in its ``end_type`` element, makes no record, and is not counted in
+SESSION_IN_VSEQ, so every venue message reaches the decoded stream and the
+order table once. A transfer whose lanes are all dropped this way is still
+delivered, with TKEEP zero. Session messages between duplicates are
+delivered as usual. The count of duplicates still to drop is carried in the
+deframer state, written back only by a committed segment and cleared with
+it, so it decodes the same live, drained and however the venue cut the
+stream. A LOGIN_ACCEPT with R > N, which would skip messages the engine has
+not received, is a framing error found at its last byte (section 4.4).
 
 5.1 Session timers
 ------------------
@@ -835,9 +854,21 @@ started since that commit.
 
 The LOGIN of the new connection carries SESSION_IN_VSEQ + 1 as the next
 expected inbound sequence. SESSION_IN_VSEQ counts every sequenced venue
-message committed since reset, over all connections. The venue's first
-sequenced message on the new connection is that number, so each message
-reaches the decoded stream once. The LOGIN_ACCEPT loads the next outbound
+message committed since reset, over all connections. The venue replays from
+the number that its LOGIN_ACCEPT states, and messages below the requested
+one are dropped as duplicates (section 5), so each message reaches the
+decoded stream once.
+
+A message is open in a session's stream when the transfer that holds its
+first byte has been delivered in a committed segment and no transfer of a
+committed segment has held its last byte. A close can leave a message open,
+and the venue then replays it whole on the next connection. When a deframer
+clear (a session reset or the SYN-ACK in SYN-SENT) finds a message open,
+the first transfer of the session's next delivered segment, live or
+drained, has ``cut`` set. The strategy must then drop the bytes of the open
+message that it holds. The mark is carried in the deframer state, so a
+killed segment leaves it set and the next segment carries it again. A
+segment that commits clears it. The LOGIN_ACCEPT loads the next outbound
 sequence and starts the lost-order sweep as for any login (section 5). The
 table below gives what a reconnect keeps and what it clears.
 
