@@ -412,19 +412,33 @@ static void ot_record(int s, const uint8_t *msg, int len) {
 
 int gym_ord_evt(int s, int kind, uint64_t clid, uint32_t leaves, uint32_t fill_qty,
                 uint64_t fill_price, char *err) {
-  int i;
+  int i, j, first;
   evt_t *e;
 
   // Each table bank reports on its own port, so events of different client
-  // order IDs may come in any order. Those of one ID keep the model's order.
-  for (i = 0; i < m.evt_count; i++)
-    if (m.evt[i].clid == clid) break;
-  if (i == m.evt_count)
+  // order IDs may come in any order. Those of one ID keep the model's order
+  // within one receiving port. The two ports' records of one ID reach its
+  // bank through separate queues, so their events may come in either order.
+  first = -1;
+  for (i = 0; i < m.evt_count; i++) {
+    if (m.evt[i].clid != clid) continue;
+    if (first < 0) first = i;
+    if (m.evt[i].session == s) break;
+  }
+  if (first < 0)
     return ERR("unexpected order event session %d kind %d clid %llu", s, kind,
                (unsigned long long)clid);
+  if (i == m.evt_count)
+    return ERR("order event session %d kind %d clid %llu, model expects session %d kind %d",
+               s, kind, (unsigned long long)clid, m.evt[first].session, m.evt[first].kind);
+  for (j = first; j < i; j++)
+    if (m.evt[j].clid == clid && m.s[m.evt[j].session].port == m.s[s].port)
+      return ERR("order event session %d kind %d clid %llu, model expects session %d kind %d "
+                 "first on the same port", s, kind, (unsigned long long)clid,
+                 m.evt[j].session, m.evt[j].kind);
   e = &m.evt[i];
 
-  if (e->session != s || e->kind != kind)
+  if (e->kind != kind)
     return ERR("order event session %d kind %d clid %llu, model expects session %d kind %d",
                s, kind, (unsigned long long)clid, e->session, e->kind);
 

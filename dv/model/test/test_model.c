@@ -197,7 +197,7 @@ static void test_kill(void) {
 // ---- Orders and throttle ----------------------------------------------------------
 
 // Venue records of one committed segment through the decoded stream
-static void feed_records(int session, const uint8_t *s, int n) {
+static void feed_records_on(int port, int session, const uint8_t *s, int n) {
   gym_df_t w;
   gym_dec_t t;
   uint8_t ty;
@@ -224,8 +224,12 @@ static void feed_records(int session, const uint8_t *s, int n) {
       t.last = 1;
       t.commit = 1;
     }
-    CHECK(gym_dec(0, &t, err) == 0, "records: %s", err);
+    CHECK(gym_dec(port, &t, err) == 0, "records: %s", err);
   }
+}
+
+static void feed_records(int session, const uint8_t *s, int n) {
+  feed_records_on(0, session, s, n);
 }
 
 static void test_orders(void) {
@@ -319,6 +323,25 @@ static void test_orders(void) {
   CHECK(gym_ord_evt(2, GYM_OEVT_ACK, 77, 0, 0, 0, err) != 0, "event of a freed order");
   CHECK(gym_evt_pending() == 0, "events left %d", gym_evt_pending());
   CHECK(gym_evt_reordered() == 1, "reordered %d", gym_evt_reordered());
+
+  // one unknown ID on three sessions, 2 and 4 on port 0 and 3 on port 1:
+  // the ports may swap, sessions of one port keep their order
+  gym_init(0);
+  gym_set_session(2, 0, 0, 100, 2, 50);
+  gym_set_session(3, 1, 0, 100, 2, 50);
+  gym_set_session(4, 0, 0, 100, 2, 50);
+  n = msg(s, 0x43, 19);
+  put_be(s + 3, 90, 8);
+  for (k = 2; k <= 4; k++) gym_conn_open(k);
+  feed_records_on(1, 3, s, n);
+  feed_records_on(0, 2, s, n);
+  feed_records_on(0, 4, s, n);
+  CHECK(gym_ord_evt(4, GYM_OEVT_UNKNOWN_ID, 90, 0, 0, 0, err) != 0,
+        "unknown ID of session 4 ahead of session 2 on its port");
+  CHECK(gym_ord_evt(2, GYM_OEVT_UNKNOWN_ID, 90, 0, 0, 0, err) == 0, "session 2: %s", err);
+  CHECK(gym_ord_evt(4, GYM_OEVT_UNKNOWN_ID, 90, 0, 0, 0, err) == 0, "session 4: %s", err);
+  CHECK(gym_ord_evt(3, GYM_OEVT_UNKNOWN_ID, 90, 0, 0, 0, err) == 0, "session 3: %s", err);
+  CHECK(gym_evt_pending() == 0, "events left %d", gym_evt_pending());
 
   // order message build
   msg(tpl, 0x4E, 41);
