@@ -294,14 +294,17 @@ dropped between the FIFO and the table.
 
 Every bank reports on its own event port (``ord_evt[b]``). A record's event
 and every change it makes come from the bank of its ID, and the REPLACED
-event of an original from the bank of the original. The events of one
-order (one client order ID) keep the venue's order of its records, because
-an ID lives in one bank. Events of different orders can be reported in
-another order than the venue sent them, between the two event ports and by
-any number of cycles. The REPLACED event of an original is reported at least
-3 cycles after the ACK event of the new ID. Each bank sweeps its own sets
-of a session, and the sweep of the session is done when every bank has
-finished.
+event of an original from the bank of the original. The records of one port
+reach a bank in the order of their commits, and the bank takes the queues of
+the two ports round robin. An ID lives in one bank, so the events of one
+client order ID keep the order of its records on each receiving port.
+Records of one ID on sessions of different ports wait in separate queues,
+and their events can be reported in either order, whichever port committed
+first. Events of different IDs can be reported in another order than the
+venue sent them, between the two event ports and by any number of cycles.
+The REPLACED event of an original is reported at least 3 cycles after the
+ACK event of the new ID. Each bank sweeps its own sets of a session, and the
+sweep of the session is done when every bank has finished.
 
 The wire allows at most the rates below. Records are counted for
 1,460-byte segments of one message type at the minimum receive gap, and
@@ -1481,6 +1484,8 @@ session, port, ring, table set or register.
      - Appends first, staging reads in free cycles
    * - Venue record and an arm on one order-table set
      - Both are served. An arm sees a free up to three cycles late and is then refused conservatively
+   * - Venue records of one client order ID on sessions of both ports
+     - Free order of their events. Records of one port keep their commit order (section 3.5)
    * - Shadow write during a pending commit
      - AWREADY low until the commit completes
    * - CAM write and a search in the same cycle
