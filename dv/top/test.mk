@@ -122,9 +122,11 @@ TOP_OPT       ?= -O2
 TOP_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
                  --x-assign fast --x-initial unique --output-split 20000 \
                  --output-split-cfuncs 5000 --build-jobs 2
+# The executable is removed first, because the make that Verilator generates
+# does not know the environment library and would not link it again.
 $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_DIR)/pcap
-	@rm -f $@
+	@rm -f $@ $(TOP_DIR)/obj_$*/Vtb_top
 	@$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) $(TOP_COV_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  --top-module tb_top -GSMALL=$(small_$*) -Idv/top -Mdir $(TOP_DIR)/obj_$* \
