@@ -770,6 +770,39 @@
     finish_test("");
   endtask
 
+  // ---- Record and cancel naming another session's order -------------------------------
+
+  // Session 1's venue sends a fill for the order that session 0 sent, and
+  // session 1 then arms a cancel of it. The interface specification does not
+  // say whether either matches session 0's entry.
+  task automatic t_order_other_session();
+    /*verilator no_inline_task*/
+    ord_req_t r;
+    ord_res_t res;
+    reset_and_wait();
+    note_session(0, 0, 1'b0);
+    note_session(1, 0, 1'b0);
+    setup_session(0);
+    setup_session(1, 0, 1'b0, 32'h2000_0000, 32'h7100_0000);
+    quiesce(0);
+    quiesce(1);
+
+    r = new_order(0, 64'd9000);
+    r.qty = 500;
+    do_order(r, res);
+    quiesce(0);
+
+    gy_env_peer(1, PEER_SEND_FILL_LEAVES, 9000, 200, 300);
+    quiesce(1);
+
+    r = new_order(1, 64'd9001, 1);
+    r.orig = 64'd9000;
+    do_order(r, res);
+    quiesce(1);
+    quiesce(0);
+    finish_test("");
+  endtask
+
   // ---- Malformed and boundary frames -------------------------------------------------
 
   task automatic t_rx_cases();
@@ -1262,6 +1295,7 @@
       "throttle":      t_throttle();
       "rx_impair":     t_rx_impair();
       "order_events":  t_order_events();
+      "order_other_session": t_order_other_session();
       "rx_cases":      t_rx_cases();
       "session_cmds":  t_session_cmds();
       "window_close":  t_window_close();

@@ -60,6 +60,7 @@ TOP_SMALL     += sweep_time
 TOP_LARGE     += sweep_time
 TOP_SV        += dv/top/tb_tests_plan.svh
 TOP_SMALL     += set_full abort_session fin_ack_close close_wait_rst
+TOP_SMALL     += order_other_session
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
