@@ -177,7 +177,7 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model | `top_large_rx_ooo_last_block` |
-| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order at seeds 2 to 4; seeds 1 and 5 fail on the order of two order events (known issues) | `top_large_rx_ooo_random` and its seeds in `make regress` |
+| Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order at seeds 1 to 5 | `top_large_rx_ooo_random` and its seeds in `make regress` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
@@ -235,8 +235,8 @@ also listed in `dv/known_issues.txt`, and open review findings in
 
 | Item | Reason |
 |---|---|
-| Failing tests | `top_small_close_wait_rst` and `top_small_rx_ooo_random` in CI, and `top_large_rx_ooo_random` (seeds 1 and 5) and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
-| Order events of the large random store test | At seeds 1 and 5 UNKNOWN_ID events of one client ID on two sessions come in another order than the model's, and the change that caused it in this release has not been traced. |
+| Failing tests | `top_small_close_wait_rst`, `top_small_order_other_session` and `top_small_rx_ooo_random` in CI, and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
+| Record or cancel naming another session's order | The engine matches a venue record or a cancel only against an entry of its own session and the model against an entry of any session, and the specification does not say which is meant (`top_small_order_other_session`). |
 | ACK after an RST close | An ACK of the venue's FIN that waits behind an order can leave after a venue RST has closed the session, with ACK number 0, where the specification (section 5.5) drops it (NR-21, `top_small_close_wait_rst`). |
 | Partial acknowledgement at a stopped drain | A drained run stopped by a live header ends inside a stored segment, and its immediate ACK is flagged by tshark as a partial acknowledgement (`top_small_rx_ooo_random` at seeds 1 and 4). |
 | Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
