@@ -773,8 +773,7 @@
   // ---- Record and cancel naming another session's order -------------------------------
 
   // Session 1's venue sends a fill for the order that session 0 sent, and
-  // session 1 then arms a cancel of it. The interface specification does not
-  // say whether either matches session 0's entry.
+  // session 1 then arms a cancel of it
   task automatic t_order_other_session();
     /*verilator no_inline_task*/
     ord_req_t r;
