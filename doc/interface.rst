@@ -154,12 +154,21 @@ PORT_BUSY         3      The session's port already has a waiting order
 UNDECIDED         4      The session has an undecided order
 SEND_LIMIT        5      SND.NXT plus the message length exceeds the send limit
 THROTTLE          6      N admissions already inside the last W cycles
-DUP_ID            7      New ID already in the order table
-UNKNOWN_ORIG      8      Cancel or replace of an ID not in the table
+DUP_ID            7      New ID already in the order table, on any session
+UNKNOWN_ORIG      8      Cancel or replace of an ID that no order of the
+                         arm's own session holds
 SET_FULL          9      No free way in the new ID's set
 ================= ====== =======================================================
 
 A refused arm holds no reservation after its refusal cycle.
+
+Client order IDs are unique over the whole order table, so a new ID that an
+order of another session holds is refused DUP_ID. Every other match is made
+within one session, because each session is its own connection to the
+venue. A venue record matches only an order of the session that received
+it and reports UNKNOWN_ID otherwise, the original of a cancel or replace
+must be an order of the arm's session, and the ACK of a replace retires the
+original of the same session.
 
 SEND_LIMIT compares with the send limit of cycle 1 (section 3.4). The
 SND.NXT it uses counts every frame of the session committed up to cycle 2

@@ -278,11 +278,15 @@ int gym_df_byte(gym_df_t *d, uint8_t byte, uint8_t *end_type) {
 
 // ---- Order table --------------------------------------------------------------------
 
-static ot_entry_t *ot_find(uint64_t clid, int live_only) {
+// Client order IDs are unique over the table, but a venue record and the
+// original of a cancel or replace match only an order of their own session.
+// A session of -1 matches any session.
+static ot_entry_t *ot_find(uint64_t clid, int live_only, int session) {
   int i;
   for (i = 0; i < m.ot_cap; i++) {
     if (m.ot[i].state == OT_FREE || m.ot[i].clid != clid) continue;
     if (live_only && m.ot[i].state != OT_LIVE) continue;
+    if (session >= 0 && m.ot[i].session != session) continue;
     return &m.ot[i];
   }
   return NULL;
@@ -352,7 +356,7 @@ static void ot_record(int s, const uint8_t *msg, int len) {
   }
   if (len < 11) return;
   clid = get64(msg + 3);
-  e = ot_find(clid, 1);
+  e = ot_find(clid, 1, s);
   switch (type) {
     case GYM_MSG_ACK:
       leaves = get32(msg + 11);
@@ -363,7 +367,7 @@ static void ot_record(int s, const uint8_t *msg, int len) {
       evt_push(s, GYM_OEVT_ACK, clid, leaves, 0, 0, 1);
       e->leaves = leaves;
       if (e->kind == KIND_REPLACE) {
-        o = ot_find(e->orig, 1);
+        o = ot_find(e->orig, 1, s);
         if (o) {
           evt_push(s, GYM_OEVT_REPLACED, o->clid, 0, 0, 0, 0);
           o->state = OT_FREE;
@@ -805,12 +809,12 @@ static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t
     pred->cause = GYM_REFUSE_THROTTLE;
     return;
   }
-  if (kind != KIND_CANCEL && ot_find(clid, 0)) {
+  if (kind != KIND_CANCEL && ot_find(clid, 0, -1)) {
     pred->cause = GYM_REFUSE_DUP_ID;
     return;
   }
   if (kind != KIND_NEW) {
-    o = ot_find(orig, 0);
+    o = ot_find(orig, 0, si);
     if (!o) {
       pred->cause = GYM_REFUSE_UNKNOWN_ORIG;
       return;
@@ -888,7 +892,7 @@ int gym_order_status(int si, int status, uint64_t clid, uint32_t vseq, uint32_t 
                (unsigned long long)s->und_clid);
   s->undecided = 0;
   m.port_wait[s->port] = 0;
-  if (s->und_kind != KIND_CANCEL) e = ot_find(clid, 0);
+  if (s->und_kind != KIND_CANCEL) e = ot_find(clid, 0, si);
   if (status == GYM_OSTAT_SENT) {
     if (vseq != s->out_vseq)
       return ERR("status session %d clid %llu vseq %u, model %u", si, (unsigned long long)clid,

@@ -235,8 +235,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 
 | Item | Reason |
 |---|---|
-| Failing tests | `top_small_close_wait_rst`, `top_small_order_other_session` and `top_small_rx_ooo_random` in CI, and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
-| Record or cancel naming another session's order | The engine matches a venue record or a cancel only against an entry of its own session and the model against an entry of any session, and the specification does not say which is meant (`top_small_order_other_session`). |
+| Failing tests | `top_small_close_wait_rst` and `top_small_rx_ooo_random` in CI, and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
 | ACK after an RST close | An ACK of the venue's FIN that waits behind an order can leave after a venue RST has closed the session, with ACK number 0, where the specification (section 5.5) drops it (NR-21, `top_small_close_wait_rst`). |
 | Partial acknowledgement at a stopped drain | A drained run stopped by a live header ends inside a stored segment, and its immediate ACK is flagged by tshark as a partial acknowledgement (`top_small_rx_ooo_random` at seeds 1 and 4). |
 | Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
