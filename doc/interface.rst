@@ -154,12 +154,21 @@ PORT_BUSY         3      The session's port already has a waiting order
 UNDECIDED         4      The session has an undecided order
 SEND_LIMIT        5      SND.NXT plus the message length exceeds the send limit
 THROTTLE          6      N admissions already inside the last W cycles
-DUP_ID            7      New ID already in the order table
-UNKNOWN_ORIG      8      Cancel or replace of an ID not in the table
+DUP_ID            7      New ID already in the order table, on any session
+UNKNOWN_ORIG      8      Cancel or replace of an ID that no order of the
+                         arm's own session holds
 SET_FULL          9      No free way in the new ID's set
 ================= ====== =======================================================
 
 A refused arm holds no reservation after its refusal cycle.
+
+Client order IDs are unique over the whole order table, so a new ID that an
+order of another session holds is refused DUP_ID. Every other match is made
+within one session, because each session is its own connection to the
+venue. A venue record matches only an order of the session that received
+it and reports UNKNOWN_ID otherwise, the original of a cancel or replace
+must be an order of the arm's session, and the ACK of a replace retires the
+original of the same session.
 
 SEND_LIMIT compares with the send limit of cycle 1 (section 3.4). The
 SND.NXT it uses counts every frame of the session committed up to cycle 2
@@ -294,14 +303,17 @@ dropped between the FIFO and the table.
 
 Every bank reports on its own event port (``ord_evt[b]``). A record's event
 and every change it makes come from the bank of its ID, and the REPLACED
-event of an original from the bank of the original. The events of one
-order (one client order ID) keep the venue's order of its records, because
-an ID lives in one bank. Events of different orders can be reported in
-another order than the venue sent them, between the two event ports and by
-any number of cycles. The REPLACED event of an original is reported at least
-3 cycles after the ACK event of the new ID. Each bank sweeps its own sets
-of a session, and the sweep of the session is done when every bank has
-finished.
+event of an original from the bank of the original. The records of one port
+reach a bank in the order of their commits, and the bank takes the queues of
+the two ports round robin. An ID lives in one bank, so the events of one
+client order ID keep the order of its records on each receiving port.
+Records of one ID on sessions of different ports wait in separate queues,
+and their events can be reported in either order, whichever port committed
+first. Events of different IDs can be reported in another order than the
+venue sent them, between the two event ports and by any number of cycles.
+The REPLACED event of an original is reported at least 3 cycles after the
+ACK event of the new ID. Each bank sweeps its own sets of a session, and the
+sweep of the session is done when every bank has finished.
 
 The wire allows at most the rates below. Records are counted for
 1,460-byte segments of one message type at the minimum receive gap, and
@@ -1481,6 +1493,8 @@ session, port, ring, table set or register.
      - Appends first, staging reads in free cycles
    * - Venue record and an arm on one order-table set
      - Both are served. An arm sees a free up to three cycles late and is then refused conservatively
+   * - Venue records of one client order ID on sessions of both ports
+     - Free order of their events. Records of one port keep their commit order (section 3.5)
    * - Shadow write during a pending commit
      - AWREADY low until the commit completes
    * - CAM write and a search in the same cycle
