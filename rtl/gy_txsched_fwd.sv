@@ -45,9 +45,10 @@ module gy_txsched_fwd
   );
 
   // ---- Frame in flight ----------------------------------------------------------------
-  // A port builds one frame at a time. A session message always commits, so
-  // the bytes it adds to SND.NXT are known from its grant. Orders are left to
-  // the arm stage, which knows their fate.
+  // A port builds one frame at a time. A session message commits unless a
+  // close of its session drops it, and a closed session refuses every arm,
+  // so the bytes it adds to SND.NXT are known from its grant. Orders are left
+  // to the arm stage, which knows their fate.
 
   logic     flight_valid_q;
   gy_sess_t flight_session_q;

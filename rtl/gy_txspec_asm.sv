@@ -23,6 +23,8 @@ module gy_txspec_asm
 
     // ---- Session and receive state ---------------------------------------------
     input  gy_sess_hot_t [SESSIONS-1:0] session_hot,
+    input  logic                        session_txspec_close_valid,
+    input  gy_sess_t                    session_txspec_close_session,
     output gy_sess_t                    txspec_tcprx_rcv_session,
     input  gy_rcv_rsp_t                 tcprx_txspec_rcv,
 
@@ -623,6 +625,48 @@ module gy_txspec_asm
   assign asm_app_push = use_active && gy_txk_new_data(kind_q);
   assign asm_app_word = payload_word;
 
+  // ---- Close of the frame's session ----------------------------------------------------------
+  // A close resets RCV.NXT and frees the ring while the fields of a granted
+  // frame are still being read. A frame of the session other than its RST
+  // that meets the close between its grant and its commit step is therefore
+  // killed and commits nothing. Orders meet the close in their go check.
+
+  logic close_grant;
+  logic close_now;
+  logic close_seen_q;
+  logic close_drop;
+  logic close_kill_q;
+  logic commit_plain;
+
+  assign close_grant = session_txspec_close_valid
+                    && (grant.session == session_txspec_close_session);
+  assign close_now   = session_txspec_close_valid && busy_q && !committed_q
+                    && (session_q == session_txspec_close_session);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_seen_q <= 1'b0;
+    end else if (grant.valid) begin
+      close_seen_q <= close_grant;
+    end else if (close_now) begin
+      close_seen_q <= 1'b1;
+    end
+  end
+
+  assign commit_plain = busy_q && !is_order && !is_host && (step_q == gy_tx_step_t'(7));
+  assign close_drop   = commit_plain && (kind_q != GY_TXK_RST) && (close_seen_q || close_now);
+
+  // Held to the next grant, past the MAC's kill window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_kill_q <= 1'b0;
+    end else if (grant.valid) begin
+      close_kill_q <= 1'b0;
+    end else if (close_drop) begin
+      close_kill_q <= 1'b1;
+    end
+  end
+
   // ---- Beats ---------------------------------------------------------------------------------
   // Beats 0 and 1 come straight from the header row read of the step before,
   // because the grant names the session only one cycle ahead of beat 0. Beat
@@ -731,7 +775,7 @@ module gy_txspec_asm
 
   always_comb begin
     txspec_mac_beat      = beat_q;
-    txspec_mac_beat.kill = beat_q.kill || order_kill;
+    txspec_mac_beat.kill = beat_q.kill || order_kill || close_drop || close_kill_q;
     if (direct_q == 2'd1) begin
       txspec_mac_beat.data = gy_lanes64(tpl_asm_hdr_data);
     end else if (direct_q == 2'd2) begin
@@ -744,11 +788,9 @@ module gy_txspec_asm
   // last beat and every other frame in step 8, once its payload is queued for
   // the retransmit store.
 
-  logic commit_plain;
   logic commit_host;
 
-  assign commit_plain = busy_q && !is_order && !is_host && (step_q == gy_tx_step_t'(7));
-  assign commit_host  = host_pop && csr_txspec_host_beat.eof;
+  assign commit_host = host_pop && csr_txspec_host_beat.eof;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -756,20 +798,21 @@ module gy_txspec_asm
     end else begin
       txspec_commit.valid <= decide || commit_plain || commit_host;
       if (decide || commit_plain || commit_host) begin
-        txspec_commit.commit    <= decide ? (status == GY_OSTAT_SENT) : 1'b1;
-        txspec_commit.port      <= gy_port_t'(PORT);
-        txspec_commit.session   <= session_q;
-        txspec_commit.kind      <= kind_q;
-        txspec_commit.seq       <= commit_host ? '0 : seq_q;
-        txspec_commit.len       <= commit_host ? '0 : pay_len_q;
-        txspec_commit.syn       <= !commit_host && (kind_q == GY_TXK_SYN);
-        txspec_commit.fin       <= !commit_host && (kind_q == GY_TXK_FIN);
-        txspec_commit.ack_num   <= commit_host ? '0 : ack_q;
+        txspec_commit.commit <= decide ? (status == GY_OSTAT_SENT) : !close_drop;
+        txspec_commit.port <= gy_port_t'(PORT);
+        txspec_commit.session <= session_q;
+        txspec_commit.kind <= kind_q;
+        txspec_commit.seq <= commit_host ? '0 : seq_q;
+        txspec_commit.len <= commit_host ? '0 : pay_len_q;
+        txspec_commit.syn <= !commit_host && (kind_q == GY_TXK_SYN);
+        txspec_commit.fin <= !commit_host && (kind_q == GY_TXK_FIN);
+        txspec_commit.ack_num <= commit_host ? '0 : ack_q;
         txspec_commit.sequenced <= decide;
-        txspec_commit.vseq      <= decide ? vseq_q : '0;
-        txspec_commit.clid      <= decide ? clid_q : '0;
-        txspec_commit.status    <= decide ? status : GY_OSTAT_SENT;
-        txspec_commit.ts        <= commit_host ? time_txsched_tx_ts : ts_q;
+        txspec_commit.vseq <= decide ? vseq_q : '0;
+        txspec_commit.clid <= decide ? clid_q : '0;
+        txspec_commit.status    <= decide ? status
+                                 : close_drop ? GY_OSTAT_ABORT_SESSION : GY_OSTAT_SENT;
+        txspec_commit.ts <= commit_host ? time_txsched_tx_ts : ts_q;
       end
     end
   end

@@ -17,6 +17,8 @@ module gy_txspec_chk
     input logic                          txsched_txspec_go_valid,
     input gy_go_t                        txsched_txspec_go,
     input gy_sess_hot_t   [SESSIONS-1:0] session_hot,
+    input logic                          session_txspec_close_valid,
+    input gy_sess_t                      session_txspec_close_session,
     input gy_sess_t                      txspec_tcprx_rcv_session,
     input gy_rcv_rsp_t                   tcprx_txspec_rcv,
     input gy_rtx_stage_t                 rtx_txsched_stage,
@@ -53,19 +55,22 @@ module gy_txspec_chk
   // A frame is open from its grant to its commit, and its beats run from the
   // cycle after the grant to its eof beat.
 
-  logic    open_q;
-  logic    beats_q;
-  gy_txk_e kind_q;
+  logic     open_q;
+  logic     beats_q;
+  gy_txk_e  kind_q;
+  gy_sess_t session_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q  <= 1'b0;
-      beats_q <= 1'b0;
-      kind_q  <= GY_TXK_ACK;
+      open_q    <= 1'b0;
+      beats_q   <= 1'b0;
+      kind_q    <= GY_TXK_ACK;
+      session_q <= '0;
     end else begin
       if (txsched_txspec_grant.valid) begin
-        open_q <= 1'b1;
-        kind_q <= txsched_txspec_grant.kind;
+        open_q    <= 1'b1;
+        kind_q    <= txsched_txspec_grant.kind;
+        session_q <= txsched_txspec_grant.session;
       end else if (txspec_commit.valid) begin
         open_q <= 1'b0;
       end
@@ -93,9 +98,40 @@ module gy_txspec_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     txspec_commit.valid |-> (txspec_commit.kind == kind_q));
 
+  // ---- Close of the frame's session -------------------------------------------------------
+  // A close from the grant to the commit step drops every frame of the
+  // session but an order, a host frame or its RST. The commit step of such a
+  // frame is the cycle before its commit broadcast.
+
+  logic closed_q;
+  logic close_grant;
+  logic close_open;
+  logic drop_kind;
+
+  assign close_grant = session_txspec_close_valid && txsched_txspec_grant.valid
+                    && (txsched_txspec_grant.session == session_txspec_close_session);
+  assign close_open  = session_txspec_close_valid && open_q && !txspec_commit.valid
+                    && (session_q == session_txspec_close_session);
+  assign drop_kind = (kind_q != GY_TXK_ORDER) && (kind_q != GY_TXK_HOST) && (kind_q != GY_TXK_RST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= 1'b0;
+    end else if (txsched_txspec_grant.valid) begin
+      closed_q <= close_grant;
+    end else if (close_open) begin
+      closed_q <= 1'b1;
+    end
+  end
+
+  a_close_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (txspec_commit.valid && drop_kind) |-> (txspec_commit.commit == !closed_q));
+
   a_abort_only_orders :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (txspec_commit.valid && !txspec_commit.commit) |-> (txspec_commit.kind == GY_TXK_ORDER));
+    (txspec_commit.valid && !txspec_commit.commit) |-> ((txspec_commit.kind == GY_TXK_ORDER)
+                                                        || (closed_q && drop_kind)));
 
   a_status_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -131,7 +167,9 @@ module gy_txspec_chk
 
   a_kill_orders :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (txspec_mac_beat.kill && open_q && (kind_q != GY_TXK_HOST)) |-> (kind_q == GY_TXK_ORDER));
+    (txspec_mac_beat.kill && open_q && (kind_q != GY_TXK_HOST)) |-> ((kind_q == GY_TXK_ORDER)
+                                                                     || ((closed_q || close_open)
+                                                                         && drop_kind)));
 
   a_host_pop :
   assert property (@(posedge clk) disable iff (!rst_n)

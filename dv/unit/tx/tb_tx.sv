@@ -20,7 +20,7 @@ module tb_tx;
   // gy_session applies a commit to session_hot through a queue and a
   // seven-stage pipeline; the stand-in takes this many cycles.
   localparam int SessionLatency = 12;
-  int            session_latency;
+  int     session_latency;
 
   // ---- Clock, reset and time ------------------------------------------------------
 
@@ -64,6 +64,8 @@ module tb_tx;
   logic                                 ord_status_valid;
   gy_ord_status_t                       ord_status;
   gy_sess_hot_t    [SESSIONS-1:0]       session_hot;
+  logic                                 session_txspec_close_valid;
+  gy_sess_t                             session_txspec_close_session;
   logic            [SESSIONS-1:0]       session_txsched_req_valid;
   gy_txk_e         [SESSIONS-1:0]       session_txsched_req_kind;
   logic            [SESSIONS-1:0]       tcprx_txsched_ack_req;
@@ -158,31 +160,33 @@ module tb_tx;
         .SESSIONS(SESSIONS),
         .PORT    (p)
     ) u_txspec (
-        .clk                      (clk),
-        .rst_n                    (rst_n),
-        .txsched_txspec_grant     (txsched_txspec_grant[p]),
-        .txspec_txsched_ready     (txspec_txsched_ready[p]),
-        .txsched_txspec_late_valid(txsched_txspec_late_valid[p]),
-        .txsched_txspec_late      (txsched_txspec_late[p]),
-        .txsched_txspec_go_valid  (txsched_txspec_go_valid[p]),
-        .txsched_txspec_go        (txsched_txspec_go[p]),
-        .session_hot              (session_hot),
-        .txspec_tcprx_rcv_session (txspec_tcprx_rcv_session[p]),
-        .tcprx_txspec_rcv         (tcprx_txspec_rcv[p]),
-        .rtx_txsched_stage        (rtx_txsched_stage[p]),
-        .txspec_rtx_rd_addr       (txspec_rtx_rd_addr[p]),
-        .rtx_txspec_rd_data       (rtx_txspec_rd_data[p]),
-        .csr_txspec_host_beat     (csr_txspec_host_beat[p]),
-        .txspec_csr_host_pop      (txspec_csr_host_pop[p]),
-        .csr_tpl_wr               (csr_tpl_wr),
-        .csr_mtpl_wr              (csr_mtpl_wr),
-        .txspec_mac_start         (txspec_mac_start[p]),
-        .txspec_mac_beat          (txspec_mac_beat[p]),
-        .mac_txspec_ready         (mac_txspec_ready[p]),
-        .mac_txspec_lane4         (mac_txspec_lane4[p]),
-        .time_txsched_tx_ts       (time_txsched_tx_ts[p]),
-        .txspec_commit            (txspec_commit[p]),
-        .txspec_rtx_append        (txspec_rtx_append[p])
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .txsched_txspec_grant        (txsched_txspec_grant[p]),
+        .txspec_txsched_ready        (txspec_txsched_ready[p]),
+        .txsched_txspec_late_valid   (txsched_txspec_late_valid[p]),
+        .txsched_txspec_late         (txsched_txspec_late[p]),
+        .txsched_txspec_go_valid     (txsched_txspec_go_valid[p]),
+        .txsched_txspec_go           (txsched_txspec_go[p]),
+        .session_hot                 (session_hot),
+        .session_txspec_close_valid  (session_txspec_close_valid),
+        .session_txspec_close_session(session_txspec_close_session),
+        .txspec_tcprx_rcv_session    (txspec_tcprx_rcv_session[p]),
+        .tcprx_txspec_rcv            (tcprx_txspec_rcv[p]),
+        .rtx_txsched_stage           (rtx_txsched_stage[p]),
+        .txspec_rtx_rd_addr          (txspec_rtx_rd_addr[p]),
+        .rtx_txspec_rd_data          (rtx_txspec_rd_data[p]),
+        .csr_txspec_host_beat        (csr_txspec_host_beat[p]),
+        .txspec_csr_host_pop         (txspec_csr_host_pop[p]),
+        .csr_tpl_wr                  (csr_tpl_wr),
+        .csr_mtpl_wr                 (csr_mtpl_wr),
+        .txspec_mac_start            (txspec_mac_start[p]),
+        .txspec_mac_beat             (txspec_mac_beat[p]),
+        .mac_txspec_ready            (mac_txspec_ready[p]),
+        .mac_txspec_lane4            (mac_txspec_lane4[p]),
+        .time_txsched_tx_ts          (time_txsched_tx_ts[p]),
+        .txspec_commit               (txspec_commit[p]),
+        .txspec_rtx_append           (txspec_rtx_append[p])
     );
 
     gy_rx_beat_t unused_mac_rxparse_beat;
@@ -746,18 +750,20 @@ module tb_tx;
   // Resets the units and the stand-ins, programs the templates and opens
   // the ports; returns in the first cycle with top_ready high.
   task automatic setup_reset();
-    ord_arm_valid             = 1'b0;
-    ord_arm                   = '0;
-    ord_late_valid            = 1'b0;
-    ord_late                  = '0;
-    ord_go_valid              = 1'b0;
-    ord_go                    = '0;
-    csr_session_cfg           = '0;
-    csr_mtpl_wr               = '0;
-    csr_tpl_wr                = '0;
-    session_txsched_req_valid = '0;
-    session_txsched_req_kind  = '{default: GY_TXK_HEARTBEAT};
-    tcprx_txsched_ack_req     = '0;
+    ord_arm_valid                = 1'b0;
+    ord_arm                      = '0;
+    ord_late_valid               = 1'b0;
+    ord_late                     = '0;
+    ord_go_valid                 = 1'b0;
+    ord_go                       = '0;
+    csr_session_cfg              = '0;
+    csr_mtpl_wr                  = '0;
+    csr_tpl_wr                   = '0;
+    session_txsched_req_valid    = '0;
+    session_txsched_req_kind     = '{default: GY_TXK_HEARTBEAT};
+    tcprx_txsched_ack_req        = '0;
+    session_txspec_close_valid   = 1'b0;
+    session_txspec_close_session = '0;
     for (int p = 0; p < PORTS; p++) begin
       stage[p]       = '0;
       host_frames[p] = 0;
@@ -769,8 +775,8 @@ module tb_tx;
     effects         = {};
     ack_effects     = {};
     session_latency = SessionLatency;
-    top_ready   = 1'b0;
-    rst_n       = 1'b0;
+    top_ready       = 1'b0;
+    rst_n           = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);

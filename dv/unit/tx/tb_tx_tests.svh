@@ -1535,6 +1535,177 @@ task automatic test_mtpl_write_undecided();
   mtpl_case("waiting behind a host frame", 0, 1'b1, -1);
 endtask
 
+// ---- NR-21: close of a session with a frame of it granted -------------------------------------
+// The session closes d cycles after the grant of one of its frames. The
+// stand-in applies the close as gy_session and gy_tcprx do: state CLOSED,
+// requests dropped and the ring freed in the cycle of the pulse, RCV.NXT and
+// the ACK request cleared in the cycle after. A frame that meets the close
+// up to its commit step (d <= 7) is killed and commits nothing, a frame that
+// meets it later leaves whole with the fields read before the close, and an
+// RST is never dropped. A session message cannot be granted in the cycle of
+// the close, because its request is already down.
+
+localparam int CloseCommitStep = 7;
+
+bit [15:0] close_rtx_sum;
+
+task automatic close_request(input int s, input gy_txk_e kind);
+  case (kind)
+    GY_TXK_ACK: tcprx_txsched_ack_req[s] = 1'b1;
+    GY_TXK_RTX: begin
+      stage[port_of(s)] = '{1'b1, gy_sess_t'(s), hot[s].snd_una, gy_len_t'(40), close_rtx_sum};
+    end
+    default: request_msg(s, kind);
+  endcase
+endtask
+
+task automatic close_now(input int s);
+  session_txspec_close_valid   = 1'b1;
+  session_txspec_close_session = gy_sess_t'(s);
+  hot[s].tcp_state             = GY_TCP_CLOSED;
+  hot[s].ven_state             = GY_VEN_IDLE;
+  hot[s].arm_ok                = 1'b0;
+  hot[s].snd_una               = hot[s].snd_nxt;
+  session_txsched_req_valid[s] = 1'b0;
+  @(negedge clk);
+  session_txspec_close_valid = 1'b0;
+  rcv_nxt[s]                 = '0;
+  tcprx_txsched_ack_req[s]   = 1'b0;
+endtask
+
+task automatic close_reopen(input int s);
+  hot[s].tcp_state  = GY_TCP_ESTABLISHED;
+  hot[s].ven_state  = GY_VEN_LIVE;
+  hot[s].arm_ok     = 1'b1;
+  hot[s].snd_una    = hot[s].snd_nxt - 32'd400;
+  hot[s].send_limit = hot[s].snd_una + 32'd4064;
+  rcv_nxt[s]        = 32'h7000_0000 + 32'(s * 32'h0101);
+endtask
+
+// One case: the frame of kind is requested on session s, and session closing
+// closes d cycles after the grant, which comes latency cycles after the
+// request. A negative d closes nothing and returns the latency.
+task automatic close_case(input int s, input gy_txk_e kind, input int d, input int closing,
+                          input int latency, output int measured);
+  int        p;
+  int        seen;
+  int        mark;
+  int        ci;
+  longint    r;
+  longint    g;
+  longint    s_at;
+  bit        lane4;
+  bit        drop;
+  bit        silent;
+  bit [31:0] ack_before;
+  wire_t     w;
+  frame_t    f;
+  string     name;
+  p          = port_of(s);
+  seen       = grant_at[p].size();
+  mark       = start_count[p];
+  ack_before = rcv_nxt[s];
+  drop       = (d >= 0) && (closing == s) && (d <= CloseCommitStep) && (kind != GY_TXK_RST);
+  silent     = (d == 0) && (closing == s) && (kind != GY_TXK_ACK) && (kind != GY_TXK_RTX);
+  name       = $sformatf("session %0d kind %0d close of %0d at grant + %0d", s, kind, closing, d);
+  measured   = -1;
+  r          = cyc;
+  close_request(s, kind);
+  if (d >= 0) begin
+    wait_cycle(r + latency + d);
+    close_now(closing);
+  end
+  for (int i = 0; i < 60 && grant_at[p].size() == seen; i++) begin
+    @(negedge clk);
+  end
+  if (silent) begin
+    if (grant_at[p].size() != seen) begin
+      fail($sformatf("%s: granted in %0d after its request was dropped", name, grant_at[p][seen]));
+    end
+    idle(SessionLatency + 20);
+    close_reopen(closing);
+    return;
+  end
+  if (grant_at[p].size() == seen) begin
+    fail($sformatf("%s: never granted", name));
+    return;
+  end
+  g        = grant_at[p][seen];
+  measured = int'(g - r);
+  if (d >= 0 && g != r + latency) begin
+    fail($sformatf("%s: granted in %0d, expected %0d", name, g, r + latency));
+  end
+  wait_start(p, mark, 40, s_at, lane4);
+  wait_wire(p, s_at, w);
+  idle(5);
+  ci = find_commit(p, s, g - 1);
+  if (ci < 0) begin
+    fail($sformatf("%s: no commit", name));
+  end else if (commits[p][ci].commit.kind != kind) begin
+    fail($sformatf("%s: commit of kind %0d", name, commits[p][ci].commit.kind));
+  end else if (drop) begin
+    if (!w.killed || commits[p][ci].commit.commit) begin
+      fail($sformatf("%s: killed %0d committed %0d, expected a kill", name, w.killed,
+                     commits[p][ci].commit.commit));
+    end
+    if (find_append(p, s, g) >= 0) begin
+      fail($sformatf("%s: dropped frame appended", name));
+    end
+  end else begin
+    f = parse_frame(w.data);
+    if (w.killed || !f.ok || !commits[p][ci].commit.commit) begin
+      fail($sformatf("%s: killed %0d parsed %0d committed %0d, expected a good frame", name,
+                     w.killed, f.ok, commits[p][ci].commit.commit));
+    end else if (kind != GY_TXK_SYN && kind != GY_TXK_RST && f.ack != ack_before) begin
+      fail($sformatf("%s: ACK %08h, expected %08h", name, f.ack, ack_before));
+    end
+  end
+  idle(SessionLatency + 20);
+  if (start_count[p] != mark + 1) begin
+    fail($sformatf("%s: %0d frames sent", name, start_count[p] - mark));
+  end
+  if (d >= 0) begin
+    close_reopen(closing);
+  end
+endtask
+
+task automatic test_close_pending();
+  gy_txk_e kinds[10] = '{GY_TXK_ACK, GY_TXK_RTX, GY_TXK_KEEPALIVE, GY_TXK_ZWP, GY_TXK_FIN,
+                         GY_TXK_HEARTBEAT, GY_TXK_LOGIN, GY_TXK_LOGOUT, GY_TXK_SYN, GY_TXK_RST};
+  int      sessions[2] = '{2, 5};
+  foreach (sessions[i]) begin
+    int     s;
+    int     other;
+    bytes_t data;
+    s     = sessions[i];
+    other = s + 2;
+    for (int k = 0; k < 32; k++) begin
+      stage_buf[port_of(s)][k] = {$urandom, $urandom};
+    end
+    data = {};
+    for (int b = 0; b < 40; b++) begin
+      data.push_back(stage_buf[port_of(s)][b/8][8*(b%8)+:8]);
+    end
+    close_rtx_sum = fold(sum_bytes(data, 0, 40));
+    close_reopen(s);
+    close_reopen(other);
+    foreach (kinds[k]) begin
+      int latency;
+      int unused;
+      close_case(s, kinds[k], -1, s, 0, latency);
+      $display("INFO: %s: session %0d kind %0d granted %0d cycles after its request", test_name, s,
+               kinds[k], latency);
+      if (latency < 0) begin
+        continue;
+      end
+      for (int d = 0; d <= CloseCommitStep + 2; d++) begin
+        close_case(s, kinds[k], d, s, latency, unused);
+      end
+      close_case(s, kinds[k], 2, other, latency, unused);
+    end
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "tx_order_idle":        test_order_idle();
@@ -1560,6 +1731,7 @@ task automatic run_test(input string name);
     "tx_rtx_tag_cut":       test_rtx_tag_cut();
     "tx_tpl_write_live":    test_tpl_write_live();
     "tx_mtpl_write_undecided": test_mtpl_write_undecided();
+    "tx_close_pending":     test_close_pending();
     default:                fail("unknown test");
   endcase
 endtask
