@@ -138,8 +138,12 @@ module gy_rtx
 
     // Staging of a session waits while any of its appends is announced,
     // arriving or queued, so that every byte below SND.NXT is in the ring.
+    // A commit that meets the port's append stream busy with another session
+    // waits in the assembler's job queue, which is not visible here, and the
+    // stream runs without a gap until that queue is empty. The stage
+    // therefore also waits while its port streams appends of any session.
     always_comb begin
-      stage_busy[p] = (merge_queue_count[p] != '0);
+      stage_busy[p] = (merge_queue_count[p] != '0) || txspec_rtx_append[p].valid;
       for (int q = 0; q < PORTS; q++) begin
         if (merge_busy_valid[q] && (merge_busy_session[q] == stage_session[p])) begin
           stage_busy[p] = 1'b1;

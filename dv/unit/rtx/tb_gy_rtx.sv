@@ -873,6 +873,71 @@ module tb_gy_rtx;
     $display("INFO %s: max write queue %0d", test_name, max_queue);
   endtask
 
+  // NR-20: session B commits while an order of session A still streams its
+  // append, so B's words wait in the assembler's job queue. SND.NXT shows
+  // B's bytes from the cycle after the commit, and a command for B from
+  // SND.UNA follows d cycles later. Every staged byte must be the one
+  // appended, whichever cycle the stage loads in.
+  task automatic stream_known(int p, int s, gy_seq_t seq, int len);
+    for (int k = 0; k < len; k += 8) begin
+      int n;
+      n                 = (len - k > 8) ? 8 : len - k;
+      append[p]         = '0;
+      append[p].valid   = 1'b1;
+      append[p].first   = (k == 0);
+      append[p].last    = (k + 8 >= len);
+      append[p].session = gy_sess_t'(s);
+      append[p].seq     = seq + gy_seq_t'(k);
+      append[p].bytes   = 4'(n);
+      for (int b = 0; b < n; b++) begin
+        logic [7:0] v;
+        v = 8'(rnd());
+        append[p].data[8*b+:8] = v;
+        hist[key(s, seq+gy_seq_t'(k+b))] = v;
+      end
+      tick();
+    end
+    append[p] = '0;
+  endtask
+
+  task automatic queued_case(int d, int gap);
+    gy_seq_t a_seq;
+    gy_seq_t b_seq;
+    gy_seq_t b_una;
+    reset_dut();
+    set_session(1, 0, 32'h0001_0000 + 32'(d * 64));
+    set_session(2, 0, 32'h0002_0005 + 32'(d * 7));
+    do_append(0, 2, 3);
+    tick(10);
+    b_una = hot[2].snd_una;
+    a_seq = hot[1].snd_nxt;
+    b_seq = hot[2].snd_nxt;
+    pulse_commit(0, 1, 230);
+    hot[1].snd_nxt = a_seq + 32'd230;
+    fork
+      begin
+        stream_known(0, 1, a_seq, 230);
+        stream_known(0, 2, b_seq, 3);
+      end
+      begin
+        tick(gap);
+        pulse_commit(0, 2, 3);
+        hot[2].snd_nxt = b_seq + 32'd3;
+        tick(d);
+        do_cmd(2, b_una, hot[2].snd_nxt);
+      end
+    join
+    expect_segments(0, 2, b_una, b_seq + 32'd3);
+  endtask
+
+  task automatic test_queued_commit();
+    for (int gap = 4; gap <= 20; gap += 8) begin
+      for (int d = 0; d <= 30; d++) begin
+        queued_case(d, gap);
+      end
+    end
+  endtask
+
   // ---- Monitors --------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n) begin
@@ -900,20 +965,21 @@ module tb_gy_rtx;
     rnd_state = seed * 32'h9E37_79B9 + 32'h1234_5677;
     reset_dut();
     case (case_name)
-      "append_merge": test_append_merge();
-      "ring_wrap":    test_ring_wrap();
-      "free":         test_free();
-      "resegment":    test_resegment();
-      "stale":        test_stale();
-      "abort":        test_abort();
-      "append_race":  test_append_race();
-      "random":       test_random();
-      "rate":         test_rate();
-      "burst":        test_burst();
-      "jobs":         test_jobs();
-      "cut_untagged": test_cut(1'b0);
-      "cut_tagged":   test_cut(1'b1);
-      default:        fail("unknown test");
+      "append_merge":  test_append_merge();
+      "ring_wrap":     test_ring_wrap();
+      "free":          test_free();
+      "resegment":     test_resegment();
+      "stale":         test_stale();
+      "abort":         test_abort();
+      "append_race":   test_append_race();
+      "random":        test_random();
+      "rate":          test_rate();
+      "burst":         test_burst();
+      "jobs":          test_jobs();
+      "queued_commit": test_queued_commit();
+      "cut_untagged":  test_cut(1'b0);
+      "cut_tagged":    test_cut(1'b1);
+      default:         fail("unknown test");
     endcase
     tick(5);
     if (errors == 0) begin
