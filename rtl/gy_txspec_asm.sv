@@ -790,7 +790,10 @@ module gy_txspec_asm
 
   logic commit_host;
 
-  assign commit_host = host_pop && csr_txspec_host_beat.eof;
+  gy_ostat_e plain_status;
+
+  assign commit_host  = host_pop && csr_txspec_host_beat.eof;
+  assign plain_status = close_drop ? GY_OSTAT_ABORT_SESSION : GY_OSTAT_SENT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -798,21 +801,20 @@ module gy_txspec_asm
     end else begin
       txspec_commit.valid <= decide || commit_plain || commit_host;
       if (decide || commit_plain || commit_host) begin
-        txspec_commit.commit <= decide ? (status == GY_OSTAT_SENT) : !close_drop;
-        txspec_commit.port <= gy_port_t'(PORT);
-        txspec_commit.session <= session_q;
-        txspec_commit.kind <= kind_q;
-        txspec_commit.seq <= commit_host ? '0 : seq_q;
-        txspec_commit.len <= commit_host ? '0 : pay_len_q;
-        txspec_commit.syn <= !commit_host && (kind_q == GY_TXK_SYN);
-        txspec_commit.fin <= !commit_host && (kind_q == GY_TXK_FIN);
-        txspec_commit.ack_num <= commit_host ? '0 : ack_q;
+        txspec_commit.commit    <= decide ? (status == GY_OSTAT_SENT) : !close_drop;
+        txspec_commit.port      <= gy_port_t'(PORT);
+        txspec_commit.session   <= session_q;
+        txspec_commit.kind      <= kind_q;
+        txspec_commit.seq       <= commit_host ? '0 : seq_q;
+        txspec_commit.len       <= commit_host ? '0 : pay_len_q;
+        txspec_commit.syn       <= !commit_host && (kind_q == GY_TXK_SYN);
+        txspec_commit.fin       <= !commit_host && (kind_q == GY_TXK_FIN);
+        txspec_commit.ack_num   <= commit_host ? '0 : ack_q;
         txspec_commit.sequenced <= decide;
-        txspec_commit.vseq <= decide ? vseq_q : '0;
-        txspec_commit.clid <= decide ? clid_q : '0;
-        txspec_commit.status    <= decide ? status
-                                 : close_drop ? GY_OSTAT_ABORT_SESSION : GY_OSTAT_SENT;
-        txspec_commit.ts <= commit_host ? time_txsched_tx_ts : ts_q;
+        txspec_commit.vseq      <= decide ? vseq_q : '0;
+        txspec_commit.clid      <= decide ? clid_q : '0;
+        txspec_commit.status    <= decide ? status : plain_status;
+        txspec_commit.ts        <= commit_host ? time_txsched_tx_ts : ts_q;
       end
     end
   end

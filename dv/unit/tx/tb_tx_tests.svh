@@ -1536,11 +1536,12 @@ task automatic test_mtpl_write_undecided();
 endtask
 
 // ---- NR-21: close of a session with a frame of it granted -------------------------------------
-// The session closes d cycles after the grant of one of its frames. The
-// stand-in applies the close as gy_session and gy_tcprx do: state CLOSED,
-// requests dropped and the ring freed in the cycle of the pulse, RCV.NXT and
-// the ACK request cleared in the cycle after. A frame that meets the close
-// up to its commit step (d <= 7) is killed and commits nothing, a frame that
+// The session closes d cycles after the grant of one of its frames, which is
+// d - 1 cycles after its start character. The stand-in applies the close as
+// gy_session and gy_tcprx do: state CLOSED, requests dropped and the ring
+// freed in the cycle of the pulse, RCV.NXT and the ACK request cleared in the
+// cycle after. A frame that meets the close up to its commit step (d <= 7,
+// the start character plus 6) is killed and commits nothing, a frame that
 // meets it later leaves whole with the fields read before the close, and an
 // RST is never dropped. A session message cannot be granted in the cycle of
 // the close, because its request is already down.
@@ -1636,6 +1637,11 @@ task automatic close_case(input int s, input gy_txk_e kind, input int d, input i
     fail($sformatf("%s: granted in %0d, expected %0d", name, g, r + latency));
   end
   wait_start(p, mark, 40, s_at, lane4);
+  // The specification states the window from the start character, one
+  // cycle after the grant
+  if (s_at != g + 1) begin
+    fail($sformatf("%s: start character in %0d, grant in %0d", name, s_at, g));
+  end
   wait_wire(p, s_at, w);
   idle(5);
   ci = find_commit(p, s, g - 1);
