@@ -802,6 +802,15 @@ retransmit store. A commit starts the append stream on ``txspec_rtx_append`` in
 the next cycle, one 8-byte beat per cycle, and a commit that finds the stream
 busy waits in a four-entry job queue.
 
+A close of a session resets its RCV.NXT and frees its ring while a granted
+frame may still be reading its fields in steps 3 to 5. gy_txspec therefore
+takes the receive-side reset pulse of gy_session, and a frame whose session
+closes from its grant cycle to its commit step (step 7) is ended with an
+error terminate and commits with the commit bit clear, so it is neither
+appended nor counted as sent. Orders are left out, because the go check
+samples the session state after every field read, and so is the session's
+RST, which is requested by the close itself.
+
 4.8 MAC transmit
 ----------------
 
@@ -968,8 +977,10 @@ acknowledges it and passes it on with the FIN bit set, and stage 2 restarts
 the state timer. Any close requests an RST where one is
 due, sets SND.UNA to SND.NXT, frees the ring, resets the receive state and
 leaves the order-table entries. The CSR reset command closes with an RST. A
-frame granted before the close still commits and its sequence space is passed
-over. A keepalive is sent in ESTABLISHED after the keepalive interval without
+frame of the session that meets the close between its grant and its commit
+step is killed by gy_txspec (section 4.7). A frame that committed before the
+close but whose commit event retires after it still has its sequence space
+passed over. A keepalive is sent in ESTABLISHED after the keepalive interval without
 a received segment, or after twice the heartbeat interval when the keepalive
 interval is zero, and the retry limit of keepalives resets the session.
 
@@ -1083,7 +1094,11 @@ the remaining cycles.
 A command from gy_session names a session and a range [start, stop). It is
 queued four deep at the session's port and served by the port's staging
 sequencer one segment at a time. The sequencer waits while its port has words
-queued or the session has an append or commit in progress. It then clips the
+queued or streams an append, or the session has an append or commit in
+progress. A commit that finds the port's append stream busy waits in the
+assembler's job queue, out of the sequencer's sight, and the stream runs
+without a gap until that queue is empty, so waiting for the stream covers
+it. The sequencer then clips the
 range to [max(resume point, SND.UNA), min(stop, SND.NXT)], cuts a segment of at
 most 198 bytes untagged or 194 bytes tagged, reads its ring words, aligns them into a 25-beat staging buffer
 of flops and forms the ones-complement payload sum. The segment is offered on

@@ -455,18 +455,42 @@ stand in the README's known issues.
      - ``top_large_rx_ooo_random`` (tshark analysis of the capture)
    * - NR-20
      - serious
-     - By reasoning only. The staging sequencer of gy_rtx waits for pending
-       appends but not for a commit still queued in gy_txspec's append
-       queue behind a long order of another session, so a retransmission
-       staged in that window could read a ring word before it is written.
-     - Open.
-     - None. The ring proofs do not reach the 4,096-byte ring or the depth
-       of about 65 cycles that the case needs.
+     - The staging sequencer of gy_rtx waited for pending appends but not
+       for a commit still queued in gy_txspec's append queue behind a long
+       order of another session, so a retransmission staged in that window
+       read ring words before they were written. Found by reasoning and
+       then reproduced at unit level, where the staged segment carried
+       stale bytes.
+     - Fixed. The stage also waits while its port's append stream runs. A
+       commit waits in the queue only while the stream runs, and the stream
+       takes the next job without a gap, so every byte below the SND.NXT
+       that the stage samples is in the ring. The stream is idle for at
+       least the header and gap time of every frame, so the wait is
+       bounded.
+     - ``rtx_queued_commit_small``, ``rtx_queued_commit_large`` (session B
+       commits 4, 12 or 20 cycles into the append of a 230-byte order of
+       session A, SND.NXT shows it in the next cycle and a command from
+       SND.UNA follows 0 to 30 cycles later). Both failed before the fix.
    * - NR-21
      - serious
      - The venue sends FIN and RST back to back while an order holds the
        port. The RST closes the session, and the ACK of the FIN that waited
        behind the order leaves afterwards with ACK number 0, where an
        accepted RST must drop the session's pending frames.
-     - Open.
-     - ``top_small_close_wait_rst`` (fails, listed in the known issues)
+     - Fixed. The ACK request was still up in the cycle of the close, so
+       the ACK was granted then and read RCV.NXT after the reset. Every
+       entry to CLOSED (venue RST, SESSION_CMD reset, retry limit, final
+       ACK, state timers) gives the same receive-side reset pulse from
+       gy_session, and gy_txspec now ends a frame of the closed session that meets it from
+       its grant to its commit step with an error terminate and no commit,
+       whatever its kind, except an order, which meets the close in its go
+       check, and the session's RST. A session message cannot be granted
+       in the cycle of the close, because its request is already down
+       (specification section 5.2).
+     - ``top_small_close_wait_rst`` (venue RST), ``tx_close_pending`` (pure
+       ACK, retransmission, keepalive, probe, FIN, heartbeat, login,
+       logout, SYN and RST, tagged and untagged, the close in every cycle
+       from the grant to two cycles past the commit step, and a close of
+       another session), bound assertion ``a_close_drops``. SESSION_CMD
+       reset and the retry limit are covered through the common pulse at
+       unit level only.

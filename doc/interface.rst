@@ -825,6 +825,16 @@ cycle of the close, before the RST is built, so a pending ACK, a live
 segment and a drain of that session end there. SND.UNA and SND.NXT keep
 their values until the next open.
 
+A frame reads its sequence and acknowledgment fields after its start
+character, so a close can meet a frame of the session that has already
+started. Every such frame other than an order or the session's own RST is
+ended with an error character when the close falls in a cycle from s - 1 to
+s + 6, where s is the cycle of its start character on ``xgmii_tx``. It
+counts in TX_KILLED,
+consumes no sequence space and is not stored for retransmission. A frame
+that started earlier leaves whole, with the fields it read before the
+close. An order meets the close in its go deadline check (section 3.3).
+
 SESSION_CMD close, SESSION_CMD reset, a LOGIN_REJECT, a LOGOUT from the
 venue received in venue state LOGIN_SENT, SWEEP or LIVE, and a committed
 framing error disarm the session, and a connection that ends after any of
@@ -1497,6 +1507,8 @@ session, port, ring, table set or register.
      - The order is aborted with ABORT_TEMPLATE, see section 6.3
    * - RST from the venue and an undecided order of the session
      - The order is aborted with ABORT_SESSION when its go deadline check follows the close, see section 5.5
+   * - A close of a session and a frame of it already started
+     - A frame other than an order or the session's RST is ended with an error character when the close falls from the cycle before its start character to 6 cycles after it, see section 5.2
    * - SESSION_CMD or a configuration commit during a reconnect wait
      - See section 5.2
    * - A lost connection and SESSION_CMD close or reset in the same cycle range

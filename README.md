@@ -235,9 +235,8 @@ also listed in `dv/known_issues.txt`, and open review findings in
 
 | Item | Reason |
 |---|---|
-| Failing tests | `top_small_close_wait_rst` and `top_small_rx_ooo_random` in CI, and `top_large_rx_ooo_random` (seeds 1 and 5) and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
+| Failing tests | `top_small_rx_ooo_random` in CI, and `top_large_rx_ooo_random` (seeds 1 and 5) and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
 | Order events of the large random store test | At seeds 1 and 5 UNKNOWN_ID events of one client ID on two sessions come in another order than the model's, and the change that caused it in this release has not been traced. |
-| ACK after an RST close | An ACK of the venue's FIN that waits behind an order can leave after a venue RST has closed the session, with ACK number 0, where the specification (section 5.5) drops it (NR-21, `top_small_close_wait_rst`). |
 | Partial acknowledgement at a stopped drain | A drained run stopped by a live header ends inside a stored segment, and its immediate ACK is flagged by tshark as a partial acknowledgement (`top_small_rx_ooo_random` at seeds 1 and 4). |
 | Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
 | Replay marks | A venue that replays from below the requested sequence delivers those messages twice, and a message half delivered at a close is replayed whole with no mark (NR-09). |
@@ -245,7 +244,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
 | Two-port store race | Frames of unequal length racing for the last free block are not modelled or tested. |
 | Drain spacing and merge | A run stopped by a live header is followed within 10 cycles by that frame's commit (NR-02), and a merge and a drain end of one session in one cycle rest on an assertion (`a_merge_end_apart`). |
-| Staging behind a queued append | By reasoning only: gy_rtx's staging may read a ring word of session B while B's append still waits behind a long order of session A in gy_txspec's append queue, so a retransmission could carry stale bytes. No test or proof reaches it. |
 | Template write | Covered by the unit test `tx_mtpl_write_undecided` only. |
 | Arm check window | Exact only while the hot fields show a commit within 32 cycles, and an entry is dropped after 255 cycles. |
 | RST challenge ACK | The RFC 5961 challenge ACK is not built (specification section 5.5). |
