@@ -477,20 +477,25 @@ stand in the README's known issues.
        port. The RST closes the session, and the ACK of the FIN that waited
        behind the order leaves afterwards with ACK number 0, where an
        accepted RST must drop the session's pending frames.
-     - Fixed. The ACK request was still up in the cycle of the close, so
-       the ACK was granted then and read RCV.NXT after the reset. Every
-       entry to CLOSED (venue RST, SESSION_CMD reset, retry limit, final
-       ACK, state timers) gives the same receive-side reset pulse from
-       gy_session, and gy_txspec now ends a frame of the closed session that meets it from
-       its grant to its commit step with an error terminate and no commit,
-       whatever its kind, except an order, which meets the close in its go
-       check, and the session's RST. A session message cannot be granted
-       in the cycle of the close, because its request is already down
-       (specification section 5.2).
-     - ``top_small_close_wait_rst`` (venue RST), ``tx_close_pending`` (pure
-       ACK, retransmission, keepalive, probe, FIN, heartbeat, login,
-       logout, SYN and RST, tagged and untagged, the close in every cycle
-       from the grant to two cycles past the commit step, and a close of
-       another session), bound assertion ``a_close_drops``. SESSION_CMD
-       reset and the retry limit are covered through the common pulse at
-       unit level only.
+     - Fixed. The ACK was granted in the cycle before the close and read
+       RCV.NXT after the reset. Every entry to CLOSED (venue RST,
+       SESSION_CMD reset, retry limit, final ACK, state timers) gives the
+       same receive-side reset pulse from gy_session. gy_txspec now ends a
+       frame of the closed session that meets the pulse from its grant to
+       its commit step with an error terminate and no commit, whatever its
+       kind, except an order, which meets the close in its go check, and
+       the session's RST. A session message cannot be granted in the cycle
+       of the close, because its request is already down (specification
+       section 5.2).
+     - ``top_small_close_wait_rst`` (venue RST) and
+       ``top_small_close_cmd_ack`` (SESSION_CMD reset written at 24 offsets
+       behind an order, which met the pure ACK in 8 passes and the engine's
+       FIN in 7). On a copy without the fix the second test saw the ACK
+       leave with ACK number 0 in 4 passes, and the FIN with ACK number 0
+       and SND.NXT - 1 in 3. ``tx_close_pending`` closes the session in
+       every cycle from the grant to two cycles past the commit step for a
+       pure ACK, retransmission, keepalive, probe, FIN, heartbeat, login,
+       logout, SYN and RST, tagged and untagged, and once for another
+       session. The bound assertion ``a_close_drops`` checks the rule in
+       every unit and top-level test that includes gy_txspec. The retry
+       limit is covered through the common pulse at unit level only.

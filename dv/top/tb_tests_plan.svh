@@ -233,6 +233,72 @@
     finish_test(PLAN_ALLOW);
   endtask
 
+  // ---- Session reset with an ACK behind an order ---------------------------------------
+
+  // As close_wait_rst, with SESSION_CMD reset in place of the venue RST. The
+  // venue's FIN asks for an ACK at once and the engine's own FIN follows it,
+  // an order armed after the FIN's terminate holds the port, and the reset
+  // command is written one cycle later in each pass, so that the close falls
+  // before, inside and after the window from the grant to the commit of the
+  // pure ACK and then of the FIN. A frame whose session closes in that window
+  // ends with an error character (specification section 5.2), so a pass
+  // kills the order and may kill one of the two, and the venue must never
+  // see a frame of the session after its RST. At least one pass must meet a
+  // window.
+  task automatic t_close_cmd_ack();
+    /*verilator no_inline_task*/
+    localparam int Passes = 24;
+    localparam int ArmAfterTerminate = 5;
+    int          hits = 0;
+    ord_req_t    r;
+    ord_res_t    res;
+    logic [31:0] killed_before, killed_after, rst_before;
+    longint      t;
+    max_cycles = 2_000_000;
+    plan_session(32'h03E8_03E8);
+
+    for (int pass = 0; pass < Passes; pass++) begin
+      if (pass > 0) reopen(0);
+      csr_read(R_PORT_BASE + 16'h20, killed_before);
+      rst_before = 32'(gy_env_peer_query(0, PEER_RST_RX));
+
+      gy_env_peer(0, PEER_SEND_FIN, 0, 0, 0);
+      plan_rx_terminate(0, 2000, t);
+      if (t < 0) begin
+        fail("venue FIN never on the receive port");
+        finish_test(PLAN_ALLOW);
+      end
+      wait_until(t + ArmAfterTerminate);
+      r = new_order(0, 64'd73001 + 64'(pass));
+      r.expect_status = -1;
+      r.expect_idle   = 1'b0;
+      r.check_frame   = 1'b0;
+      fork
+        do_order(r, res);
+        begin
+          wait_until(t + ArmAfterTerminate + 1 + pass);
+          session_cmd(0, 3);
+        end
+      join
+      gy_env_set_live(0, 0);
+      gy_env_recon_disarm(0);
+
+      wait_cycles(RST_SETTLE);
+      plan_expect_closed(0, $sformatf("close_cmd_ack pass %0d", pass));
+      if (32'(gy_env_peer_query(0, PEER_RST_RX)) == rst_before)
+        fail($sformatf("pass %0d: no RST after the reset command", pass));
+      csr_read(R_PORT_BASE + 16'h20, killed_after);
+      $display("MEASURE %s close_cmd_ack pass %0d write_minus_t=%0d status=%0d killed=%0d", run_name,
+               pass, ArmAfterTerminate + 1 + pass, res.status, killed_after - killed_before);
+      if (killed_after - killed_before
+          > 32'(res.start_cycle >= 0 && res.status != int'(GY_OSTAT_SENT))) hits++;
+    end
+    $display("MEASURE %s close_cmd_ack passes_with_a_killed_frame_of_the_closed_session=%0d",
+             run_name, hits);
+    if (hits == 0) fail("no pass closed the session between a grant and its commit");
+    finish_test(PLAN_ALLOW);
+  endtask
+
   // ---- Dispatch -------------------------------------------------------------------------
 
   task automatic run_plan_test(input string name, output bit found);
@@ -243,6 +309,7 @@
       "abort_session":  t_abort_session();
       "fin_ack_close":  t_fin_ack_close();
       "close_wait_rst": t_close_wait_rst();
+      "close_cmd_ack":  t_close_cmd_ack();
       default:          found = 1'b0;
     endcase
   endtask

@@ -59,7 +59,7 @@ TOP_LARGE     += tcp_states
 TOP_SMALL     += sweep_time
 TOP_LARGE     += sweep_time
 TOP_SV        += dv/top/tb_tests_plan.svh
-TOP_SMALL     += set_full abort_session fin_ack_close close_wait_rst
+TOP_SMALL     += set_full abort_session fin_ack_close close_wait_rst close_cmd_ack
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
