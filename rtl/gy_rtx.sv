@@ -136,12 +136,8 @@ module gy_rtx
         .merge_busy_session(merge_busy_session[p])
     );
 
-    // Staging of a session waits while any of its appends is announced,
-    // arriving or queued, so that every byte below SND.NXT is in the ring.
-    // A commit that meets the port's append stream busy with another session
-    // waits in the assembler's job queue, which is not visible here, and the
-    // stream runs without a gap until that queue is empty. The stage
-    // therefore also waits while its port streams appends of any session.
+    // Staging waits until every byte below SND.NXT is in the ring. A job queued
+    // in the assembler is unseen here but keeps the port's stream running.
     always_comb begin
       stage_busy[p] = (merge_queue_count[p] != '0) || txspec_rtx_append[p].valid;
       for (int q = 0; q < PORTS; q++) begin
