@@ -980,8 +980,8 @@ leaves the order-table entries. The CSR reset command closes with an RST. A
 frame of the session that meets the close between its grant and its commit
 step is killed by gy_txspec (section 4.7). A frame that committed before the
 close but whose commit event retires after it still has its sequence space
-passed over. A keepalive is sent in ESTABLISHED after the keepalive interval without
-a received segment, or after twice the heartbeat interval when the keepalive
+passed over. A keepalive is sent in ESTABLISHED after the keepalive interval
+without a received segment, or after twice the heartbeat interval when the keepalive
 interval is zero, and the retry limit of keepalives resets the session.
 
 5.5 Venue layer
@@ -1098,8 +1098,8 @@ queued or streams an append, or the session has an append or commit in
 progress. A commit that finds the port's append stream busy waits in the
 assembler's job queue, out of the sequencer's sight, and the stream runs
 without a gap until that queue is empty, so waiting for the stream covers
-it. The sequencer then clips the
-range to [max(resume point, SND.UNA), min(stop, SND.NXT)], cuts a segment of at
+it. The sequencer then clips the range to [max(resume point, SND.UNA),
+min(stop, SND.NXT)], cuts a segment of at
 most 198 bytes untagged or 194 bytes tagged, reads its ring words, aligns them into a 25-beat staging buffer
 of flops and forms the ones-complement payload sum. The segment is offered on
 ``rtx_txsched_stage``.

@@ -830,10 +830,10 @@ character, so a close can meet a frame of the session that has already
 started. Every such frame other than an order or the session's own RST is
 ended with an error character when the close falls in a cycle from s - 1 to
 s + 6, where s is the cycle of its start character on ``xgmii_tx``. It
-counts in TX_KILLED,
-consumes no sequence space and is not stored for retransmission. A frame
-that started earlier leaves whole, with the fields it read before the
-close. An order meets the close in its go deadline check (section 3.3).
+counts in TX_KILLED, consumes no sequence space and is not stored for
+retransmission. A frame that started earlier leaves whole, with the fields
+it read before the close. An order meets the close in its go deadline check
+(section 3.3).
 
 SESSION_CMD close, SESSION_CMD reset, a LOGIN_REJECT, a LOGOUT from the
 venue received in venue state LOGIN_SENT, SWEEP or LIVE, and a committed
