@@ -136,10 +136,10 @@ module gy_rtx
         .merge_busy_session(merge_busy_session[p])
     );
 
-    // Staging of a session waits while any of its appends is announced,
-    // arriving or queued, so that every byte below SND.NXT is in the ring.
+    // Staging waits until every byte below SND.NXT is in the ring. A job queued
+    // in the assembler is unseen here but keeps the port's stream running.
     always_comb begin
-      stage_busy[p] = (merge_queue_count[p] != '0);
+      stage_busy[p] = (merge_queue_count[p] != '0) || txspec_rtx_append[p].valid;
       for (int q = 0; q < PORTS; q++) begin
         if (merge_busy_valid[q] && (merge_busy_session[q] == stage_session[p])) begin
           stage_busy[p] = 1'b1;
