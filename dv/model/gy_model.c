@@ -179,7 +179,7 @@ int gym_ts_equal(const gym_ts_t *a, const gym_ts_t *b) {
 int gym_msg_total_len(uint8_t type, int inbound) {
   if (inbound) {
     switch (type) {
-      case GYM_MSG_LOGIN_ACCEPT: return 7;
+      case GYM_MSG_LOGIN_ACCEPT: return 11;
       case GYM_MSG_LOGIN_REJECT: return 4;
       case GYM_MSG_LOGOUT:       return 3;
       case GYM_MSG_HEARTBEAT:    return 3;
@@ -337,7 +337,7 @@ static void ot_record(int s, const uint8_t *msg, int len) {
     ss->seq_log[ss->seq_log_count].len = len;
     ss->seq_log_count++;
   }
-  if (type == GYM_MSG_LOGIN_ACCEPT && len >= 7) {
+  if (type == GYM_MSG_LOGIN_ACCEPT && len >= 11) {
     uint32_t next = get32(msg + 3);
     for (i = 0; i < m.ot_cap; i++) {
       e = &m.ot[i];

@@ -109,6 +109,7 @@ int gym_df_byte(gym_df_t *d, uint8_t byte, uint8_t *end_type);
 typedef struct {
   int      session;
   int      seg_first;
+  int      cut;
   int      last;
   int      commit;
   int      kill;

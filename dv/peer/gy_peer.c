@@ -342,10 +342,10 @@ static gyp_order_t *order_find(gyp_sess_t *s, uint64_t clid) {
 }
 
 static void venue_login(gyp_sess_t *s, const uint8_t *m) {
-  uint8_t a[7];
+  uint8_t a[11];
   uint64_t user = gy_get64(m + 3);
   uint32_t next_in = gy_get32(m + 11);
-  uint32_t figure, k;
+  uint32_t figure, replay_from, k;
   int si = sess_index(s);
 
   if (user != s->cfg.user)
@@ -355,14 +355,20 @@ static void venue_login(gyp_sess_t *s, const uint8_t *m) {
   s->login_next_in = next_in;
   figure = s->accept_override >= 0 ? (uint32_t)s->accept_override : s->v_in_expect;
   s->v_in_expect = figure;
-  msg_head(a, 0x41, 7);
+
+  // R is the requested number unless a test moves it
+  replay_from = next_in + (uint32_t)s->replay_offset;
+  s->replay_from = replay_from;
+  msg_head(a, 0x41, 11);
   gy_put32(a + 3, figure);
-  stream_append(s, a, 7);
+  gy_put32(a + 7, replay_from);
+  stream_append(s, a, 11);
   s->logged_in = 1;
 
-  // replay from the requested number
-  if (next_in >= 1 && next_in <= s->log_count)
-    for (k = next_in; k <= s->log_count; k++) stream_append(s, s->log[k - 1], s->log_len[k - 1]);
+  // replay from R
+  if (replay_from >= 1 && replay_from <= s->log_count)
+    for (k = replay_from; k <= s->log_count; k++)
+      stream_append(s, s->log[k - 1], s->log_len[k - 1]);
 }
 
 static void venue_parse(gyp_sess_t *s) {
@@ -1092,6 +1098,7 @@ void gyp_set_seg_script(int si, const int *sizes, int n) {
 }
 
 void gyp_set_accept_figure(int si, int64_t figure) { p.s[si].accept_override = figure; }
+void gyp_set_replay_offset(int si, int32_t offset) { p.s[si].replay_offset = offset; }
 void gyp_set_auto_reply(int si, int on) { p.s[si].auto_reply = on; }
 void gyp_set_window(int si, uint32_t bytes) { p.s[si].cfg.rcv_wnd = bytes; }
 void gyp_set_deaf(int si, int on) { p.s[si].deaf = on; }

@@ -658,7 +658,7 @@ static void drained_transfer_check(int port, int session, int first, int last, i
 }
 
 void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int last,
-                int session, int seg_first, int msg_start, int msg_end, int end_type,
+                int session, int seg_first, int cut, int msg_start, int msg_end, int end_type,
                 int commit, int kill, int drained, int frame_err, sv_long ts_sec, int ts_ns,
                 int ts_frac) {
   gym_dec_t t;
@@ -672,6 +672,7 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
   memset(&t, 0, sizeof(t));
   t.session = session;
   t.seg_first = seg_first;
+  t.cut = cut;
   t.last = last;
   t.commit = commit;
   t.kill = kill;

@@ -44,7 +44,8 @@ import "DPI-C" function void gy_env_tx(input int port, input longint cycle,
                                        input longint unsigned data, input int ctrl);
 import "DPI-C" function void gy_env_dec(
   input int port, input longint cycle, input int valid, input longint unsigned data,
-  input int keep, input int last, input int session, input int seg_first, input int msg_start,
+  input int keep, input int last, input int session, input int seg_first, input int cut,
+  input int msg_start,
   input int msg_end, input int end_type, input int commit, input int kill, input int drained,
   input int frame_err, input longint ts_sec, input int ts_ns, input int ts_frac);
 

@@ -225,7 +225,8 @@ module tb_top;
         if (rst_n)
           gy_env_dec(p, cycle, int'(dec_tvalid[p]), dec_tdata[p], int'(dec_tkeep[p]),
                      int'(dec_tlast[p]), int'(dec_tuser[p].session),
-                     int'(dec_tuser[p].seg_first), int'(dec_tuser[p].msg_start),
+                     int'(dec_tuser[p].seg_first), int'(dec_tuser[p].cut),
+                     int'(dec_tuser[p].msg_start),
                      int'(dec_tuser[p].msg_end), int'(dec_tuser[p].end_type),
                      int'(dec_tuser[p].commit), int'(dec_tuser[p].kill),
                      int'(dec_tuser[p].drained), int'(dec_tuser[p].frame_err),

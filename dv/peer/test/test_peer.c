@@ -184,8 +184,8 @@ static void test_handshake(void) {
   CHECK(e.syn_ack_ok, "SYN-ACK options or ACK number wrong");
   CHECK(s->state == GYP_ESTABLISHED, "peer state %d", s->state);
   CHECK(s->login_count == 1, "logins %d", s->login_count);
-  CHECK(e.rx_len == 7 && e.rx[2] == 0x41 && gy_get32(e.rx + 3) == 1, "login accept %u bytes",
-        e.rx_len);
+  CHECK(e.rx_len == 11 && e.rx[2] == 0x41 && gy_get32(e.rx + 3) == 1 && gy_get32(e.rx + 7) == 1,
+        "login accept %u bytes", e.rx_len);
   CHECK(e.fcs_bad == 0 && e.csum_bad == 0 && e.bad_start == 0, "wire errors");
 }
 
@@ -202,8 +202,8 @@ static void test_order_reply(void) {
   engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 41, 0);
   run(400);
   CHECK(gyp_sess(0)->order_count == 1 && gyp_sess(0)->orders[0].vseq == 1, "order not logged");
-  CHECK(e.rx_len == 23 && e.rx[9] == 0x4B && gy_get64(e.rx + 10) == 4242 &&
-            gy_get32(e.rx + 18) == 250,
+  CHECK(e.rx_len == 27 && e.rx[13] == 0x4B && gy_get64(e.rx + 14) == 4242 &&
+            gy_get32(e.rx + 22) == 250,
         "ack of the order: %u bytes", e.rx_len);
 }
 
@@ -246,7 +246,7 @@ static void test_bad_fcs(void) {
   CHECK(e.fcs_bad == 1, "bad FCS frames %d", e.fcs_bad);
   CHECK(e.csum_bad == 1, "bad checksum frames %d", e.csum_bad);
   run(20000);
-  CHECK(e.rx_len == 7 + 200, "retransmission delivered %u bytes", e.rx_len);
+  CHECK(e.rx_len == 11 + 200, "retransmission delivered %u bytes", e.rx_len);
 }
 
 // The first of four engine heartbeats is lost. The three behind it are kept
