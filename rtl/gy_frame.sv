@@ -45,12 +45,14 @@ module gy_frame
   // ---- Precompute stage ------------------------------------------------------
 
   gy_fr_pre_t pre_q;
+  logic       pre_split_seq;
 
   gy_frame_pre u_pre (
       .clk             (clk),
       .rst_n           (rst_n),
       .tcprx_frame_beat(tcprx_frame_beat),
-      .pre_q           (pre_q)
+      .pre_q           (pre_q),
+      .pre_split_seq   (pre_split_seq)
   );
 
   logic beat_first;
@@ -210,8 +212,10 @@ module gy_frame
       .wdata(field_wdata)
   );
 
-  // A cleared session reads as idle. Its stale field bytes are never used,
-  // because no message is in progress in the idle state.
+  // A cleared session reads as idle but keeps its sequenced message count.
+  // Its stale field bytes are never used, because no message is in progress
+  // in the idle state. A message left open by the state the clear found is
+  // cut at the next segment.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cleared_rd_q <= 1'b0;
@@ -220,7 +224,26 @@ module gy_frame
     end
   end
 
-  assign state_cur = cleared_rd_q ? '0 : state_rdata;
+  always_comb begin
+    state_cur = state_rdata;
+    if (cleared_rd_q) begin
+      state_cur      = '0;
+      state_cur.vseq = state_rdata.vseq;
+    end
+  end
+
+  logic seg_cut_q;
+  logic seg_cut;
+
+  assign seg_cut = (pre_q.valid && pre_q.first) ? (cleared_rd_q && state_rdata.open) : seg_cut_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_cut_q <= 1'b0;
+    end else if (pre_q.valid && pre_q.first) begin
+      seg_cut_q <= seg_cut;
+    end
+  end
 
   // ---- Deframe stage ---------------------------------------------------------
 
@@ -230,6 +253,7 @@ module gy_frame
   logic          [GY_FR_SES_SEG_W-1:0]      ses_seen_q;
   logic          [GY_FR_SES_SEG_W-1:0]      ses_seen;
   logic          [GY_FR_SES_SEG_W-1:0]      ses_left;
+  logic          [                7:0]      chain_lanes;
   logic          [                7:0]      chain_keep;
   logic          [                7:0]      chain_start;
   logic          [                7:0]      chain_end;
@@ -248,7 +272,9 @@ module gy_frame
       .pre      (pre_q),
       .carry_in (carry_in),
       .ses_left (ses_left),
+      .split_seq(pre_split_seq),
       .carry_out(carry_out),
+      .lanes    (chain_lanes),
       .keep     (chain_keep),
       .msg_start(chain_start),
       .msg_end  (chain_end),
@@ -351,13 +377,14 @@ module gy_frame
 
   // ---- Stream output ---------------------------------------------------------
   // The mark rides the last data transfer when the outcome is known in its
-  // deframe cycle, otherwise it follows alone on a null transfer.
+  // deframe cycle, otherwise it follows alone on a null transfer. A transfer
+  // whose lanes all hold duplicates is sent with TKEEP zero.
 
   logic data_emit;
   logic null_emit;
   logic emit;
 
-  assign data_emit = pre_q.valid && !dead && ((chain_keep != '0) || (pre_q.last && close));
+  assign data_emit = pre_q.valid && !dead && ((chain_lanes != '0) || (pre_q.last && close));
   assign null_emit = !pre_q.valid && report;
   assign emit      = data_emit || null_emit;
 
@@ -385,6 +412,7 @@ module gy_frame
       dec_tkeep           <= data_emit ? chain_keep : '0;
       dec_tuser.session   <= seg_session_q;
       dec_tuser.seg_first <= !emitted;
+      dec_tuser.cut       <= !emitted && seg_cut;
       dec_tuser.msg_start <= data_emit ? chain_start : '0;
       dec_tuser.msg_end   <= data_emit ? chain_end : '0;
       dec_tuser.end_type  <= data_emit ? chain_end_type : '0;
@@ -413,8 +441,10 @@ module gy_frame
   // ---- Close pipeline --------------------------------------------------------
   // The last records are written one cycle after the last deframe cycle, so
   // the FIFOs are committed or rolled back and the state written back two
-  // cycles after the close. A clear of the session in those cycles drops the
-  // write-back. The session and carried state are kept from the close,
+  // cycles after the close. A clear of the session in those cycles leaves the
+  // session cleared, but the state is still written, so its sequenced message
+  // count matches the commit summary and a message the segment left open is
+  // seen by the clear. The session and carried state are kept from the close,
   // because a drained run can be followed by the next segment's first beat
   // in its close cycle.
 
@@ -472,11 +502,13 @@ module gy_frame
 
   logic fifo_commit;
   logic fifo_rollback;
+  logic state_write;
   logic writeback;
 
   assign fifo_commit   = close_q2 && commit_q2;
   assign fifo_rollback = close_q2 && !commit_q2;
-  assign writeback     = close_q2 && commit_q2 && live_q2 && !drop_q2 && !clear_wb2;
+  assign state_write   = close_q2 && commit_q2 && live_q2;
+  assign writeback     = state_write && !drop_q2 && !clear_wb2;
 
   // ---- Record stage ----------------------------------------------------------
 
@@ -551,7 +583,7 @@ module gy_frame
     if (init_q) begin
       state_we    = 1'b1;
       state_waddr = init_addr_q;
-    end else if (writeback) begin
+    end else if (state_write) begin
       state_we    = 1'b1;
       state_waddr = SessW'(wb_session_q2);
       state_wdata = wb_carry_q2;

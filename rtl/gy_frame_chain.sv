@@ -9,7 +9,9 @@ module gy_frame_chain
     input  gy_fr_pre_t                               pre,
     input  gy_fr_carry_t                             carry_in,
     input  logic          [GY_FR_SES_SEG_W-1:0]      ses_left,
+    input  logic                                     split_seq,
     output gy_fr_carry_t                             carry_out,
+    output logic          [                7:0]      lanes,
     output logic          [                7:0]      keep,
     output logic          [                7:0]      msg_start,
     output logic          [                7:0]      msg_end,
@@ -165,6 +167,93 @@ module gy_frame_chain
   assign end1_lane   = b2 - 3'd1;
   assign end2_lane   = b3 - 3'd1;
 
+  // ---- Replayed duplicates ---------------------------------------------------
+  // Sequenced messages and the 11-byte LOGIN_ACCEPT never fit in one beat, so
+  // only the carried message can be one of them when it ends here, and only
+  // from the body state. The messages that start in the beat all see the
+  // count left after it. A start is a duplicate when that count is not zero
+  // and its length field is that of a sequenced type.
+
+  gy_fr_type_t      info0;
+  logic [10:0][7:0] window;
+  logic [ 2:0]      replay_at;
+  gy_vseq_t         replay;
+  logic [GY_VSEQ_W:0] next_seq;
+  logic             accept_end;
+  logic             replay_low;
+  logic             replay_high;
+  logic             dup_end;
+  logic             dup_left;
+  gy_vseq_t         dup_after;
+  logic             h1;
+  logic             h2;
+  logic             h3;
+  logic             hide_last;
+
+  always_comb begin
+    window[0] = carry_in.tail[2];
+    window[1] = carry_in.tail[1];
+    window[2] = carry_in.tail[0];
+    for (int k = 0; k < Lanes; k++) begin
+      window[3+k] = pre.packed_bytes[k];
+    end
+  end
+
+  // Offsets 7 to 10 of a LOGIN_ACCEPT whose last byte is byte rem of the beat
+  assign replay_at = carry_in.rem[2:0] - 3'd1;
+
+  always_comb begin
+    replay = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      if (replay_at == 3'(k)) begin
+        replay = {window[k], window[k+1], window[k+2], window[k+3]};
+      end
+    end
+  end
+
+  assign next_seq    = {1'b0, carry_in.vseq} + (GY_VSEQ_W + 1)'(1);
+  assign accept_end  = (carry_in.hdr == GY_FR_HDR_BODY) && rem_le
+                    && (carry_in.mtype == GY_VMSG_LOGIN_ACCEPT);
+  assign replay_low  = {1'b0, replay} < next_seq;
+  assign replay_high = {1'b0, replay} > next_seq;
+  assign dup_end     = (carry_in.hdr == GY_FR_HDR_BODY) && rem_le && carry_in.hide && info0.seq;
+
+  always_comb begin
+    if (accept_end) begin
+      dup_left  = replay_low;
+      dup_after = replay_low ? GY_VSEQ_W'(next_seq - {1'b0, replay}) : '0;
+    end else begin
+      dup_left  = dup_end ? (carry_in.dup[GY_VSEQ_W-1:1] != '0) : (carry_in.dup != '0);
+      dup_after = carry_in.dup - GY_VSEQ_W'(dup_end);
+    end
+  end
+
+  // A start in lane hi has only its first length byte here
+  logic [7:0] start_seq;
+
+  assign start_seq = (pre.seq_len & ~pre.split) | (pre.split & {8{split_seq}});
+  assign h1        = dup_left && start_seq[b1];
+  assign h2        = dup_left && start_seq[b2];
+  assign h3        = dup_left && start_seq[b3];
+  assign hide_last = c3 ? h3 : (c2 ? h2 : h1);
+
+  // Lanes of duplicate messages
+  logic [7:0] hidden;
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      if (!c1 || (3'(j) < b1)) begin
+        hidden[j] = carried && carry_in.hide;
+      end else if (!c2 || (3'(j) < b2)) begin
+        hidden[j] = h1;
+      end else if (!c3 || (3'(j) < b3)) begin
+        hidden[j] = h2;
+      end else begin
+        hidden[j] = h3;
+      end
+    end
+  end
+
   // ---- Framing errors --------------------------------------------------------
   // A length of 0 or above GY_FR_LEN_MAX is a fault at its second byte, and a
   // type that is unknown or does not match the length a fault at the type
@@ -176,6 +265,10 @@ module gy_frame_chain
   logic [7:0] lane_ok;
   logic       form_err;
   logic [2:0] form_err_lane;
+  logic       form_err_hide;
+  logic       err_hide;
+  logic       late0;
+  logic       limit_hide;
   logic       r0;
   logic       r1;
   logic       r2;
@@ -193,18 +286,23 @@ module gy_frame_chain
   always_comb begin
     form_err      = 1'b0;
     form_err_lane = '0;
+    form_err_hide = 1'b0;
     if (carried_err) begin
       form_err      = 1'b1;
       form_err_lane = carried_err_lane;
+      form_err_hide = carry_in.hide;
     end else if (s1 && pre.bad[b1] && (pre.len_bad[b1] || pre.type_in[b1])) begin
       form_err      = 1'b1;
       form_err_lane = b1 + (pre.len_bad[b1] ? 3'd1 : 3'd2);
+      form_err_hide = h1;
     end else if (s2 && pre.bad[b2] && (pre.len_bad[b2] || pre.type_in[b2])) begin
       form_err      = 1'b1;
       form_err_lane = b2 + (pre.len_bad[b2] ? 3'd1 : 3'd2);
+      form_err_hide = h2;
     end else if (s3 && pre.bad[b3] && (pre.len_bad[b3] || pre.type_in[b3])) begin
       form_err      = 1'b1;
       form_err_lane = b3 + (pre.len_bad[b3] ? 3'd1 : 3'd2);
+      form_err_hide = h3;
     end
   end
 
@@ -217,15 +315,20 @@ module gy_frame_chain
   assign over0      = r0 && (ses_left == '0);
   assign over1      = r1 && (GY_FR_SES_SEG_W'(upto1) > ses_left);
   assign over2      = r2 && (GY_FR_SES_SEG_W'(upto2) > ses_left);
-  assign limit_err  = over0 || over1 || over2;
-  assign limit_lane = over0 ? end0_lane : (over1 ? end1_lane : end2_lane);
+  // A LOGIN_ACCEPT that asks to skip messages fails at its last byte too
+  assign late0      = over0 || (accept_end && replay_high);
+  assign limit_err  = late0 || over1 || over2;
+  assign limit_lane = late0 ? end0_lane : (over1 ? end1_lane : end2_lane);
+  assign limit_hide = late0 ? carry_in.hide : (over1 ? h1 : h2);
 
   always_comb begin
     err_found = form_err;
     err_lane  = form_err_lane;
+    err_hide  = form_err_hide;
     if (limit_err && (!form_err || (limit_lane < form_err_lane))) begin
       err_found = 1'b1;
       err_lane  = limit_lane;
+      err_hide  = limit_hide;
     end
     err_found = err_found && live;
   end
@@ -243,7 +346,6 @@ module gy_frame_chain
   logic              fe2;
   logic        [7:0] type1;
   logic        [7:0] type2;
-  gy_fr_type_t       info0;
   gy_fr_type_t       info1;
   gy_fr_type_t       info2;
 
@@ -262,7 +364,8 @@ module gy_frame_chain
   // Lengths were checked in the precompute stage
   logic unused_info;
   assign unused_info = ^{info0.known, info0.len, info1.known, info1.len, info1.seq, info1.app,
-                         info2.known, info2.len, info2.seq, info2.app, pre.last, pre.drained, s3};
+                         info2.known, info2.len, info2.seq, info2.app, pre.last, pre.drained, s3,
+                         pre.hi_byte};
   always_comb begin
     logic [7:0] starts;
     logic [7:0] ends;
@@ -286,27 +389,37 @@ module gy_frame_chain
     if (fe2) begin
       ends[end2_lane] = 1'b1;
     end
-    msg_start = starts & lane_ok;
-    msg_end   = ends;
-    keep      = lane_ok;
+    msg_start = starts & lane_ok & ~hidden;
+    msg_end   = ends & ~hidden;
+    keep      = lane_ok & ~hidden;
+    lanes     = lane_ok;
   end
 
-  // Ends in lane order: the carried message, then the chain messages
+  // Ends in lane order: the carried message, then the chain messages. A
+  // duplicate keeps its place with a zero type.
+  logic [7:0] shown0;
+  logic [7:0] shown1;
+  logic [7:0] shown2;
+
+  assign shown0 = carry_in.hide ? 8'h00 : carried_type;
+  assign shown1 = h1 ? 8'h00 : type1;
+  assign shown2 = h2 ? 8'h00 : type2;
+
   always_comb begin
     end_type = '0;
     if (fe0) begin
-      end_type[0] = carried_type;
-      end_type[1] = fe1 ? type1 : '0;
-      end_type[2] = (fe1 && fe2) ? type2 : '0;
+      end_type[0] = shown0;
+      end_type[1] = fe1 ? shown1 : '0;
+      end_type[2] = (fe1 && fe2) ? shown2 : '0;
     end else begin
-      end_type[0] = fe1 ? type1 : '0;
-      end_type[1] = (fe1 && fe2) ? type2 : '0;
+      end_type[0] = fe1 ? shown1 : '0;
+      end_type[1] = (fe1 && fe2) ? shown2 : '0;
     end
   end
 
   assign any_end   = fe0 || fe1 || fe2;
-  assign seq_end   = fe0 && info0.seq;
-  assign app_rec   = fe0 && info0.app;
+  assign seq_end   = fe0 && info0.seq && !carry_in.hide;
+  assign app_rec   = fe0 && info0.app && !carry_in.hide;
   assign ses_count = 2'(fe0 && info0.ses) + 2'(fe1 && info1.ses) + 2'(fe2 && info2.ses);
 
   // ---- Carried state out -----------------------------------------------------
@@ -339,6 +452,13 @@ module gy_frame_chain
     carry_out.vseq = carry_in.vseq + GY_VSEQ_W'(seq_end);
     carry_out.ses  = carry_in.ses + GY_FR_SES_SEG_W'(ses_count);
     carry_out.err  = carry_in.err || err_found;
+    carry_out.dup  = dup_after;
+    carry_out.hide = (carry_out.hdr != GY_FR_HDR_NONE) && (c1 ? hide_last : carry_in.hide);
+    carry_out.open = err_found ? !err_hide
+                               : ((carry_out.hdr != GY_FR_HDR_NONE) && !carry_out.hide);
+    for (int k = 0; k < 3; k++) begin
+      carry_out.tail[2-k] = window[4'(pre.nbytes)+4'(k)];
+    end
 
     if (!live) begin
       carry_out = carry_in;

@@ -50,17 +50,26 @@ package gy_frame_pkg;
 
   // Header part of the per-session state, carried from beat to beat. ses
   // counts the session records of the connection, so the limit on them does
-  // not depend on where the segments were cut.
+  // not depend on where the segments were cut. vseq counts the sequenced
+  // messages committed since reset and survives a clear, as SESSION_IN_VSEQ
+  // does. dup counts the replayed duplicates still to drop, hide marks the
+  // open message as one of them, and open marks an open message whose first
+  // byte was delivered. tail holds the last three bytes taken, oldest in the
+  // top byte, for the replay number of a LOGIN_ACCEPT that ends in a beat.
   typedef struct packed {
-    logic       err;
-    gy_fr_ses_t ses;
-    gy_fr_hdr_e hdr;
-    logic [7:0] len_hi;
-    logic       len_bad;
-    gy_fr_len_t len;
-    logic [7:0] mtype;
-    gy_fr_rem_t rem;
-    gy_vseq_t   vseq;
+    logic                 err;
+    gy_fr_ses_t           ses;
+    gy_fr_hdr_e           hdr;
+    logic [7:0]           len_hi;
+    logic                 len_bad;
+    gy_fr_len_t           len;
+    logic [7:0]           mtype;
+    gy_fr_rem_t           rem;
+    logic                 hide;
+    logic                 open;
+    gy_vseq_t             dup;
+    logic [2:0][7:0]      tail;
+    gy_vseq_t             vseq;
   } gy_fr_carry_t;
 
   // ---- Precompute stage output -----------------------------------------------
@@ -86,6 +95,7 @@ package gy_frame_pkg;
     logic [7:0]                  bad;
     logic [7:0][GY_FR_LEN_W-1:0] len;
     logic [7:0]                  len_bad;
+    logic [7:0]                  seq_len;
     logic [7:0][7:0]             mtype;
     // message whose first length byte was carried in, per value 0 or 1
     logic [1:0]                  l0_next_in;
@@ -100,6 +110,9 @@ package gy_frame_pkg;
     logic [7:0]                  lo_type;
     logic                        lo_known;
     gy_fr_len_t                  lo_exp;
+    // bytes taken, lane lo first, and the byte in lane hi
+    logic [7:0][7:0]             packed_bytes;
+    logic [7:0]                  hi_byte;
   } gy_fr_pre_t;
 
   // ---- Record stage input ----------------------------------------------------
@@ -223,6 +236,16 @@ package gy_frame_pkg;
 
   function automatic logic gy_fr_match(input logic [7:0] mtype, input gy_fr_len_t len);
     return gy_fr_type_len(mtype) == {1'b1, len};
+  endfunction
+
+  // Length field of a sequenced type. Every such message is longer than a
+  // beat, and every session message other than LOGIN_ACCEPT fits in one.
+  function automatic logic gy_fr_len_seq(input logic [7:0] len_hi, input logic [7:0] len_lo);
+    logic [15:0] len;
+    len = {len_hi, len_lo};
+    return (len == 16'(GY_VLEN_ACK - 2)) || (len == 16'(GY_VLEN_FILL - 2))
+        || (len == 16'(GY_VLEN_REJECT - 2)) || (len == 16'(GY_VLEN_CANCEL_ACK - 2))
+        || (len == 16'(GY_VLEN_BULLETIN - 2));
   endfunction
 
 endpackage

@@ -9,7 +9,8 @@ module gy_frame_pre
     input  logic         clk,
     input  logic         rst_n,
     input  gy_acc_beat_t tcprx_frame_beat,
-    output gy_fr_pre_t   pre_q
+    output gy_fr_pre_t   pre_q,
+    output logic         pre_split_seq
 );
 
   localparam int unsigned Lanes = GY_FR_LANES;
@@ -81,6 +82,7 @@ module gy_frame_pre
 
         pre_d.len[i] = len;
         pre_d.len_bad[i] = len_bad;
+        pre_d.seq_len[i] = gy_fr_len_seq(lane_byte[i], lane_byte[i+1]);
         pre_d.next_lane[i] = next[2:0];
         pre_d.next_in[i] = !len_bad && (3'(i) < hi) && (next <= GY_FR_REM_W'(hi));
         pre_d.next_le[i] = !len_bad && (3'(i) < hi) && (next <= GY_FR_REM_W'(hi_next));
@@ -125,6 +127,11 @@ module gy_frame_pre
 
     pre_d.lo_type = lo_byte;
     {pre_d.lo_known, pre_d.lo_exp} = gy_fr_type_len(lo_byte);
+
+    // ---- Bytes from lane lo up -----------------------------------------------
+
+    pre_d.packed_bytes = tcprx_frame_beat.data >> {lo, 3'b000};
+    pre_d.hi_byte      = lane_byte[hi];
   end
 
   // ---- Stage register --------------------------------------------------------
@@ -151,5 +158,18 @@ module gy_frame_pre
     pre_q       = pre_data_q;
     pre_q.valid = pre_valid_q;
   end
+
+  // ---- Look-ahead for a length split across beats ---------------------------
+  // The beats of a segment arrive in consecutive cycles, so the second length
+  // byte of a message that starts in lane hi of the staged beat is in lane 0
+  // of the input beat. At the end of a segment it is not yet known, and the
+  // message is taken as sequenced.
+
+  logic ahead_valid;
+
+  assign ahead_valid   = tcprx_frame_beat.valid && !tcprx_frame_beat.first
+                      && tcprx_frame_beat.keep[0];
+  assign pre_split_seq = !ahead_valid
+                      || gy_fr_len_seq(pre_data_q.hi_byte, tcprx_frame_beat.data[7:0]);
 
 endmodule

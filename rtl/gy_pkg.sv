@@ -129,7 +129,7 @@ package gy_pkg;
   localparam int unsigned GY_VLEN_NEW_ORDER    = 41;
   localparam int unsigned GY_VLEN_CANCEL       = 19;
   localparam int unsigned GY_VLEN_REPLACE      = 31;
-  localparam int unsigned GY_VLEN_LOGIN_ACCEPT = 7;
+  localparam int unsigned GY_VLEN_LOGIN_ACCEPT = 11;
   localparam int unsigned GY_VLEN_LOGIN_REJECT = 4;
   localparam int unsigned GY_VLEN_ACK          = 16;
   localparam int unsigned GY_VLEN_FILL         = 35;
@@ -407,6 +407,7 @@ package gy_pkg;
   typedef struct packed {
     gy_sess_t       session;
     logic           seg_first;
+    logic           cut;
     logic [7:0]     msg_start;
     logic [7:0]     msg_end;
     logic [2:0][7:0] end_type;

@@ -110,6 +110,11 @@ module gy_frame_chk
 
   a_in_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) tcprx_frame_beat.valid |-> frame_init_done);
+
+  // The duplicate test of a length split across beats looks one beat ahead
+  a_in_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_q.valid && !pre_q.last) |-> (tcprx_frame_beat.valid && !tcprx_frame_beat.first));
 `endif
 
   // ---- Segment order and state access ----------------------------------------
@@ -140,7 +145,7 @@ module gy_frame_chk
   assign wb_pending = (close && commit && report && (seg_session_q == tcprx_frame_beat.session))
                    || (close_q1 && commit_q1 && live_q1
                        && (wb_session_q1 == tcprx_frame_beat.session))
-                   || (writeback && (SessW'(tcprx_frame_beat.session) == state_waddr));
+                   || (state_we && !init_q && (SessW'(tcprx_frame_beat.session) == state_waddr));
 
 `ifndef FORMAL
   a_no_forward :
@@ -263,10 +268,14 @@ module gy_frame_chk
       dec_tuser.msg_end
   )));
 
+  // Only the first end of a transfer can be a duplicate with a zero type
   a_end_types_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_tvalid |-> ((dec_tuser.end_type[2] == '0) || (dec_tuser.end_type[1] != '0))
-                   && ((dec_tuser.end_type[1] == '0) || (dec_tuser.end_type[0] != '0)));
+    dec_tvalid |-> ((dec_tuser.end_type[2] == '0) || (dec_tuser.end_type[1] != '0)));
+
+  a_cut_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_tvalid && dec_tuser.cut) |-> dec_tuser.seg_first);
 
   a_last_has_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -425,9 +434,12 @@ module gy_frame_chk
 `endif
 
   // ---- Release and rollback ----------------------------------------------------
-  // Records are counted from the message ends on the stream and become
+  // Records are counted with the transfers that carry their ends and become
   // releasable at the segment's commit mark. The commit FIFOs commit two
   // cycles after the mark, so no record may be popped before its mark.
+  // Application records are counted from the end types on the stream.
+  // Session records are counted as written, because a session message that
+  // is taken as a duplicate at a segment end is hidden but still recorded.
 
   function automatic logic app_type(input logic [7:0] mtype);
     return (mtype == GY_VMSG_ACK) || (mtype == GY_VMSG_FILL) || (mtype == GY_VMSG_REJECT)
@@ -456,10 +468,9 @@ module gy_frame_chk
 
   always_comb begin
     beat_app_ends = '0;
-    beat_ses_ends = '0;
+    beat_ses_ends = ses_push_count;
     for (int i = 0; i < 3; i++) begin
       beat_app_ends = beat_app_ends + 2'(app_type(dec_tuser.end_type[i]));
-      beat_ses_ends = beat_ses_ends + 2'(ses_type(dec_tuser.end_type[i]));
     end
   end
 
@@ -495,6 +506,16 @@ module gy_frame_chk
   end
 
 `ifndef FORMAL
+  // Session records are written only with a transfer that shows at least as
+  // many session message ends
+  a_ses_push_on_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n) (ses_push_count != '0) |-> dec_tvalid);
+
+  a_ses_ends_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_tvalid |-> (2'(ses_type(dec_tuser.end_type[0])) + 2'(ses_type(dec_tuser.end_type[1]))
+                    + 2'(ses_type(dec_tuser.end_type[2])) <= ses_push_count));
+
   a_app_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n) app_pop |-> (app_marked_q != app_popped_q));
 
