@@ -59,7 +59,9 @@ module gy_frame_chk
     input logic                                         commit_q1,
     input logic                                         live_q1,
     input gy_sess_t                                     wb_session_q1,
-    input gy_sess_t                                     wb_session_q2
+    input gy_sess_t                                     wb_session_q2,
+    input logic             [                      7:0] chain_lanes,
+    input logic             [                      7:0] chain_keep
 );
 
   localparam int unsigned SesPtrW = $clog2(GY_FR_SES_DEPTH) + 1;
@@ -285,9 +287,10 @@ module gy_frame_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_tvalid |-> !(dec_tuser.commit && dec_tuser.kill));
 
+  // A transfer without lanes is a null mark or holds only duplicates
   a_null_is_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dec_tvalid && (dec_tkeep == '0)) |-> dec_tlast);
+    (dec_tvalid && (dec_tkeep == '0)) |-> (dec_tlast || $past((chain_lanes & ~chain_keep) != '0)));
 
   a_seg_first :
   assert property (@(posedge clk) disable iff (!rst_n)

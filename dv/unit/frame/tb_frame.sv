@@ -124,6 +124,10 @@ module tb_frame;
   bit          session_holds;
   bit          room_check;
   int unsigned session_gap;
+  int unsigned replay_pct;
+  int unsigned replay_back_min;
+  int unsigned replay_back_max;
+  int unsigned replay_ahead_permille;
   longint      watchdog;
 
   // Per-session model
@@ -137,10 +141,8 @@ module tb_frame;
   longint      clear_cycle[SESSIONS];
   int unsigned plans_open[SESSIONS];
   bit          seg_open[SESSIONS];
-  bit          vseq_known[SESSIONS];
-  int unsigned vseq_conn[SESSIONS];
-  logic [31:0] vseq_base[SESSIONS];
   int unsigned error_kills[SESSIONS];
+  bit          cut_killed[SESSIONS];
   int unsigned shrink[SESSIONS];
 
   // Driver
@@ -211,8 +213,20 @@ module tb_frame;
   int unsigned n_room_exact;
   int unsigned n_commits_at_reset;
   int unsigned n_ts_checked;
-  int unsigned n_vseq_base[2];
   int unsigned n_kill_delivered;
+  int unsigned n_dups;
+  int unsigned n_replays;
+  int unsigned n_accept_dup_beats;
+  int unsigned n_hidden_beats;
+  int unsigned n_hidden_sessions;
+  int unsigned n_dup_span_commit;
+  int unsigned n_dup_span_kill;
+  int unsigned n_replay_errors;
+  int unsigned n_cut_set;
+  int unsigned n_cut_clear_idle;
+  int unsigned n_cut_after_kill;
+  int unsigned n_cut_then_commit;
+  int unsigned n_dup_three_beats;
   int unsigned phase;
 
   // ---- Reporting ------------------------------------------------------------
@@ -247,12 +261,25 @@ module tb_frame;
       vs.bad_styles   = 4'b1100;
     end
     vs.session_gap = session_gap;
+    vs.replay_pct            = replay_pct;
+    vs.replay_back_min       = replay_back_min;
+    vs.replay_back_max       = replay_back_max;
+    vs.replay_ahead_permille = replay_ahead_permille;
   endfunction
 
-  function automatic void open_connection(int unsigned session);
+  // A clear keeps the sequenced message count and owes a cut mark when it
+  // finds a message open. A hardware reset starts from nothing.
+  function automatic void open_connection(int unsigned session, bit hard = 1'b0);
     stream[session] = new();
     session_weights(session, stream[session]);
-    committed[session] = new();
+    if (hard || committed[session] == null) committed[session] = new();
+    else begin
+      committed[session] = committed[session].cleared();
+      if (committed[session].cut) n_cut_set++;
+      else n_cut_clear_idle++;
+    end
+    stream[session].seq_base = committed[session].vseq;
+    cut_killed[session] = 1'b0;
     rcv_nxt[session]   = 0;
     predicted[session] = 0;
     conn_id[session]++;
@@ -504,6 +531,7 @@ module tb_frame;
     work          = committed[session].copy();
     seg.result    = deframe(work, accepted, session, conn_id[session], seg.id);
     seg.end_state = work;
+    seg.cut       = committed[session].cut;
     seg.ts        = plan.ts;
     // time_frame_rx_ts has no stated timing. It is held from two cycles after
     // the start character to two cycles after the next one, and TUSER.ts is
@@ -569,9 +597,12 @@ module tb_frame;
       logic [7:0]  finishes = '0;
       logic [7:0]  checked  = '0;
       logic [7:0]  deliver  = '0;
+      logic [7:0]  hidden   = '0;
       logic [23:0] types    = '0;
       int unsigned count    = 0;
       int unsigned record_ends = 0;
+      bit          accept_end = 1'b0;
+      bit          dup_start  = 1'b0;
       for (int lane = 0; lane < 8; lane++) begin
         if (plan.beat_keep[b][lane]) begin
           byte_note_t note = seg.result.notes[note_index];
@@ -579,15 +610,21 @@ module tb_frame;
           note_index++;
           checked[lane]  = note.checked;
           deliver[lane]  = note.deliver;
+          hidden[lane]   = note.hidden;
           starts[lane]   = note.start;
           finishes[lane] = note.finish;
-          if (note.finish) begin
+          if (note.ends) begin
             if (count < 3) types[8*count+:8] = note.kind;
             count++;
-            if (note.kind != 8'h48 && note.kind != 8'h42) record_ends++;
+            if (note.kind != 8'h48 && note.kind != 8'h42 && note.kind != 8'h00) record_ends++;
+            if (note.kind == 8'h41) accept_end = 1'b1;
           end
+          if (note.hidden_start && accept_end) dup_start = 1'b1;
         end
       end
+      if (dup_start) seg.result.accept_dup_beats++;
+      if (hidden != 0 && deliver == 0) n_hidden_beats++;
+      if (count == 3 && types[7:0] == 8'h00) n_dup_three_beats++;
       if (count > 3) fail($sformatf("reference found %0d ends in one beat", count));
       if (record_ends > seg.most_records_beat) seg.most_records_beat = record_ends;
       if (count == 3) begin
@@ -601,6 +638,7 @@ module tb_frame;
       seg.mark_end.push_back(finishes);
       seg.checked.push_back(checked);
       seg.deliver.push_back(deliver);
+      seg.hidden.push_back(hidden);
       seg.end_types.push_back(types);
       seg.end_count.push_back(count);
       expected_out[seg.out_cycle[b]]  = seg;
@@ -610,9 +648,9 @@ module tb_frame;
     if (debug) begin
       $display("DBG %s records %0d", seg_name(seg), seg.result.records.size());
       foreach (seg.out_cycle[b])
-        $display("DBG   out %0d keep %08b deliver %08b checked %08b start %08b end %08b types %06h data %016h",
-                 seg.out_cycle[b], seg.keep[b], seg.deliver[b], seg.checked[b], seg.mark_start[b],
-                 seg.mark_end[b], seg.end_types[b], seg.data[b]);
+        $display("DBG   out %0d keep %08b deliver %08b hidden %08b checked %08b start %08b end %08b types %06h data %016h",
+                 seg.out_cycle[b], seg.keep[b], seg.deliver[b], seg.hidden[b], seg.checked[b],
+                 seg.mark_start[b], seg.mark_end[b], seg.end_types[b], seg.data[b]);
     end
 
     plan.seg = seg;
@@ -782,8 +820,13 @@ module tb_frame;
   // may follow the last beat that delivers a byte.
   function automatic bit rest_optional(seg_info seg, int unsigned from);
     for (int unsigned b = from; b < seg.out_cycle.size(); b++)
-      if (seg.deliver[b] != 0) return 1'b0;
+      if (present(seg, b)) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // A beat is sent when it delivers a byte or holds a duplicate's byte
+  function automatic bit present(seg_info seg, int unsigned b);
+    return (seg.deliver[b] | seg.hidden[b]) != 0;
   endfunction
 
   // frame_err is set from the transfer covering the error lane on, and on the
@@ -802,6 +845,9 @@ module tb_frame;
       fail($sformatf("%s: beat %0d TUSER session %0d", seg_name(seg), b, dec_tuser.session));
     if (dec_tuser.seg_first != (b == 0))
       fail($sformatf("%s: beat %0d seg_first %0b", seg_name(seg), b, dec_tuser.seg_first));
+    if (dec_tuser.cut != (b == 0 && seg.cut))
+      fail($sformatf("%s: beat %0d cut %0b, expected %0b", seg_name(seg), b, dec_tuser.cut,
+                     b == 0 && seg.cut));
     if (dec_tuser.drained) fail($sformatf("%s: beat %0d drained set", seg_name(seg), b));
     if ((dec_tuser.msg_start & seg.checked[b]) != seg.mark_start[b] ||
         (dec_tuser.msg_start & ~keep) != 0)
@@ -832,10 +878,11 @@ module tb_frame;
       fail($sformatf("%s: null mark session %0d", seg_name(seg), dec_tuser.session));
     // A null mark is the first transfer when every data beat was withheld
     if (dec_tuser.msg_start != 0 || dec_tuser.msg_end != 0 || dec_tuser.drained ||
-        dec_tuser.seg_first != (seg.delivered == 0))
-      fail($sformatf("%s: null mark with msg_start %02h msg_end %02h drained %0b seg_first %0b",
+        dec_tuser.seg_first != (seg.delivered == 0) ||
+        dec_tuser.cut != (seg.delivered == 0 && seg.cut))
+      fail($sformatf("%s: null mark with msg_start %02h msg_end %02h drained %0b seg_first %0b cut %0b",
                      seg_name(seg), dec_tuser.msg_start, dec_tuser.msg_end, dec_tuser.drained,
-                     dec_tuser.seg_first));
+                     dec_tuser.seg_first, dec_tuser.cut));
     check_error_flag(seg, seg.out_cycle.size(), 1'b1, "null mark");
   endfunction
 
@@ -853,7 +900,7 @@ module tb_frame;
     if (expected_out.exists(m)) begin
       seg_info     seg      = expected_out[m];
       int unsigned b        = expected_beat[m];
-      bit          optional = seg.deliver[b] == 0;
+      bit          optional = !present(seg, b);
       expected_out.delete(m);
       expected_beat.delete(m);
 
@@ -863,7 +910,7 @@ module tb_frame;
         seg.skipped++;
         return;
       end
-      if (!dec_tvalid || dec_tkeep == 0) begin
+      if (!dec_tvalid || (dec_tkeep == 0 && optional)) begin
         if (!optional) begin
           fail($sformatf("%s: beat %0d missing on the stream", seg_name(seg), b));
           return;
@@ -954,20 +1001,6 @@ module tb_frame;
                      seen.fill_price, seen.vseq, seen.reason, want.rec.kind.name(),
                      want.rec.clid, want.rec.leaves, want.rec.fill_qty,
                      want.rec.fill_price, want.rec.vseq, want.rec.reason));
-    end
-    // Implicit sequence numbers advance by one per sequenced message. The
-    // base after a clear is not given, so only the steps are compared.
-    if (want.sequenced) begin
-      int unsigned s = want.rec.session;
-      if (!vseq_known[s] || vseq_conn[s] != want.conn) begin
-        vseq_known[s] = 1'b1;
-        vseq_conn[s]  = want.conn;
-        vseq_base[s]  = seen.vseq - want.seq_index;
-        n_vseq_base[vseq_base[s] == 0 ? 0 : 1]++;
-      end else if (seen.vseq - want.seq_index != vseq_base[s]) begin
-        fail($sformatf("%s: vseq %0d, expected %0d", where, seen.vseq,
-                       vseq_base[s] + want.seq_index));
-      end
     end
     if (seen_cycle < want.term + COMMIT_DELAY)
       fail($sformatf("%s: released in cycle %0d before the commit cycle %0d", where, seen_cycle,
@@ -1109,6 +1142,23 @@ module tb_frame;
                commit ? "commit" : "kill", seg.pending_at_start, seg.result.records.size(),
                seg.pending_session, session_records(seg));
 
+    // Replay and cut statistics
+    if (commit) begin
+      n_dups             += seg.result.dups;
+      n_replays          += seg.result.replays;
+      n_accept_dup_beats += seg.result.accept_dup_beats;
+      n_hidden_sessions  += seg.result.hidden_sessions;
+      if (seg.result.dup_at_end != 0 && !seg.result.error) n_dup_span_commit++;
+      if (seg.result.error && seg.result.error_kind == ERR_REPLAY) n_replay_errors++;
+      if (seg.cut) begin
+        n_cut_then_commit++;
+        if (cut_killed[s]) n_cut_after_kill++;
+      end
+    end else begin
+      if (seg.result.dups != 0 || seg.result.dup_at_end != 0) n_dup_span_kill++;
+      if (seg.cut) cut_killed[s] = 1'b1;
+    end
+
     // Model update
     if (commit) begin
       committed[s] = seg.end_state;
@@ -1245,12 +1295,17 @@ module tb_frame;
     session_holds     = 1'b0;
     room_check        = !$test$plusargs("no_room");
     session_gap       = SEG_MAX;
+    replay_pct        = 0;
+    replay_back_min   = 1;
+    replay_back_max   = 4;
+    replay_ahead_permille = 0;
     set_weights(1, 1, 1, 4, 4, 3, 2, 2, 1);
     pick_sessions(8);
 
     if (is_random) begin
       frames_total      = 2500;
       restart_permille  = 5;
+      replay_pct        = 25;
       ready_session_pct = rng.range(30, 100);
       ready_ordtab_pct  = rng.range(30, 100);
       ready_burst_pct   = rng.range(0, 8);
@@ -1332,6 +1387,45 @@ module tb_frame;
           frames_total = 1200;
           pick_sessions(6);
         end
+        "frame_replay": begin
+          frames_total     = 1500;
+          restart_permille = 20;
+          session_gap      = 200;
+          replay_pct       = 100;
+          replay_back_min  = 1;
+          replay_back_max  = 6;
+          set_weights(2, 0, 0, 6, 2, 1, 4, 2, 0);
+          pick_sessions(5);
+        end
+        "frame_replay_bytes": begin
+          frames_total     = 4000;
+          len_mode         = LEN_BYTES;
+          kill_pct         = 20;
+          restart_permille = 10;
+          session_gap      = 100;
+          replay_pct       = 100;
+          replay_back_min  = 2;
+          replay_back_max  = 8;
+          set_weights(2, 1, 1, 4, 2, 1, 3, 2, 0);
+          pick_sessions(4);
+        end
+        "frame_replay_ahead": begin
+          frames_total     = 1500;
+          restart_permille = 10;
+          session_gap      = 300;
+          replay_pct       = 50;
+          replay_ahead_permille = 300;
+          set_weights(3, 0, 0, 4, 2, 1, 3, 2, 0);
+          pick_sessions(5);
+        end
+        "frame_cut": begin
+          frames_total     = 2000;
+          kill_pct         = 25;
+          restart_permille = 150;
+          replay_pct       = 30;
+          set_weights(1, 1, 1, 3, 3, 2, 2, 2, 1);
+          pick_sessions(6);
+        end
         "frame_commit_mark": begin
           frames_total     = 1500;
           len_mode         = LEN_SHORT;
@@ -1382,6 +1476,26 @@ module tb_frame;
         if (n_four_session < 10 || n_fifth_session < 3)
           why = $sformatf("committed segments with four session records %0d, ending on a fifth %0d",
                           n_four_session, n_fifth_session);
+      "frame_replay":
+        if (n_accept_dup_beats < 5 || n_dups < 200 || n_dup_span_commit < 10 ||
+            n_dup_span_kill < 5 || n_hidden_beats < 5 || n_dup_three_beats < 1)
+          why = $sformatf("LOGIN_ACCEPT and duplicate start in one beat %0d, duplicates dropped %0d, count carried over a commit %0d, over a kill %0d, beats of duplicates only %0d, three ends with a duplicate %0d",
+                          n_accept_dup_beats, n_dups, n_dup_span_commit, n_dup_span_kill,
+                          n_hidden_beats, n_dup_three_beats);
+      "frame_replay_bytes":
+        if (n_dups < 30 || n_dup_span_commit < 100 || n_dup_span_kill < 20 ||
+            n_hidden_sessions < 1)
+          why = $sformatf("duplicates dropped %0d, count carried over a commit %0d, over a kill %0d, session messages hidden at a segment end %0d",
+                          n_dups, n_dup_span_commit, n_dup_span_kill, n_hidden_sessions);
+      "frame_replay_ahead":
+        if (n_replay_errors < 5 || n_replays < 20)
+          why = $sformatf("committed LOGIN_ACCEPT errors for R above N %0d, replays %0d",
+                          n_replay_errors, n_replays);
+      "frame_cut":
+        if (n_cut_set < 20 || n_cut_clear_idle < 5 || n_cut_after_kill < 3 ||
+            n_cut_then_commit < 10)
+          why = $sformatf("clears owing a cut %0d, clears with no message open %0d, cut again after a kill %0d, cut segments committed %0d",
+                          n_cut_set, n_cut_clear_idle, n_cut_after_kill, n_cut_then_commit);
       "frame_commit_mark":
         if (n_tail_gap[0] == 0 || n_tail_gap[1] == 0 || n_tail_gap[2] + n_tail_gap[3] == 0)
           why = $sformatf("terminate to last payload gaps 0:%0d 1:%0d 2:%0d 3+:%0d", n_tail_gap[0],
@@ -1450,7 +1564,7 @@ module tb_frame;
       seg_open[s]     = 1'b0;
       clear_wanted[s] = 1'b0;
     end
-    foreach (use_sessions[i]) open_connection(use_sessions[i]);
+    foreach (use_sessions[i]) open_connection(use_sessions[i], 1'b1);
 
     // First payload beat in the first cycle the clock process drives
     next_pos = (now - 10) * 8;
@@ -1565,8 +1679,13 @@ module tb_frame;
              n_most_records_beat, n_most_session_held);
     $display("committed segments with four session records %0d, ending on a fifth session message %0d, on an out-of-range length %0d",
              n_four_session, n_fifth_session, n_error_at_end);
-    $display("timestamps checked %0d, vseq numbering from 1 in %0d connections, other base in %0d",
-             n_ts_checked, n_vseq_base[0], n_vseq_base[1]);
+    $display("timestamps checked %0d", n_ts_checked);
+    $display("replays %0d, duplicates dropped %0d, LOGIN_ACCEPT and duplicate start in one beat %0d, beats of duplicates only %0d, three ends with a duplicate %0d",
+             n_replays, n_dups, n_accept_dup_beats, n_hidden_beats, n_dup_three_beats);
+    $display("duplicate count carried over a commit %0d, over a kill %0d, session messages hidden at a segment end %0d, R above N committed %0d",
+             n_dup_span_commit, n_dup_span_kill, n_hidden_sessions, n_replay_errors);
+    $display("clears owing a cut %0d, with no message open %0d, cut again after a kill %0d, cut segments committed %0d",
+             n_cut_set, n_cut_clear_idle, n_cut_after_kill, n_cut_then_commit);
     $display("cycles %0d", now);
     if (errors == 0) $display("PASS: %s", test_name);
     else $display("FAIL: %s with %0d errors", test_name, errors);

@@ -73,6 +73,14 @@ package tb_frame_ref;
     return kind inside {8'h41, 8'h4A, 8'h4F};
   endfunction
 
+  // Length field of a sequenced type
+  function automatic bit venue_sequenced_len(byte unsigned high, byte unsigned low);
+    int unsigned length = {high, low};
+    foreach (TYPE_LIST[i])
+      if (venue_sequenced(TYPE_LIST[i]) && venue_total(TYPE_LIST[i]) == length + 2) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Session messages of one connection, the next one is a framing error
   localparam int unsigned SESSION_ENDS_MAX = 4;
 
@@ -101,11 +109,16 @@ package tb_frame_ref;
 
   // Per byte of a segment, in the order sent. A byte from the error lane on
   // is not delivered, and the faulty message keeps no marks.
+  // A duplicate's bytes are hidden: sent in their transfer without TKEEP or
+  // marks. ends is set on the last byte of every message, hidden or not.
   typedef struct {
     bit          checked;
     bit          deliver;
+    bit          hidden;
     bit          start;
     bit          finish;
+    bit          ends;
+    bit          hidden_start;
     byte unsigned kind;
   } byte_note_t;
 
@@ -122,6 +135,19 @@ package tb_frame_ref;
     int unsigned  last_session_end;
     logic [3:0]   bad_styles;
     bit           bad_starts[int unsigned];
+    // Replay: a LOGIN_ACCEPT names R = N - back with back drawn from
+    // replay_back_min..replay_back_max in replay_pct of cases, and R > N in
+    // replay_ahead_permille of them. seq_base is the count of sequenced
+    // messages committed before the connection.
+    int unsigned  replay_pct;
+    int unsigned  replay_back_min;
+    int unsigned  replay_back_max;
+    int unsigned  replay_ahead_permille;
+    longint unsigned seq_base;
+    longint unsigned seq_taken;
+    longint unsigned dup_due;
+    int unsigned  accepts;
+    int unsigned  replays;
 
     function new();
       foreach (weight[i]) weight[i] = 1;
@@ -130,6 +156,15 @@ package tb_frame_ref;
       session_gap  = 0;
       last_session_end = 0;
       bad_styles   = 4'b1111;
+      replay_pct   = 0;
+      replay_back_min = 1;
+      replay_back_max = 3;
+      replay_ahead_permille = 0;
+      seq_base     = 0;
+      seq_taken    = 0;
+      dup_due      = 0;
+      accepts      = 0;
+      replays      = 0;
     endfunction
 
     // Session messages (login accept, login reject, logout) are kept at
@@ -161,6 +196,31 @@ package tb_frame_ref;
       for (int unsigned i = 3; i < total; i++) bytes.push_back(rng.octet());
       ends[base+total-1] = kind;
       if (kind inside {8'h41, 8'h4A, 8'h4F}) last_session_end = base + total;
+      if (venue_sequenced(kind)) begin
+        if (dup_due != 0) dup_due--;
+        else seq_taken++;
+      end
+      if (kind == 8'h41) put_replay(rng, base);
+    endfunction
+
+    // Offset 7 of a LOGIN_ACCEPT: the venue's next sequenced message R
+    function void put_replay(tb_rng rng, int unsigned base);
+      longint unsigned next_seq = seq_base + seq_taken + 1;
+      longint unsigned replay   = next_seq;
+      accepts++;
+      if (replay_ahead_permille != 0 && rng.below(1000) < replay_ahead_permille) begin
+        replay = next_seq + rng.range(1, 3);
+        bad_starts[base] = 1'b1;
+        bad_count++;
+      end else if (replay_pct != 0 && rng.chance(replay_pct)) begin
+        longint unsigned back = rng.range(replay_back_min, replay_back_max);
+        if (back >= next_seq) back = next_seq - 1;
+        replay = next_seq - back;
+        if (back != 0) replays++;
+      end
+      for (int unsigned i = 0; i < 4; i++) bytes[base+7+i] = byte'(replay >> (24 - 8 * i));
+      dup_due = next_seq - replay;
+      if (replay > next_seq) dup_due = 0;
     endfunction
 
     // Framing error: wrong length for a known type, unknown type, or a
@@ -209,6 +269,10 @@ package tb_frame_ref;
 
   // ---- Reference deframer ---------------------------------------------------
 
+  // vseq counts the sequenced messages committed since reset and dup the
+  // duplicates still to drop. hide marks the open message as a duplicate,
+  // and cut is owed to the next segment after a clear that found a message
+  // open.
   class ref_state;
     int unsigned  pos;
     int unsigned  total;
@@ -217,6 +281,10 @@ package tb_frame_ref;
     int unsigned  seq_index;
     int unsigned  header_segment[3];
     int unsigned  session_ends;
+    longint unsigned vseq;
+    longint unsigned dup;
+    bit           hide;
+    bit           cut;
 
     function new();
       pos          = 0;
@@ -224,6 +292,10 @@ package tb_frame_ref;
       error        = 1'b0;
       seq_index    = 0;
       session_ends = 0;
+      vseq         = 0;
+      dup          = 0;
+      hide         = 1'b0;
+      cut          = 1'b0;
     endfunction
 
     function ref_state copy();
@@ -235,6 +307,19 @@ package tb_frame_ref;
       other.seq_index = seq_index;
       other.header_segment = header_segment;
       other.session_ends   = session_ends;
+      other.vseq      = vseq;
+      other.dup       = dup;
+      other.hide      = hide;
+      other.cut       = cut;
+      return other;
+    endfunction
+
+    // State after a deframer clear: idle, with the count kept. A message
+    // still open from an earlier clear is still open, so its cut stays owed.
+    function ref_state cleared();
+      ref_state other = new();
+      other.vseq = vseq;
+      other.cut  = cut || (pos != 0 && !hide);
       return other;
     endfunction
   endclass
@@ -250,7 +335,8 @@ package tb_frame_ref;
     ERR_NONE,
     ERR_LENGTH,
     ERR_TYPE,
-    ERR_SESSION
+    ERR_SESSION,
+    ERR_REPLAY
   } err_kind_e;
 
   // Result of one segment through the deframer
@@ -268,6 +354,11 @@ package tb_frame_ref;
     int unsigned end_pos1;
     int unsigned end_pos2;
     int unsigned bulletin_spans;
+    int unsigned dups;
+    int unsigned replays;
+    int unsigned accept_dup_beats;
+    int unsigned hidden_sessions;
+    longint unsigned dup_at_end;
   endclass
 
   function automatic void make_record(ref_state st, int unsigned session, int unsigned conn,
@@ -330,8 +421,10 @@ package tb_frame_ref;
       default: return;
     endcase
     if (venue_sequenced(kind)) begin
-      want.sequenced = 1'b1;
-      want.seq_index = st.seq_index;
+      want.sequenced  = 1'b1;
+      want.seq_index  = st.seq_index;
+      want.rec.vseq   = gy_vseq_t'(st.vseq);
+      want.check_vseq = 1'b1;
     end
     records.push_back(want);
   endfunction
@@ -342,6 +435,12 @@ package tb_frame_ref;
   // their records and count in seq_count. The error lane and every byte after
   // it are not delivered, and the bytes of the faulty message before it are
   // delivered without marks.
+  //
+  // A message that starts while duplicates remain is hidden when its length
+  // field is that of a sequenced type. When the segment ends after its first
+  // length byte the length is not known, and it is hidden. A hidden
+  // sequenced message is a duplicate: it makes no record and is not counted.
+  // A hidden session message still makes its record.
   function automatic ref_result deframe(ref_state st, input byte unsigned data[$],
                                         input int unsigned session, input int unsigned conn,
                                         input int unsigned segment);
@@ -352,15 +451,25 @@ package tb_frame_ref;
     result.error_index  = -1;
     result.error_first  = -1;
     result.session_ends = 0;
+    st.cut              = 1'b0;
     foreach (data[i]) begin
       byte_note_t note;
       err_kind_e  found;
       note  = '{default: '0};
       found = ERR_NONE;
       if (!st.error) begin
+        if (st.pos == 0) begin
+          st.hide = 1'b0;
+          if (st.dup != 0) begin
+            if (i + 1 < data.size()) st.hide = venue_sequenced_len(data[i], data[i+1]);
+            else st.hide = 1'b1;
+          end
+          note.start        = !st.hide;
+          note.hidden_start = st.hide;
+        end
         note.checked = 1'b1;
-        note.deliver = 1'b1;
-        if (st.pos == 0) note.start = 1'b1;
+        note.deliver = !st.hide;
+        note.hidden  = st.hide;
         if (st.pos < 3) st.header_segment[st.pos] = segment;
         st.message[st.pos] = data[i];
         st.pos++;
@@ -377,6 +486,9 @@ package tb_frame_ref;
         if (found == ERR_NONE && st.pos >= 3 && st.pos == st.total &&
             venue_session_type(st.message[2]) && st.session_ends == SESSION_ENDS_MAX)
           found = ERR_SESSION;
+        if (found == ERR_NONE && st.pos >= 3 && st.pos == st.total && st.message[2] == 8'h41 &&
+            field_be(st, 7, 4) > st.vseq + 1)
+          found = ERR_REPLAY;
         if (found != ERR_NONE) begin
           // Faulty message bytes before the error lane carry no marks
           int first = int'(i) - int'(st.pos) + 1;
@@ -393,20 +505,33 @@ package tb_frame_ref;
           result.error_index = int'(i);
           result.error_first = first;
         end else if (st.pos >= 3 && st.pos == st.total) begin
-          note.finish = 1'b1;
-          note.kind   = st.message[2];
+          note.finish = !st.hide;
+          note.ends   = 1'b1;
+          note.kind   = st.hide ? 8'h00 : st.message[2];
           result.ends++;
           if (venue_session_type(st.message[2])) begin
             st.session_ends++;
             result.session_ends++;
+            if (st.hide) result.hidden_sessions++;
           end
-          if (venue_sequenced(st.message[2])) begin
-            st.seq_index++;
-            result.seq_count++;
+          if (venue_sequenced(st.message[2]) && st.hide) begin
+            st.dup--;
+            result.dups++;
+          end else begin
+            if (venue_sequenced(st.message[2])) begin
+              st.seq_index++;
+              st.vseq++;
+              result.seq_count++;
+            end
+            if (st.message[2] == 8'h42 && int'(i) + 1 < int'(st.total)) result.bulletin_spans++;
+            make_record(st, session, conn, segment, result.records);
           end
-          if (st.message[2] == 8'h42 && int'(i) + 1 < int'(st.total)) result.bulletin_spans++;
-          make_record(st, session, conn, segment, result.records);
-          st.pos = 0;
+          if (st.message[2] == 8'h41) begin
+            st.dup = st.vseq + 1 - field_be(st, 7, 4);
+            if (st.dup != 0) result.replays++;
+          end
+          st.pos  = 0;
+          st.hide = 1'b0;
         end
       end
       result.notes.push_back(note);
@@ -415,6 +540,7 @@ package tb_frame_ref;
       if (st.pos == 1) result.end_pos1++;
       if (st.pos == 2) result.end_pos2++;
     end
+    result.dup_at_end = st.dup;
     return result;
   endfunction
 
@@ -453,6 +579,8 @@ package tb_frame_ref;
     int unsigned pending_session;
     gy_ts_t      ts;
     bit          ts_check;
+    bit          cut;
+    logic [7:0]  hidden[$];
 
     longint      out_cycle[$];
     logic [7:0]  keep[$];
