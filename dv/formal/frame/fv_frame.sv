@@ -6,7 +6,7 @@ module fv_frame
   import gy_pkg::*;
 #(
     parameter int unsigned SESSIONS = 2,
-    // Longest message type offered: 3, 4 and 7 bytes always, 12 adds REJECT
+    // Longest message type offered: 3, 4 and 11 bytes always, 12 adds REJECT
     // and 16 adds ACK
     parameter int unsigned MSG_MAX  = 12,
     // Let a live segment's verdict come with its first beat in the close
@@ -88,10 +88,12 @@ module fv_frame
 
   // ---- Venue stream reference ------------------------------------------------
   // The position of a session's byte stream inside its current message, with
-  // the length, type, field bytes from offset 3, the count of sequenced
-  // messages and the count of session messages since the session's clear.
-  // The committed copy moves only at a commit, so a killed segment is decoded
-  // again from where the last committed one ended.
+  // the length, type, field bytes from offset 3, the last three bytes, the
+  // count of sequenced messages since reset and the count of session
+  // messages since the session's clear. The committed copy moves only at a
+  // commit, so a killed segment is decoded again from where the last
+  // committed one ended. Every LOGIN_ACCEPT names the next sequence number,
+  // so no message is a duplicate here.
 
   localparam int unsigned SesMax = 4;
 
@@ -100,6 +102,7 @@ module fv_frame
     logic [3:0]                 len;
     logic [7:0]                 mtype;
     logic [FieldBytes-1:0][7:0] field;
+    logic [2:0][7:0]            tail;
     gy_vseq_t                   vseq;
     logic [2:0]                 ses;
   } ref_t;
@@ -119,7 +122,7 @@ module fv_frame
     unique case (len)
       8'd1: mtype = alt ? GY_VMSG_LOGOUT : GY_VMSG_HEARTBEAT;
       8'd2: mtype = GY_VMSG_LOGIN_REJECT;
-      8'd5: mtype = GY_VMSG_LOGIN_ACCEPT;
+      8'd9: mtype = GY_VMSG_LOGIN_ACCEPT;
       8'd10: mtype = (MSG_MAX >= GY_VLEN_REJECT) ? GY_VMSG_REJECT : 8'h00;
       8'd14: mtype = (MSG_MAX >= GY_VLEN_ACK) ? GY_VMSG_ACK : 8'h00;
       default: mtype = 8'h00;
@@ -409,6 +412,7 @@ module fv_frame
     for (int i = 0; i < Lanes; i++) begin
       b = tcprx_frame_beat.data[8*i+:8];
       if (tcprx_frame_beat.keep[i]) begin
+        st.tail      = {st.tail[1:0], b};
         exp_start[i] = (st.off == 4'd0);
         unique case (st.off)
           4'd0: begin
@@ -431,6 +435,9 @@ module fv_frame
           end
         endcase
         if ((st.off >= 4'd3) && (st.off == st.len + 4'd2)) begin
+          if (st.mtype == GY_VMSG_LOGIN_ACCEPT) begin
+            bytes_ok = bytes_ok && (GY_VSEQ_W'(field_be(st.field, 7, 4)) == st.vseq + 1'b1);
+          end
           e              = end_of(st, tcprx_frame_beat.session);
           exp_end[i]     = 1'b1;
           exp_type[ends] = st.mtype;
@@ -487,16 +494,30 @@ module fv_frame
   end
 
   // Committed state per session: a commit takes the segment's state, a clear
-  // makes the session idle and wins over a commit in the same cycle
+  // makes the session idle but for its sequenced message count and comes
+  // after a commit in the same cycle. A clear that finds a message open owes
+  // a cut mark to the session's next segment, and a commit pays it.
+  logic [SESSIONS-1:0] cut_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       committed_q <= '0;
+      cut_q       <= '0;
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
+        ref_t base;
+        logic base_cut;
+        logic take;
+        take     = close && commit && (seg_session_q == gy_sess_t'(s));
+        base     = take ? work_q : committed_q[s];
+        base_cut = !take && cut_q[s];
         if (tcprx_frame_clear_valid && (tcprx_frame_clear_session == gy_sess_t'(s))) begin
-          committed_q[s] <= '0;
-        end else if (close && commit && (seg_session_q == gy_sess_t'(s))) begin
+          committed_q[s]      <= '0;
+          committed_q[s].vseq <= base.vseq;
+          cut_q[s]            <= base_cut || (base.off != 4'd0);
+        end else if (take) begin
           committed_q[s] <= work_q;
+          cut_q[s]       <= 1'b0;
         end
       end
     end
@@ -516,6 +537,7 @@ module fv_frame
     logic [7:0]      start;
     logic [7:0]      ends;
     logic [2:0][7:0] types;
+    logic            cut;
     logic [2:0]      ses;
     logic            seq;
     logic            app;
@@ -589,6 +611,7 @@ module fv_frame
     exp_q1.start       <= exp_start;
     exp_q1.ends        <= exp_end;
     exp_q1.types       <= exp_type;
+    exp_q1.cut         <= tcprx_frame_beat.first && cut_q[tcprx_frame_beat.session];
     exp_q1.ses         <= ses_ends;
     exp_q1.seq         <= seq_ends;
     exp_q1.app         <= app_ends;
@@ -608,6 +631,7 @@ module fv_frame
     exp_q2.start       <= exp_q1.start;
     exp_q2.ends        <= exp_q1.ends;
     exp_q2.types       <= exp_q1.types;
+    exp_q2.cut         <= exp_q1.cut;
     commit_q1          <= commit;
     close_session_q1   <= seg_session_q;
     close_drained_q1   <= seg_drained_q;
@@ -640,6 +664,7 @@ module fv_frame
         f_data_types : assert (dec_tuser.end_type == exp_q2.types);
         f_data_session : assert (dec_tuser.session == exp_q2.session);
         f_data_first : assert (dec_tuser.seg_first == exp_q2.first);
+        f_data_cut : assert (dec_tuser.cut == exp_q2.cut);
         f_data_drained : assert (dec_tuser.drained == exp_q2.drained);
         f_data_ts : assert (dec_tuser.ts == (exp_q2.drained ? '0 : seg_ts_q1));
       end
@@ -655,6 +680,7 @@ module fv_frame
         f_mark_kill : assert (dec_tuser.kill == !commit_q1);
         f_mark_session : assert (dec_tuser.session == close_session_q1);
         f_mark_drained : assert (dec_tuser.drained == close_drained_q1);
+        f_mark_cut : assert (data_due || !dec_tuser.cut);
       end
 
       // Commit summary
@@ -841,10 +867,12 @@ module fv_frame
 
   // ---- State write-back ----------------------------------------------------------
   // The state RAMs are written after the start-up sweep only by the
-  // write-back of a committed segment, two cycles after its close, and not
-  // when a clear of its session came in those cycles. A killed segment
-  // therefore leaves its session's state as it was.
+  // write-back of a committed segment, two cycles after its close. A clear of
+  // its session in those cycles leaves the session cleared. A killed segment
+  // leaves its session's state as it was.
 
+  logic     ram_q1;
+  logic     ram_q2;
   logic     wb_q1;
   logic     wb_q2;
   gy_sess_t wb_session_q1;
@@ -852,6 +880,16 @@ module fv_frame
   logic     wb_clear;
 
   assign wb_clear = tcprx_frame_clear_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_q1 <= 1'b0;
+      ram_q2 <= 1'b0;
+    end else begin
+      ram_q1 <= close && commit;
+      ram_q2 <= ram_q1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -873,8 +911,9 @@ module fv_frame
 
   always @(posedge clk) begin
     if (rst_n && reset_done_q && frame_init_done) begin
-      f_state_write : assert (u_frame.state_we == wb_due);
-      if (wb_due) begin
+      f_state_write : assert (u_frame.state_we == ram_q2);
+      f_state_release : assert (u_frame.writeback == wb_due);
+      if (ram_q2) begin
         f_state_session : assert (gy_sess_t'(u_frame.state_waddr) == wb_session_q2);
       end
     end
@@ -886,7 +925,8 @@ module fv_frame
 
   function automatic logic carry_ok(input ref_t r, input gy_frame_pkg::gy_fr_carry_t c);
     logic ok;
-    ok = !c.err && (c.vseq == r.vseq) && (c.ses == gy_frame_pkg::gy_fr_ses_t'(r.ses));
+    ok = !c.err && (c.vseq == r.vseq) && (c.ses == gy_frame_pkg::gy_fr_ses_t'(r.ses))
+      && (c.tail == r.tail) && (c.dup == '0) && !c.hide && (c.open == (r.off != 4'd0));
     unique case (r.off)
       4'd0: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_NONE);
       4'd1: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_L0) && (c.len_hi == 8'd0);
@@ -901,11 +941,19 @@ module fv_frame
     return ok;
   endfunction
 
-  // A reference state the stream rules can reach
+  // A reference state the stream rules can reach. The last bytes are the
+  // field bytes they were taken as.
   function automatic logic ref_ok(input ref_t r);
     logic legal;
-    legal = (len_type({4'd0, r.len}, 1'b0) != 8'h00);
-    return (r.ses <= 3'(SesMax))
+    logic tail_ok;
+    legal   = (len_type({4'd0, r.len}, 1'b0) != 8'h00);
+    tail_ok = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      if ((r.off >= 4'(4 + k)) && (r.tail[k] != r.field[r.off-4'(4+k)])) begin
+        tail_ok = 1'b0;
+      end
+    end
+    return (r.ses <= 3'(SesMax)) && tail_ok
         && ((r.off <= 4'd1)
             || ((r.off == 4'd2) && legal)
             || (legal && type_ok(r.len, r.mtype) && (r.off <= r.len + 4'd1)));
@@ -958,8 +1006,11 @@ module fv_frame
   logic [SESSIONS-1:0] wb_pending;
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_lemma
-    assign wb_pending[s] = (wb_q1 && (wb_session_q1 == gy_sess_t'(s)))
-                        || (wb_q2 && (wb_session_q2 == gy_sess_t'(s)));
+    gy_frame_pkg::gy_fr_carry_t ram_state;
+
+    assign ram_state     = u_frame.u_state_ram.g_flop.mem_q[s];
+    assign wb_pending[s] = (ram_q1 && (wb_session_q1 == gy_sess_t'(s)))
+                        || (ram_q2 && (wb_session_q2 == gy_sess_t'(s)));
 
     always @(posedge clk) begin
       if (rst_n && reset_done_q) begin
@@ -967,10 +1018,14 @@ module fv_frame
       end
       if (rst_n && reset_done_q && frame_init_done && !wb_pending[s]) begin
         if (u_frame.cleared_q[s]) begin
-          f_lemma_cleared : assert (committed_q[s] == '0);
+          f_lemma_cleared : assert ((committed_q[s].off == 4'd0) && (committed_q[s].ses == 3'd0)
+                                    && (committed_q[s].tail == '0));
+          f_lemma_cleared_vseq : assert (ram_state.vseq == committed_q[s].vseq);
+          f_lemma_cleared_cut : assert (ram_state.open == cut_q[s]);
         end else begin
           f_lemma_state : assert (carry_ok(committed_q[s], u_frame.u_state_ram.g_flop.mem_q[s]));
           f_lemma_field : assert (field_ok(committed_q[s], u_frame.u_field_ram.g_flop.mem_q[s]));
+          f_lemma_no_cut : assert (!cut_q[s]);
         end
       end
     end
@@ -1003,6 +1058,20 @@ module fv_frame
                               && (u_frame.commit_q2 == (close_q2 && commit_q2)));
       f_lemma_wb1 : assert (wb_q1 == (u_frame.close_q1 && u_frame.commit_q1 && !u_frame.drop_q1));
       f_lemma_wb2 : assert (wb_q2 == (u_frame.close_q2 && u_frame.commit_q2 && !u_frame.drop_q2));
+      f_lemma_ram1 : assert (ram_q1 == (u_frame.close_q1 && u_frame.commit_q1));
+      f_lemma_ram2 : assert (ram_q2 == (u_frame.close_q2 && u_frame.commit_q2));
+      if (ram_q1) begin
+        f_lemma_ram_vseq1 : assert (u_frame.wb_carry_q1.vseq == committed_q[wb_session_q1].vseq);
+      end
+      if (ram_q2) begin
+        f_lemma_ram_vseq2 : assert (u_frame.wb_carry_q2.vseq == committed_q[wb_session_q2].vseq);
+      end
+      if (ram_q1 && !wb_q1) begin
+        f_lemma_ram_cut1 : assert (u_frame.wb_carry_q1.open == cut_q[wb_session_q1]);
+      end
+      if (ram_q2 && !wb_q2) begin
+        f_lemma_ram_cut2 : assert (u_frame.wb_carry_q2.open == cut_q[wb_session_q2]);
+      end
       if (close_q1) begin
         f_lemma_wb_session1 : assert (u_frame.wb_session_q1 == wb_session_q1);
       end
@@ -1022,8 +1091,14 @@ module fv_frame
                                     && (wb_session_q1 < gy_sess_t'(SESSIONS))
                                     && (wb_session_q2 < gy_sess_t'(SESSIONS)));
       f_lemma_ref_work : assert (ref_ok(work_q));
-      f_lemma_ref_since1 : assert (!wb_q1 || (since_close_q[wb_session_q1] == 2'd0));
-      f_lemma_ref_since2 : assert (!wb_q2 || (since_close_q[wb_session_q2] == 2'd1));
+      f_lemma_ref_since1 : assert (!ram_q1 || (since_close_q[wb_session_q1] == 2'd0));
+      f_lemma_ref_since2 : assert (!ram_q2 || (since_close_q[wb_session_q2] == 2'd1));
+      f_lemma_ref_wb1 : assert (!wb_q1 || ram_q1);
+      f_lemma_ref_wb2 : assert (!wb_q2 || ram_q2);
+      // Nothing is in flight during the start-up sweep
+      f_lemma_init : assert (!u_frame.init_q || (!seg_open_q && !close_q1 && !close_q2
+                                                 && !exp_q1.valid && !exp_q2.valid
+                                                 && !ram_q1 && !ram_q2));
       f_lemma_ref_budget : assert ((seg_budget_q <= 3'd4) && (seg_ses_q <= seg_budget_q));
       f_lemma_ref_carry_ok : assert (ref_ok(ref_carry_q));
       f_lemma_ref_field_ok : assert (ref_ok(ref_field_q));

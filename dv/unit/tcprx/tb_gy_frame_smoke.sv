@@ -117,7 +117,7 @@ module tb_gy_frame_smoke #(
 
   function automatic int exp_len(input byte unsigned t);
     case (t)
-      8'h41:   return 5;
+      8'h41:   return 9;
       8'h4A:   return 2;
       8'h4F:   return 1;
       8'h48:   return 1;
@@ -263,7 +263,7 @@ module tb_gy_frame_smoke #(
     @(negedge clk);
     tcprx_frame_clear_valid   = 1'b1;
     tcprx_frame_clear_session = GY_SESS_W'(session);
-    ms[session]               = '{default: 0};
+    ms[session]               = '{default: 0, vseq: ms[session].vseq};
     step(2);
   endtask
 
@@ -305,6 +305,7 @@ module tb_gy_frame_smoke #(
     bit                        dead;
     bit                        commit;
     bit                        cleared;
+    int unsigned               seq_kept;
     logic        [GY_NS_W-1:0] first_ns;
 
     if (!room_fits(bytes.size())) begin
@@ -321,8 +322,12 @@ module tb_gy_frame_smoke #(
     for (int k = 0; k < bytes.size(); k++) begin
       lane_exp_t e;
       byte unsigned b;
-      b = bytes[k];
       e = '{default: 0};
+      // A LOGIN_ACCEPT names the next sequenced message, so nothing is replayed
+      if (!m.err && m.mtype == 8'h41 && m.pos >= 7 && m.pos <= 10) begin
+        bytes[k] = 8'((m.vseq + 1) >> (8 * (10 - m.pos)));
+      end
+      b = bytes[k];
       if (!m.err) begin
         e.start = (m.pos == 0);
         if (m.pos == 0) begin
@@ -395,8 +400,11 @@ module tb_gy_frame_smoke #(
       foreach (new_ses[i]) exp_ses.push_back(new_ses[i]);
       foreach (new_app[i]) exp_app.push_back(new_app[i]);
     end
+    // A clear keeps the count of sequenced messages
     if (clear_at >= 1) begin
-      ms[session] = '{default: 0};
+      seq_kept         = ms[session].vseq;
+      ms[session]      = '{default: 0};
+      ms[session].vseq = seq_kept;
     end
 
     nx = xfers.size();
