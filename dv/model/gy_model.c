@@ -114,6 +114,9 @@ typedef struct {
   rec_t   *seq_log;
   int      seq_log_count;
   int      seq_log_cap;
+
+  uint32_t cuts_seen;
+  uint32_t dups_dropped;
 } sess_t;
 
 typedef struct {
@@ -125,6 +128,9 @@ typedef struct {
   uint32_t bytes;
   int      bad;
   char     bad_text[200];
+  int64_t  next_off;
+  int      cut;
+  int      dups;
 } seg_t;
 
 static struct {
@@ -558,10 +564,16 @@ void gym_set_tick_step(uint32_t step) {
   if (step >= 1 && step <= GYM_TICK_PERIOD) m.tick_step = step;
 }
 
-// The outbound venue sequence is kept until the login accept loads it.
+// The outbound venue sequence is kept until the login accept loads it. The
+// clear of the deframer state marks the next segment with cut when a
+// message was open, and a mark not yet committed stays.
 void gym_conn_open(int s) {
-  sess_clear_stream(&m.s[s]);
-  m.s[s].live = 0;
+  sess_t *ss = &m.s[s];
+  int cut = ss->df_commit.cut_due || (ss->df_commit.hdr != 0 && ss->df_commit.first_kept);
+  sess_clear_stream(ss);
+  ss->df_commit.cut_due = cut;
+  ss->df_spec.cut_due = cut;
+  ss->live = 0;
 }
 
 void gym_conn_close(int s) { m.s[s].live = 0; }
@@ -583,6 +595,186 @@ uint32_t gym_venue_len(int s) { return m.s[s].stream_len; }
 uint32_t gym_in_vseq(int s) { return m.s[s].in_vseq; }
 uint32_t gym_out_vseq(int s) { return m.s[s].out_vseq; }
 int gym_frame_err_seen(int s) { return m.s[s].frame_err; }
+int gym_cut_due(int s) { return m.s[s].df_commit.cut_due; }
+int gym_dup_left(int s) { return m.s[s].df_commit.dup_left; }
+uint32_t gym_cuts_seen(int s) { return m.s[s].cuts_seen; }
+uint32_t gym_dups_dropped(int s) { return m.s[s].dups_dropped; }
+
+// ---- Replayed duplicates -------------------------------------------------------------
+
+// One byte at stream offset off through the session's deframer. The venue
+// appends whole messages, so a message's type is known at its first byte,
+// and a sequenced message among the N - R after a LOGIN_ACCEPT with R < N is
+// a duplicate in every byte. R > N is a framing error at the accept's last
+// byte, which leaves the accept open.
+static int df_replay_byte(sess_t *ss, gym_df_t *d, uint32_t off, uint8_t *end_type) {
+  int flags, total, length;
+  uint8_t type;
+
+  if (d->err) return 0;
+  if (d->hdr == 0) {
+    d->dup = 0;
+    if (d->dup_left > 0 && off + 2 < ss->stream_len) {
+      type = ss->stream[off + 2];
+      length = (ss->stream[off] << 8) | ss->stream[off + 1];
+      total = gym_msg_total_len(type, 1);
+      if (gym_msg_sequenced(type) && total == length + 2) {
+        d->dup = 1;
+        d->dup_left--;
+      }
+    }
+    d->first_kept = !d->dup;
+  }
+  flags = gym_df_byte(d, ss->stream[off], end_type);
+  if (d->dup) flags |= GYM_DF_DROP;
+  if ((flags & GYM_DF_END) && *end_type == GYM_MSG_LOGIN_ACCEPT && !d->dup && d->msg_len >= 11) {
+    uint32_t r = get32(d->msg + 7);
+    uint32_t n = ss->in_vseq + 1;
+    if (seq_gt(r, n)) {
+      d->err = 1;
+      d->hdr = 3;
+      flags = (flags & ~GYM_DF_END) | GYM_DF_ERR;
+    } else {
+      d->dup_left = (int)(n - r);
+    }
+  }
+  return flags;
+}
+
+// Whether the byte at off would be dropped, without moving the deframer
+static int df_would_drop(sess_t *ss, uint32_t off) {
+  gym_df_t probe = ss->df_spec;
+  uint8_t type;
+  if (probe.err) return 1;
+  return (df_replay_byte(ss, &probe, off, &type) & (GYM_DF_DROP | GYM_DF_ERR)) != 0;
+}
+
+static void rec_push(sess_t *s, const gym_df_t *d);
+
+// Lanes placed by stream offset. A lane below the decoded position holds a
+// trimmed byte, and every other lane must be delivered unless it falls in a
+// duplicate or at or after a framing error. A mismatch is reported once and
+// the model goes on decoding, so one fault does not cascade.
+#define NOTE(...) \
+  do { \
+    if (!rc) rc = ERR(__VA_ARGS__); \
+  } while (0)
+
+static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *types,
+                            int *n_end, char *err) {
+  int lane, last_kept = 7, rc = 0;
+  uint8_t type;
+
+  if (t->tail_open) {
+    for (last_kept = 7; last_kept >= 0 && !((t->keep >> last_kept) & 1); last_kept--) {
+    }
+    if (last_kept < 0 && t->commit && !t->frame_err) {
+      for (lane = 0; lane < 8; lane++)
+        if (t->lane_off[lane] == (int64_t)(s->committed + s->pending)) break;
+      if (lane == 8 || !df_would_drop(s, s->committed + s->pending))
+        NOTE("session %d: drained run commits on a transfer that holds no byte", g->session);
+    }
+  }
+
+  for (lane = 0; lane < 8; lane++) {
+    int kept = (t->keep >> lane) & 1;
+    int st = (t->msg_start >> lane) & 1;
+    int en = (t->msg_end >> lane) & 1;
+    int64_t off = t->lane_off[lane];
+    uint32_t pos = s->committed + s->pending;
+    int flags, was_err, want;
+
+    // the masked tail of a drained run that ends in a framing error
+    if (lane > last_kept && off == (int64_t)pos && off < (int64_t)s->stream_len && !kept &&
+        !st && !en) {
+      gym_df_t probe = s->df_spec;
+      if (s->df_spec.err || (df_replay_byte(s, &probe, pos, &type) & GYM_DF_ERR)) {
+        if (!s->df_spec.err) {
+          (void)df_replay_byte(s, &s->df_spec, pos, &type);
+          g->err_model = 1;
+        }
+        s->pending++;
+        g->next_off = off + 1;
+        continue;
+      }
+    }
+    if (lane > last_kept || off < 0) {
+      if (kept || st || en)
+        NOTE("session %d lane %d: TKEEP %d msg_start %d msg_end %d on a lane that holds no byte "
+             "of the segment", g->session, lane, kept, st, en);
+      continue;
+    }
+    if (g->next_off >= 0 && off != g->next_off)
+      NOTE("session %d lane %d: stream offset %lld follows %lld in one segment", g->session, lane,
+           (long long)off, (long long)g->next_off - 1);
+    g->next_off = off + 1;
+    if (off < (int64_t)pos) {
+      if (kept || st || en)
+        NOTE("session %d stream offset %lld lane %d: byte below the %u already decoded "
+             "delivered again", g->session, (long long)off, lane, pos);
+      continue;
+    }
+
+    // a segment may begin past duplicate bytes that an earlier run held
+    while ((int64_t)pos < off) {
+      if (!df_would_drop(s, pos)) {
+        NOTE("session %d lane %d: segment starts at stream offset %lld, the next byte to "
+             "decode is %u", g->session, lane, (long long)off, pos);
+        break;
+      }
+      (void)df_replay_byte(s, &s->df_spec, pos, &type);
+      s->pending++;
+      pos++;
+    }
+    if ((int64_t)pos != off) continue;
+    if (off >= (int64_t)s->stream_len) {
+      NOTE("session %d byte at stream offset %lld beyond the %u bytes the venue sent",
+           g->session, (long long)off, s->stream_len);
+      continue;
+    }
+
+    if (kept && t->data[lane] != s->stream[off] && !g->bad) {
+      g->bad = 1;
+      snprintf(g->bad_text, sizeof(g->bad_text),
+               "session %d stream offset %lld lane %d: byte %02x, venue sent %02x", g->session,
+               (long long)off, lane, t->data[lane], s->stream[off]);
+    }
+    was_err = s->df_spec.err;
+    flags = was_err ? 0 : df_replay_byte(s, &s->df_spec, (uint32_t)off, &type);
+    if (flags & GYM_DF_ERR) g->err_model = 1;
+    want = !was_err && !(flags & (GYM_DF_DROP | GYM_DF_ERR));
+    if (!g->bad && kept != want)
+      NOTE("session %d stream offset %lld lane %d: TKEEP %d, model %d%s", g->session,
+           (long long)off, lane, kept, want,
+           (flags & GYM_DF_DROP) ? " (replayed duplicate)" :
+           (flags & GYM_DF_ERR) ? " (framing error lane)" :
+           was_err ? " (after a framing error)" : "");
+    if (!g->bad && want) {
+      if (((flags & GYM_DF_START) != 0) != st)
+        NOTE("session %d stream offset %lld lane %d: msg_start %d, model %d", g->session,
+             (long long)off, lane, st, (flags & GYM_DF_START) != 0);
+      if (((flags & GYM_DF_END) != 0) != en)
+        NOTE("session %d stream offset %lld lane %d: msg_end %d, model %d", g->session,
+             (long long)off, lane, en, (flags & GYM_DF_END) != 0);
+    } else if (!want && (st || en)) {
+      NOTE("session %d stream offset %lld lane %d: message mark on a dropped lane", g->session,
+           (long long)off, lane);
+    }
+    if (flags & GYM_DF_END) {
+      if (*n_end < 8) types[(*n_end)++] = (flags & GYM_DF_DROP) ? 0 : type;
+      if (flags & GYM_DF_DROP) g->dups++;
+      else if (type != GYM_MSG_HEARTBEAT) rec_push(s, &s->df_spec);
+    }
+    s->pending++;
+    g->bytes++;
+  }
+  if (!g->bad && t->frame_err != g->err_model)
+    NOTE("session %d: frame_err %d on a transfer, model %d", g->session, t->frame_err,
+         g->err_model);
+  return rc;
+}
+
+#undef NOTE
 
 // ---- Decoded-stream check -----------------------------------------------------------
 
@@ -599,8 +791,9 @@ static void rec_push(sess_t *s, const gym_df_t *d) {
 int gym_dec(int port, const gym_dec_t *t, char *err) {
   seg_t *g = &m.seg[port];
   sess_t *s;
-  int lane, n_end = 0, flags, i;
+  int lane, n_end = 0, flags, i, cut_wrong = 0;
   uint8_t types[8], type;
+  char cut_text[GYM_ERR_LEN], lane_text[GYM_ERR_LEN];
 
   if (t->session < 0 || t->session >= m.sessions) return ERR("session %d out of range", t->session);
   if (!g->open) {
@@ -612,6 +805,9 @@ int gym_dec(int port, const gym_dec_t *t, char *err) {
     g->err_model = 0;
     g->bytes = 0;
     g->bad = 0;
+    g->next_off = -1;
+    g->cut = t->cut;
+    g->dups = 0;
   } else if (t->seg_first) {
     return ERR("seg_first inside an open segment of session %d", g->session);
   }
@@ -619,9 +815,18 @@ int gym_dec(int port, const gym_dec_t *t, char *err) {
     return ERR("session changed from %d to %d inside a segment", g->session, t->session);
   s = &m.s[g->session];
   if (t->frame_err) g->err_flag_seen = 1;
+  if (t->seg_first && t->cut != s->df_spec.cut_due)
+    cut_wrong = snprintf(cut_text, sizeof(cut_text),
+                         "session %d: cut %d on the first transfer of a segment, model %d",
+                         g->session, t->cut, s->df_spec.cut_due);
+  else if (!t->seg_first && t->cut)
+    cut_wrong = snprintf(cut_text, sizeof(cut_text), "session %d: cut without seg_first",
+                         g->session);
 
   // payload bytes in lane order
-  for (lane = 0; lane < 8; lane++) {
+  if (t->lane_map && dec_lanes_mapped(g, s, t, types, &n_end, lane_text) && !cut_wrong)
+    cut_wrong = snprintf(cut_text, sizeof(cut_text), "%s", lane_text);
+  for (lane = t->lane_map ? 8 : 0; lane < 8; lane++) {
     int kept = (t->keep >> lane) & 1;
     int st = (t->msg_start >> lane) & 1;
     int en = (t->msg_end >> lane) & 1;
@@ -642,7 +847,7 @@ int gym_dec(int port, const gym_dec_t *t, char *err) {
                "session %d stream offset %u lane %d: byte %02x, venue sent %02x", g->session,
                off, lane, t->data[lane], s->stream[off]);
     }
-    flags = gym_df_byte(&s->df_spec, s->stream[off], &type);
+    flags = df_replay_byte(s, &s->df_spec, off, &type);
     if (flags & GYM_DF_ERR) g->err_model = 1;
     if (!g->bad && (!s->df_spec.err || (flags & GYM_DF_ERR))) {
       if (((flags & GYM_DF_START) != 0) != st)
@@ -659,14 +864,16 @@ int gym_dec(int port, const gym_dec_t *t, char *err) {
     s->pending++;
     g->bytes++;
   }
-  if (n_end > 3 && !g->bad) return ERR("%d message ends in one transfer", n_end);
-  for (i = 0; i < n_end && !g->bad; i++)
+  if (n_end > 3 && !g->bad && !cut_wrong)
+    cut_wrong = snprintf(cut_text, sizeof(cut_text), "%d message ends in one transfer", n_end);
+  for (i = 0; i < n_end && i < 3 && !g->bad && !cut_wrong; i++)
     if (t->end_type[i] != types[i])
-      return ERR("session %d end_type[%d] %02x, model %02x", g->session, i, t->end_type[i],
-                 types[i]);
+      cut_wrong = snprintf(cut_text, sizeof(cut_text), "session %d end_type[%d] %02x, model %02x",
+                           g->session, i, t->end_type[i], types[i]);
 
   if (!t->last) {
     if (t->commit || t->kill) return ERR("commit or kill without tlast");
+    if (cut_wrong) return ERR("%s", cut_text);
     return 0;
   }
   g->open = 0;
@@ -682,7 +889,10 @@ int gym_dec(int port, const gym_dec_t *t, char *err) {
                g->err_model);
   if (t->commit) {
     s->committed += s->pending;
+    s->df_spec.cut_due = 0;
     s->df_commit = s->df_spec;
+    s->cuts_seen += (uint32_t)(g->cut != 0);
+    s->dups_dropped += (uint32_t)g->dups;
     if (g->err_model) s->frame_err = 1;
     for (i = 0; i < s->rec_count; i++) ot_record(g->session, s->recs[i].msg, s->recs[i].len);
   } else {
@@ -690,6 +900,7 @@ int gym_dec(int port, const gym_dec_t *t, char *err) {
   }
   s->pending = 0;
   s->rec_count = 0;
+  if (cut_wrong) return ERR("%s", cut_text);
   return 0;
 }
 

@@ -96,11 +96,16 @@ typedef struct {
   int      msg_len;
   uint8_t  msg[GYM_MSG_MAX];
   int      err;
+  int      dup_left;    // replayed duplicates still to drop
+  int      dup;         // the current message is a duplicate
+  int      first_kept;  // the current message's first byte was delivered
+  int      cut_due;     // the next delivered segment carries cut
 } gym_df_t;
 
 #define GYM_DF_START 1
 #define GYM_DF_END   2
 #define GYM_DF_ERR   4
+#define GYM_DF_DROP  8
 
 int gym_df_byte(gym_df_t *d, uint8_t byte, uint8_t *end_type);
 
@@ -120,6 +125,12 @@ typedef struct {
   uint8_t  msg_end;
   uint8_t  end_type[3];
   uint8_t  data[8];
+  // Stream offset of the venue byte in each lane, -1 for a lane without
+  // one, when lane_map is set. tail_open marks the last transfer of a
+  // drained run, whose lanes past the last kept one may lie past the run.
+  int      lane_map;
+  int      tail_open;
+  int64_t  lane_off[8];
 } gym_dec_t;
 
 // ---- Configuration and state ----------------------------------------------------------
@@ -148,6 +159,10 @@ uint32_t gym_venue_len(int s);
 uint32_t gym_in_vseq(int s);
 uint32_t gym_out_vseq(int s);
 int  gym_frame_err_seen(int s);
+int  gym_cut_due(int s);
+int  gym_dup_left(int s);
+uint32_t gym_cuts_seen(int s);
+uint32_t gym_dups_dropped(int s);
 
 // ---- Orders -------------------------------------------------------------------------
 

@@ -12,6 +12,7 @@
 #include "gy_net.h"
 #include "gy_pcs.h"
 #include "gy_peer.h"
+#include "gy_strategy.h"
 
 // ---- Command and query codes, shared with tb_dpi.svh ---------------------------------
 
@@ -94,6 +95,7 @@ typedef struct {
   int      drained;
   uint64_t frame_id;
   int      bytes;
+  int64_t  group_off;   // stream offset of lane 0 of the next drained transfer
 } dec_seg_t;
 
 typedef struct {
@@ -430,6 +432,7 @@ void gy_env_init(int small, int seed, const char *test, const char *outdir) {
   h.error = gy_env_error;
   gym_init(small);
   gyp_init((uint64_t)seed, &h);
+  gys_init(gy_env_error);
   gypcs_init((uint64_t)seed, on_tx_frame, gy_env_error);
   snprintf(path, sizeof(path), "%s/%s.pcap", outdir, test);
   env.pcap = gypcs_pcap_open(path);
@@ -447,6 +450,7 @@ void gy_env_reset(sv_long cycle, int asserted) {
   for (int i = 0; i < GYM_SESSIONS; i++)
     if (env.sent[i]) env.sent[i]->open = 0;
   gyp_reset();
+  gys_reset();
   gypcs_reset();
   memset(env.seg, 0, sizeof(env.seg));
   env.host_tx_head = env.host_tx_tail = env.host_tx_pos = 0;
@@ -582,10 +586,9 @@ void gy_env_tx(int port, sv_long cycle, sv_ulong data, int ctrl) {
 
 // ---- Decoded stream -----------------------------------------------------------------
 
-// Finds the most recent receive cycle in which a lane carried the given
-// payload byte, so that the latency is measured, not assumed.
-static int find_rx(int port, uint64_t cycle, int lane, int session, uint32_t off,
-                   uint64_t *frame_id) {
+// Cycles back to the most recent receive beat in which a lane carried a
+// payload byte of the session, for the report of a misplaced byte
+static int find_rx(int port, uint64_t cycle, int lane, int session) {
   int k;
   for (k = 1; k < HIST; k++) {
     hist_t *h;
@@ -601,8 +604,6 @@ static int find_rx(int port, uint64_t cycle, int lane, int session, uint32_t off
     fm = meta(id);
     if (!fm->valid || fm->session != session) continue;
     if (idx < fm->pay_off || idx >= fm->pay_off + fm->pay_len) continue;
-    if (fm->stream_off + (uint32_t)(idx - fm->pay_off) != off) continue;
-    *frame_id = id;
     return k;
   }
   return -1;
@@ -636,25 +637,39 @@ static void drain_start_check(int port, uint64_t cycle, int session) {
 // Drained transfers hold one 8-byte group of sequence space, each byte in
 // lane SEQ mod 8, and close on a data transfer unless a session reset kills
 // the run, whose mark then comes on a null transfer.
-static void drained_transfer_check(int port, int session, int first, int last, int keep,
-                                   int kill, sv_long ts_sec, int ts_ns, int ts_frac) {
-  int lo, hi;
+// A replayed duplicate clears its lanes anywhere in a run, so the model
+// checks TKEEP lane by lane.
+static void drained_transfer_check(int port, int session, sv_long ts_sec, int ts_ns,
+                                   int ts_frac) {
   if (ts_sec || ts_ns || ts_frac)
     env_errf("port %d session %d: drained transfer with a timestamp", port, session);
-  if (!keep && last && kill) return;
-  if (!keep) {
-    env_errf("port %d session %d: drained transfer with no byte%s", port, session,
-             last ? " closes the run" : "");
-    return;
+}
+
+// Stream offset of the byte each lane of a live transfer holds, read from
+// the receive lanes RX_LATENCY cycles earlier
+static void live_lane_offsets(int port, uint64_t cycle, int session, int64_t *lane_off,
+                              uint64_t *lane_frame) {
+  hist_t *h;
+  int lane;
+  for (lane = 0; lane < 8; lane++) {
+    lane_off[lane] = -1;
+    lane_frame[lane] = 0;
   }
-  for (lo = 0; !((keep >> lo) & 1); lo++) {
+  if (cycle < RX_LATENCY) return;
+  h = &env.hist[port][(cycle - RX_LATENCY) % HIST];
+  if (h->cycle != cycle - RX_LATENCY) return;
+  for (lane = 0; lane < 8; lane++) {
+    uint64_t id = h->beat.lane_id[lane];
+    int idx = h->beat.lane_idx[lane];
+    frame_meta_t *fm;
+    if (!id || idx < 0) continue;
+    fm = meta(id);
+    if (!fm->valid || fm->session != session || fm->discard) continue;
+    if (fm->conn != gyp_sess(session)->conns) continue;
+    if (idx < fm->pay_off || idx >= fm->pay_off + fm->pay_len) continue;
+    lane_off[lane] = (int64_t)fm->stream_off + (idx - fm->pay_off);
+    lane_frame[lane] = id;
   }
-  for (hi = 7; !((keep >> hi) & 1); hi--) {
-  }
-  if (keep != (((1 << (hi + 1)) - 1) & ~((1 << lo) - 1)))
-    env_errf("port %d session %d: drained TKEEP %02x not one run of lanes", port, session, keep);
-  if ((!first && lo != 0) || (!last && hi != 7))
-    env_errf("port %d session %d: drained TKEEP %02x inside a run", port, session, keep);
 }
 
 void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int last,
@@ -665,7 +680,7 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
   dec_seg_t *g = &env.seg[port];
   char err[GYM_ERR_LEN];
   int lane, k;
-  uint32_t off;
+  uint64_t lane_frame[8];
 
   if (!valid) return;
   env.cycle = (uint64_t)cycle;
@@ -703,67 +718,63 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
   if (g->open && drained != g->drained)
     env_errf("port %d session %d: drained flag %d inside a segment that began with %d", port,
              session, drained, g->drained);
+
+  // lane placement: drained lanes by 8-byte group of sequence space, live
+  // lanes from the receive history
+  t.lane_map = 1;
+  t.tail_open = drained && last;
   if (drained) {
-    drained_transfer_check(port, session, seg_first, last, keep, kill, ts_sec, ts_ns, ts_frac);
-    for (lane = 0; lane < 8; lane++) g->bytes += (keep >> lane) & 1;
+    drained_transfer_check(port, session, ts_sec, ts_ns, ts_frac);
+    if (seg_first) {
+      uint32_t start = gym_committed(session);
+      uint32_t seq = gyp_sess(session)->cfg.iss + 1 + start;
+      g->group_off = (int64_t)start - (int64_t)(seq & 7);
+    }
+    for (lane = 0; lane < 8; lane++) {
+      t.lane_off[lane] = g->group_off + lane >= 0 ? g->group_off + lane : -1;
+      if (!((keep >> lane) & 1)) continue;
+      if (env.no_drain && env.drained_bytes == 0)
+        env_errf("port %d session %d: bytes drained from the out-of-order store in a test "
+                 "that sends every segment in order", port, session);
+      env.drained_bytes++;
+      g->bytes++;
+    }
+    g->group_off += 8;
     if (last && g->bytes > DRAIN_RUN_MAX)
       env_errf("port %d session %d: drained run of %d bytes", port, session, g->bytes);
-  }
-
-  // live bytes: lane and latency against the receive history
-  off = gym_committed(session);
-  {
-    static uint32_t pending_seen[GYM_SESSIONS];
-    if (seg_first) pending_seen[session] = 0;
-    off += pending_seen[session];
+  } else {
+    live_lane_offsets(port, (uint64_t)cycle, session, t.lane_off, lane_frame);
     for (lane = 0; lane < 8; lane++) {
-      uint64_t id = 0;
-      int lat;
-      if (!((keep >> lane) & 1)) continue;
-      if (drained) {
-        uint32_t seq = gyp_sess(session)->cfg.iss + 1 + off;
-        if (env.no_drain && env.drained_bytes == 0)
-          env_errf("port %d session %d: bytes drained from the out-of-order store in a test "
-                   "that sends every segment in order", port, session);
-        if ((int)(seq & 7) != lane)
-          env_errf("port %d session %d: drained byte at stream offset %u (sequence %u) in lane "
-                   "%d", port, session, off, seq, lane);
-        env.drained_bytes++;
-        pending_seen[session]++;
-        off++;
+      uint64_t id = lane_frame[lane];
+      frame_meta_t *fm;
+      if (!id) {
+        if ((keep >> lane) & 1)
+          env_errf("port %d session %d: decoded byte in lane %d was not on xgmii_rx in that "
+                   "lane %d cycles earlier (a payload byte of the session was there %d cycles "
+                   "earlier)", port, session, lane, RX_LATENCY,
+                   find_rx(port, (uint64_t)cycle, lane, session));
         continue;
       }
-      lat = find_rx(port, (uint64_t)cycle, lane, session, off, &id);
-      if (lat < 0) {
-        env_errf("port %d session %d: decoded byte at stream offset %u lane %d was not on "
-                 "xgmii_rx in that lane", port, session, off, lane);
-      } else {
-        frame_meta_t *fm = meta(id);
-        if (lat < env.lat_min) env.lat_min = lat;
-        if (lat > env.lat_max) env.lat_max = lat;
+      fm = meta(id);
+      if ((keep >> lane) & 1) {
+        if (RX_LATENCY < env.lat_min) env.lat_min = RX_LATENCY;
+        if (RX_LATENCY > env.lat_max) env.lat_max = RX_LATENCY;
         env.lat_bytes++;
-        if (lat != RX_LATENCY)
-          env_errf("port %d session %d: stream offset %u lane %d delivered %d cycles after "
-                   "xgmii_rx", port, session, off, lane, lat);
-        if (fm->discard)
-          env_errf("port %d: byte of a frame received during reset or start-up delivered", port);
-        if (g->frame_id && g->frame_id != id)
-          env_errf("port %d: one segment carries bytes of two frames", port);
-        if (!g->frame_id && seg_first) {
-          gym_ts_t at, want;
-          time_at(fm->start_cycle, &at);
-          gym_ts_frame(&at, fm->start_lane == 4, port, 0, &want);
-          env.ts_checked++;
-          if (want.sec != (uint64_t)ts_sec || want.ns != (uint32_t)ts_ns ||
-              want.frac != (uint32_t)ts_frac)
-            env_errf("port %d session %d: receive timestamp %llu.%09u+%u, model %llu.%09u+%u",
-                     port, session, (unsigned long long)ts_sec, ts_ns, ts_frac,
-                     (unsigned long long)want.sec, want.ns, want.frac);
-        }
-        g->frame_id = id;
       }
-      pending_seen[session]++;
-      off++;
+      if (g->frame_id && g->frame_id != id)
+        env_errf("port %d: one segment carries bytes of two frames", port);
+      if (!g->frame_id && seg_first) {
+        gym_ts_t at, want;
+        time_at(fm->start_cycle, &at);
+        gym_ts_frame(&at, fm->start_lane == 4, port, 0, &want);
+        env.ts_checked++;
+        if (want.sec != (uint64_t)ts_sec || want.ns != (uint32_t)ts_ns ||
+            want.frac != (uint32_t)ts_frac)
+          env_errf("port %d session %d: receive timestamp %llu.%09u+%u, model %llu.%09u+%u",
+                   port, session, (unsigned long long)ts_sec, ts_ns, ts_frac,
+                   (unsigned long long)want.sec, want.ns, want.frac);
+      }
+      g->frame_id = id;
     }
   }
 
@@ -773,6 +784,8 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     if (ends == 3) env.three_ends++;
   }
   if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
+  gys_transfer(port, session, (uint64_t)data, keep, last, seg_first, cut, msg_start, msg_end,
+               commit, kill);
 
   if (last) {
     if (!g->drained && g->frame_id) {
@@ -1504,6 +1517,7 @@ int gy_env_finish(const char *allow, int check_streams) {
         env_errf("session %d: %u of %u venue bytes committed on the decoded stream", s,
                  gym_committed(s), gym_venue_len(s));
     }
+    gys_finish(gym_sessions());
     if (gym_evt_pending()) {
       gym_evt_dump(buf, sizeof(buf));
       env_errf("%d order events expected and not seen: %s", gym_evt_pending(), buf);
@@ -1547,6 +1561,11 @@ int gy_env_finish(const char *allow, int check_streams) {
   }
   if (env.three_ends)
     printf("MEASURE %s transfers_with_three_message_ends=%d\n", env.test, env.three_ends);
+  for (s = 0; s < gym_sessions(); s++)
+    if (gym_cuts_seen(s) || gym_dups_dropped(s) || gys_partials_dropped(s))
+      printf("MEASURE %s session%d strategy_messages=%u sequenced=%u cuts=%u "
+             "partials_dropped=%u duplicates_dropped=%u\n", env.test, s, gys_messages(s),
+             gys_sequenced(s), gym_cuts_seen(s), gys_partials_dropped(s), gym_dups_dropped(s));
   if (env.ts_checked)
     printf("MEASURE %s timestamps_checked_against_model=%d\n", env.test, env.ts_checked);
   for (port = 0; port < env.ports; port++) {

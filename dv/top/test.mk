@@ -14,8 +14,8 @@ TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
 TOP_MODEL_C   := dv/model/gy_model.c
 TOP_PEER_C    := dv/peer/gy_net.c dv/peer/gy_peer.c dv/pcs/gy_pcs.c
 TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/gy_pcs.h \
-                 $(wildcard dv/top/gy_env_*.def)
-TOP_ENV_C     := $(TOP_MODEL_C) $(TOP_PEER_C) dv/top/gy_env.c
+                 dv/top/gy_strategy.h $(wildcard dv/top/gy_env_*.def)
+TOP_ENV_C     := $(TOP_MODEL_C) $(TOP_PEER_C) dv/top/gy_strategy.c dv/top/gy_env.c
 TOP_SV        := dv/top/tb_top.sv dv/top/tb_dpi.svh dv/top/tb_tests.svh $(wildcard dv/top/gy_env_*.def)
 TOP_SV        += dv/top/tb_tests_rx.svh
 TOP_SV        += dv/top/tb_tests_tx.svh
@@ -42,6 +42,7 @@ TOP_SMALL     += tx_rto tx_fast_rtx tx_rtx_loss tx_retry_limit tx_loss_random tx
 TOP_LARGE     += tx_loss_random tx_wrap_loss
 MODEL_TESTS   += model_reconnect
 MODEL_TESTS   += model_karn model_rst
+MODEL_TESTS   += model_replay
 PEER_TESTS    += peer_fin_resend
 PEER_TESTS    += peer_right_edge
 TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \

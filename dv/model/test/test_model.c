@@ -544,6 +544,166 @@ static void test_reconnect(void) {
   CHECK(gym_recon_loss(0) == 0, "reconnect with F = 0");
 }
 
+// ---- Replay rules ---------------------------------------------------------------
+
+typedef struct {
+  uint32_t lo[4];
+  uint32_t hi[4];
+  int      n;
+} drops_t;
+
+static int dropped_at(const drops_t *d, uint32_t o) {
+  int i;
+  for (i = 0; d && i < d->n; i++)
+    if (o >= d->lo[i] && o < d->hi[i]) return 1;
+  return 0;
+}
+
+// One segment of stream bytes [off, off + n) in lanes from lane0, placed by
+// offset. Lanes in the drop ranges are expected clear, and marks come from a
+// walk of the stream that knows nothing of duplicates.
+static gym_df_t replay_walker;
+
+static int replay_segment(const uint8_t *stream, uint32_t off, int n, int lane0,
+                          const drops_t *drops, int err_at, int cut, int close) {
+  gym_df_t walker = replay_walker;
+  gym_dec_t t;
+  int lane = lane0, i = 0, first = 1, rc = 0, k, flags, in_err = 0;
+  uint8_t ty;
+  while (i < n) {
+    memset(&t, 0, sizeof(t));
+    t.seg_first = first;
+    t.cut = first ? cut : 0;
+    t.lane_map = 1;
+    for (k = 0; k < 8; k++) t.lane_off[k] = -1;
+    first = 0;
+    k = 0;
+    for (; lane < 8 && i < n; lane++, i++) {
+      uint32_t o = off + (uint32_t)i;
+      int dropped = dropped_at(drops, o);
+      t.lane_off[lane] = o;
+      t.data[lane] = stream[o];
+      if ((int)o == err_at) in_err = 1;
+      flags = gym_df_byte(&walker, stream[o], &ty);
+      if (in_err) continue;
+      if (flags & GYM_DF_END) t.end_type[k++] = dropped ? 0 : ty;
+      if (dropped) continue;
+      t.keep |= 1 << lane;
+      if (flags & GYM_DF_START) t.msg_start |= 1 << lane;
+      if (flags & GYM_DF_END) t.msg_end |= 1 << lane;
+    }
+    t.frame_err = in_err;
+    lane = 0;
+    if (i == n && close) {
+      t.last = 1;
+      t.commit = close == 1;
+      t.kill = close != 1;
+    }
+    if (gym_dec(0, &t, err)) {
+      if (!rc) printf("  note: %s\n", err);
+      rc = 1;
+    }
+  }
+  if (close == 1) replay_walker = walker;
+  return rc;
+}
+
+static int accept_msg(uint8_t *m, uint32_t next_out, uint32_t replay_from) {
+  msg(m, 0x41, 11);
+  put_be(m + 3, next_out, 4);
+  put_be(m + 7, replay_from, 4);
+  return 11;
+}
+
+static int reject_msg(uint8_t *m, uint64_t clid) {
+  msg(m, 0x55, 12);
+  put_be(m + 3, clid, 8);
+  return 12;
+}
+
+static void test_replay(void) {
+  uint8_t s[2048], bulletin[512];
+  drops_t drops;
+  int n = 0, a, b, c, d, i;
+  gym_init(1);
+  msg(bulletin, 0x42, 512);
+  for (i = 3; i < 512; i++) bulletin[i] = (uint8_t)i;
+
+  // first connection: messages 1 to 3, then a bulletin cut after 100 bytes
+  gym_conn_open(0);
+  memset(&replay_walker, 0, sizeof(replay_walker));
+  CHECK(!gym_cut_due(0), "cut due on the first connection");
+  n += accept_msg(s + n, 1, 1);
+  n += reject_msg(s + n, 501);
+  n += reject_msg(s + n, 502);
+  n += reject_msg(s + n, 503);
+  a = n;
+  memcpy(s + n, bulletin, 512);
+  n += 512;
+  gym_venue_append(0, s, n);
+  CHECK(!replay_segment(s, 0, a + 100, 6, NULL, -1, 0, 1), "first connection: %s", err);
+  CHECK(gym_in_vseq(0) == 3, "in_vseq %u after three rejects", gym_in_vseq(0));
+
+  // The close leaves the bulletin open. The venue replays from 2 for N = 4,
+  // with a heartbeat between the duplicates.
+  gym_conn_open(0);
+  memset(&replay_walker, 0, sizeof(replay_walker));
+  CHECK(gym_cut_due(0), "no cut due after a close with a message open");
+  n = 0;
+  n += accept_msg(s + n, 1, 2);
+  a = n;
+  n += reject_msg(s + n, 502);
+  b = n;
+  n += msg(s + n, 0x48, 3);
+  c = n;
+  n += reject_msg(s + n, 503);
+  d = n;
+  memcpy(s + n, bulletin, 512);
+  n += 512;
+  n += reject_msg(s + n, 505);
+  gym_venue_append(0, s, n);
+  drops.n = 2;
+  drops.lo[0] = (uint32_t)a;
+  drops.hi[0] = (uint32_t)b;
+  drops.lo[1] = (uint32_t)c;
+  drops.hi[1] = (uint32_t)d;
+
+  // a first transfer without cut is an error, and its kill keeps the mark
+  CHECK(replay_segment(s, 0, 11, 6, &drops, -1, 0, 2), "segment without cut accepted");
+  CHECK(gym_cut_due(0), "kill cleared the cut");
+
+  // the accept and the first duplicate's length, then the rest
+  CHECK(!replay_segment(s, 0, a + 2, 6, &drops, -1, 1, 1), "accept: %s", err);
+  CHECK(!gym_cut_due(0), "commit left the cut due");
+  CHECK(!replay_segment(s, (uint32_t)a + 2, n - a - 2, 0, &drops, -1, 0, 1), "replay: %s", err);
+  CHECK(gym_in_vseq(0) == 5, "in_vseq %u, 5 expected", gym_in_vseq(0));
+  CHECK(gym_dups_dropped(0) == 2, "%u duplicates dropped", gym_dups_dropped(0));
+  CHECK(gym_committed(0) == (uint32_t)n, "committed %u of %d", gym_committed(0), n);
+
+  // a duplicate delivered as a new message is an error
+  gym_conn_open(0);
+  memset(&replay_walker, 0, sizeof(replay_walker));
+  CHECK(!gym_cut_due(0), "cut due after a close with nothing open");
+  n = 0;
+  n += accept_msg(s + n, 1, 5);
+  a = n;
+  n += reject_msg(s + n, 505);
+  gym_venue_append(0, s, n);
+  CHECK(replay_segment(s, 0, n, 6, NULL, -1, 0, 2), "duplicate delivered");
+
+  // R > N: framing error at the accept's last byte
+  gym_conn_open(0);
+  memset(&replay_walker, 0, sizeof(replay_walker));
+  n = 0;
+  n += accept_msg(s + n, 1, 7);
+  n += reject_msg(s + n, 507);
+  gym_venue_append(0, s, n);
+  CHECK(!replay_segment(s, 0, n, 6, NULL, 10, 0, 1), "R > N: %s", err);
+  CHECK(gym_frame_err_seen(0), "no framing error for R > N");
+  gym_conn_open(0);
+  CHECK(gym_cut_due(0), "the accept left open by its framing error is not cut");
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
@@ -553,7 +713,7 @@ int main(int argc, char **argv) {
                {"model_orders", test_orders},         {"model_tcp", test_tcp},
                {"model_rx_store", test_rx_store}, {"model_tx", test_tx},
                {"model_reconnect", test_reconnect}, {"model_karn", test_karn},
-               {"model_rst", test_rst}};
+               {"model_rst", test_rst}, {"model_replay", test_replay}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
