@@ -307,15 +307,19 @@ option.
 ------------
 
 gy_frame has a precompute stage, a deframe stage that closes the carry loop and
-a record stage. The per-session state (header phase, first length byte, length,
-type, remaining count, inbound venue sequence and error flag) is a 71-bit word
-in a 1R1W state RAM, and message bytes 3 to 26, which hold every record field,
-are kept in a 192-bit field RAM. The state RAM is read with the first accepted
-beat of a segment and the field RAM one cycle later. Inside a segment the state
-circulates in a register. A clear from gy_tcprx (SYN-ACK or session reset)
-marks the session idle in a flag, so a clear never waits for the RAM. A clear
-that meets the session's open segment before its verdict kills the segment, and
-a later one drops its write-back.
+a record stage. The per-session state is a 132-bit word in a 1R1W state RAM.
+It holds the header phase, first length byte, length, type, remaining count,
+session record count and error flag, the inbound sequence count, the count of
+duplicates still to drop, the duplicate and open flags of the current message
+and the last three bytes taken. Message bytes 3 to 26, which hold every record
+field, are kept in a 192-bit field RAM. The state RAM is read with the first
+accepted beat of a segment and the field RAM one cycle later. Inside a segment
+the state circulates in a register. A clear from gy_tcprx (SYN-ACK or session
+reset) marks the session idle in a flag, so a clear never waits for the RAM. A
+cleared session reads as idle except for its inbound sequence count. A clear
+that meets the session's open segment before its verdict kills the segment. A
+later one leaves the session cleared, but the committed segment's state is
+still written, so the RAM holds the count that its commit summary reported.
 
 For every lane i the precompute stage takes the message whose length bytes are
 in lanes i and i + 1 and whose type is in lane i + 2. It gives the lane of the
@@ -340,8 +344,9 @@ session records, a fifth being a framing error at its last byte. The count is
 a 3-bit field of the carried state, cleared with it at the SYN-ACK, so a drained
 run that joins stored segments is limited exactly as the same bytes live, and
 no segment can make more than four. Heartbeats and
-BULLETIN make no record. Every sequenced message advances the inbound count,
-and each record carries its inbound sequence number. The application commit
+BULLETIN make no record. Every sequenced message that is not a duplicate
+advances the inbound count, and each record carries its inbound sequence
+number. The application commit
 FIFO holds 256 records for gy_ordtab, two 1460-byte segments of 12-byte
 messages, because a segment's records wait there from its commit until after
 the next segment's header. The session FIFO holds eight records for
@@ -359,6 +364,49 @@ belong to frames that delivered nothing to the deframer. One segment per port is
 is deframed and the verdict is known, and a committed segment of a live session
 sends ``frame_session_commit`` with its count of sequenced messages, an
 activity flag and the framing error.
+
+3.5.1 Replayed duplicates and the cut mark
+'''''''''''''''''''''''''''''''''''''''''
+
+The deframer knows N, the number the engine's LOGIN asked for, from its own
+inbound sequence count. The count is held in the state word, advanced by every
+committed sequenced message that is not a duplicate and kept across a clear,
+so it equals SESSION_IN_VSEQ without a port from gy_session. At a LOGIN_ACCEPT
+it also counts sequenced messages ahead of it in its own segment, which a
+venue does not send before it accepts the login. The write-through of a
+segment whose write-back meets a clear keeps the count equal to
+SESSION_IN_VSEQ in that race.
+
+The 11-byte LOGIN_ACCEPT and every sequenced message are longer than a beat,
+so each ends as the carried message of its last beat, from the body phase, and
+at most one of them ends in a beat. R, at offsets 7 to 10, ends at the last
+byte. It is taken from the last three bytes of the state and the beat's bytes
+from lane lo, which the precompute stage shifts down so that the deframe stage
+selects R with the remaining count alone. R is compared with N and, for R < N,
+N - R is the new duplicate count. R > N is a framing error at the last byte,
+next to the session record limit. A duplicate that ends in a beat takes one
+from the count.
+
+Every message that starts in the beat sees the count left after the carried
+message, because no message that could change it also starts and ends there. A
+start is a duplicate when that count is not zero and its length field is one of
+a sequenced type, which the precompute stage gives per lane. No session type
+shares a length with a sequenced type, so the decision is made at the first
+byte and covers every lane of the message. A start in lane hi has only its
+first length byte in the beat. Beats of a segment arrive in consecutive cycles,
+so the second byte is read from lane 0 of the beat at the stage input. At the
+end of a segment it is not yet known, and the message is taken as a
+duplicate. The duplicate flag of the current message is carried to later
+beats. A duplicate's lanes have TKEEP, ``msg_start`` and ``msg_end`` clear, its
+``end_type`` element is zero, it makes no record and it is not counted. A beat
+whose lanes are all duplicates is still sent, with TKEEP zero.
+
+The open flag is set when a message is in progress whose first byte was
+delivered, or when a framing error stopped a message that was. The cut mark is
+not stored. A segment whose first read finds the session cleared carries
+``cut`` on its first transfer when the RAM word, which a clear leaves in place,
+has the open flag. A committed segment writes a new word and removes the clear
+flag, so a killed segment leaves the mark owed and a committed one pays it.
 
 3.6 Receive timing
 ------------------

@@ -740,7 +740,12 @@ zero in its ``end_type`` element, makes no record, and is not counted in
 SESSION_IN_VSEQ, so every venue message reaches the decoded stream and the
 order table once. A transfer whose lanes are all dropped this way is still
 delivered, with TKEEP zero. Session messages between duplicates are
-delivered as usual. The count of duplicates still to drop is carried in the
+delivered as usual. A message is judged at its first byte from its length
+field, because no session type has the length of a sequenced type. When a
+segment ends one byte into a message while duplicates remain, its length is
+not yet known and the message is dropped from the stream in the same way. If
+it proves to be a session message it still makes its record and takes
+nothing from the count. The count of duplicates still to drop is carried in the
 deframer state, written back only by a committed segment and cleared with
 it, so it decodes the same live, drained and however the venue cut the
 stream. A LOGIN_ACCEPT with R > N, which would skip messages the engine has
@@ -861,7 +866,8 @@ decoded stream once.
 
 A message is open in a session's stream when the transfer that holds its
 first byte has been delivered in a committed segment and no transfer of a
-committed segment has held its last byte. A close can leave a message open,
+committed segment has held its last byte. A message dropped as a duplicate is
+never open. A close can leave a message open,
 and the venue then replays it whole on the next connection. When a deframer
 clear (a session reset or the SYN-ACK in SYN-SENT) finds a message open,
 the first transfer of the session's next delivered segment, live or

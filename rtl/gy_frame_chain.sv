@@ -178,7 +178,7 @@ module gy_frame_chain
   logic [10:0][7:0] window;
   logic [ 2:0]      replay_at;
   gy_vseq_t         replay;
-  logic [GY_VSEQ_W:0] next_seq;
+  gy_vseq_t         next_seq;
   logic             accept_end;
   logic             replay_low;
   logic             replay_high;
@@ -211,17 +211,18 @@ module gy_frame_chain
     end
   end
 
-  assign next_seq    = {1'b0, carry_in.vseq} + (GY_VSEQ_W + 1)'(1);
+  // N wraps with the count, as SESSION_IN_VSEQ + 1 does
+  assign next_seq    = carry_in.vseq + 1'b1;
   assign accept_end  = (carry_in.hdr == GY_FR_HDR_BODY) && rem_le
                     && (carry_in.mtype == GY_VMSG_LOGIN_ACCEPT);
-  assign replay_low  = {1'b0, replay} < next_seq;
-  assign replay_high = {1'b0, replay} > next_seq;
+  assign replay_low  = replay < next_seq;
+  assign replay_high = replay > next_seq;
   assign dup_end     = (carry_in.hdr == GY_FR_HDR_BODY) && rem_le && carry_in.hide && info0.seq;
 
   always_comb begin
     if (accept_end) begin
       dup_left  = replay_low;
-      dup_after = replay_low ? GY_VSEQ_W'(next_seq - {1'b0, replay}) : '0;
+      dup_after = replay_low ? (next_seq - replay) : '0;
     end else begin
       dup_left  = dup_end ? (carry_in.dup[GY_VSEQ_W-1:1] != '0) : (carry_in.dup != '0);
       dup_after = carry_in.dup - GY_VSEQ_W'(dup_end);

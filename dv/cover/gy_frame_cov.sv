@@ -10,6 +10,10 @@ module gy_frame_cov
     input logic            rst_n,
     input gy_fr_pre_t      pre_q,
     input gy_fr_carry_t    carry_in,
+    input gy_fr_carry_t    carry_out,
+    input logic      [7:0] chain_lanes,
+    input logic      [7:0] chain_keep,
+    input logic            seg_cut,
     input logic      [7:0] chain_end,
     input logic [2:0][7:0] chain_end_type,
     input logic            writeback,
@@ -41,6 +45,27 @@ module gy_frame_cov
     && (chain_end_type[0] == GY_VMSG_HEARTBEAT)
     && (chain_end_type[1] == GY_VMSG_HEARTBEAT)
     && (chain_end_type[2] == GY_VMSG_HEARTBEAT));
+
+  // ---- Replayed duplicates and the cut mark ----------------------------------
+
+  logic duplicate_lanes;
+
+  assign duplicate_lanes = pre_q.valid && ((chain_lanes & ~chain_keep) != '0);
+
+  c_duplicate_after_accept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    duplicate_lanes && (carry_in.hdr == GY_FR_HDR_BODY)
+    && (carry_in.mtype == GY_VMSG_LOGIN_ACCEPT) && (carry_out.dup != '0));
+
+  c_duplicate_only_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    duplicate_lanes && (chain_keep == '0));
+
+  c_duplicates_over_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) writeback && (wb_carry_q2.dup != '0));
+
+  c_cut_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_q.valid && pre_q.first && seg_cut);
 
 endmodule
 

@@ -487,7 +487,7 @@ package tb_frame_ref;
             venue_session_type(st.message[2]) && st.session_ends == SESSION_ENDS_MAX)
           found = ERR_SESSION;
         if (found == ERR_NONE && st.pos >= 3 && st.pos == st.total && st.message[2] == 8'h41 &&
-            field_be(st, 7, 4) > st.vseq + 1)
+            field_be(st, 7, 4) > longint'(32'(st.vseq + 1)))
           found = ERR_REPLAY;
         if (found != ERR_NONE) begin
           // Faulty message bytes before the error lane carry no marks
@@ -527,7 +527,7 @@ package tb_frame_ref;
             make_record(st, session, conn, segment, result.records);
           end
           if (st.message[2] == 8'h41) begin
-            st.dup = st.vseq + 1 - field_be(st, 7, 4);
+            st.dup = longint'(32'(st.vseq + 1)) - field_be(st, 7, 4);
             if (st.dup != 0) result.replays++;
           end
           st.pos  = 0;
