@@ -704,7 +704,8 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
              "of the segment", g->session, lane, kept, st, en);
       continue;
     }
-    if (g->next_off >= 0 && off != g->next_off)
+    // transfers masked whole after a framing error need not be delivered
+    if (g->next_off >= 0 && off != g->next_off && !g->bad && !s->df_spec.err)
       NOTE("session %d lane %d: stream offset %lld follows %lld in one segment", g->session, lane,
            (long long)off, (long long)g->next_off - 1);
     g->next_off = off + 1;

@@ -743,7 +743,14 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     if (last && g->bytes > DRAIN_RUN_MAX)
       env_errf("port %d session %d: drained run of %d bytes", port, session, g->bytes);
   } else {
+    // A null transfer carries only the mark and can follow the segment's
+    // last payload beat by fewer than RX_LATENCY cycles.
     live_lane_offsets(port, (uint64_t)cycle, session, t.lane_off, lane_frame);
+    if (last && !keep)
+      for (lane = 0; lane < 8; lane++) {
+        t.lane_off[lane] = -1;
+        lane_frame[lane] = 0;
+      }
     for (lane = 0; lane < 8; lane++) {
       uint64_t id = lane_frame[lane];
       frame_meta_t *fm;
@@ -1151,6 +1158,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       gyp_send_rst_at(s, (int32_t)a, (int)(b & 1), (int32_t)c, (int)((b >> 1) & 1));
       break;
     case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
+    case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
     case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
       uint8_t f[GY_FRAME_MAX];
@@ -1228,6 +1236,8 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_RX_REORDERED: return p->rx_reordered;
     case PEER_ADV_CHECKED: return p->adv_checked;
     case PEER_ADV_SHRINKS: return p->adv_shrinks;
+    case PEER_REPLAY_FROM: return p->replay_from;
+    case PEER_VENUE_SEQUENCED: return p->log_count;
     default: return 0;
   }
 }
@@ -1291,6 +1301,11 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_RST_IGNORED: return gym_rst_count(s, 0);
     case MODEL_RCV_NXT: return gym_rx_seq_nxt(s);
     case MODEL_EVT_REORDERED: return gym_evt_reordered();
+    case MODEL_CUTS_SEEN: return gym_cuts_seen(s);
+    case MODEL_DUPS_DROPPED: return gym_dups_dropped(s);
+    case MODEL_CUT_DUE: return gym_cut_due(s);
+    case MODEL_STRATEGY_PARTIALS: return gys_partials_dropped(s);
+    case MODEL_STRATEGY_SEQUENCED: return gys_sequenced(s);
     default: return 0;
   }
 }

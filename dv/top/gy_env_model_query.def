@@ -59,3 +59,8 @@ MODEL_RST_ACCEPTED      = 84,
 MODEL_RST_IGNORED       = 85,
 MODEL_RCV_NXT           = 86,
 MODEL_EVT_REORDERED     = 100,  // events matched ahead of an older event
+MODEL_CUTS_SEEN         = 140,  // committed segments whose first transfer carried cut
+MODEL_DUPS_DROPPED      = 141,  // replayed duplicates dropped in committed segments
+MODEL_CUT_DUE           = 142,  // the next delivered segment must carry cut
+MODEL_STRATEGY_PARTIALS = 143,  // open messages the strategy dropped at cut
+MODEL_STRATEGY_SEQUENCED = 144, // sequenced messages the strategy received

@@ -52,3 +52,5 @@ PEER_RX_DUPLICATED      = 65,
 PEER_RX_REORDERED       = 66,
 PEER_ADV_CHECKED        = 95,
 PEER_ADV_SHRINKS        = 96,
+PEER_REPLAY_FROM        = 140, // R of the last LOGIN_ACCEPT
+PEER_VENUE_SEQUENCED    = 141, // sequenced messages the venue has sent since its first configuration

@@ -928,6 +928,7 @@ module tb_top;
   `include "tb_tests_closure.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_plan.svh"
+  `include "tb_tests_replay.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -978,6 +979,7 @@ module tb_top;
       bit found;
       run_closure_test(test_name, found);
       if (!found) run_plan_test(test_name, found);
+      if (!found) run_replay_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");
