@@ -31,18 +31,20 @@ harness ``fv_frame`` drives the unit's inputs freely within the rules of
 section 1.2 and compares every output with a reference written from the interface
 specification (sections 4.2 to 4.5, 4.7 and 5). The reference keeps, for
 each session, the position of the committed byte stream inside its current
-message, with the length, type, the field bytes from offset 3, the count
-of sequenced messages and the count of session records since the session's
-clear. A segment is decoded from a working copy that replaces the committed
+message, with the length, type, the field bytes from offset 3, the last
+three bytes, the count of sequenced messages since reset, which a clear
+keeps, the count of session records since the session's clear and whether
+a cut mark is owed. A segment is decoded from a working copy that replaces the committed
 one only when the segment commits, so every killed segment leaves the
 reference where it was. Retransmitted bytes may differ from the
 killed ones, which covers more than the venue can send.
 
 The venue stream holds HEARTBEAT and LOGOUT (3 bytes), LOGIN_REJECT
-(4 bytes), LOGIN_ACCEPT (7 bytes) and REJECT (12 bytes). REJECT is the
+(4 bytes), LOGIN_ACCEPT (11 bytes) and REJECT (12 bytes). REJECT is the
 shortest application message, so the stream covers application records,
 sequenced messages and messages that span three beats. Every byte from
-offset 3 is free.
+offset 3 is free, except that a LOGIN_ACCEPT names the next sequence
+number (R = N), so no message is a duplicate.
 
 At two sessions every array of the unit elaborates as it does in the
 product. The state and field RAMs are flops, the session commit FIFO is a
@@ -97,26 +99,27 @@ it.
      - Run
    * - ``f_data_*``
      - Every accepted byte is on the stream two cycles after it is taken,
-       once, in its lane, with its session, first-transfer flag, drained
-       flag, timestamp, message start and end marks and end types as the
-       reference decodes them.
+       once, in its lane, with its session, first-transfer flag, cut mark,
+       drained flag, timestamp, message start and end marks and end types
+       as the reference decodes them.
      - ``formal_frame``
    * - ``f_no_extra_transfer``, ``f_no_error``, ``f_mark*``, ``f_close``
      - No other transfer is made and no framing error is flagged. The
        segment closes when the reference closes it, and the commit or kill
        mark follows one cycle later with the reference outcome: commit for
        a good verdict or a drained run, kill for a bad verdict or a clear
-       no later than the verdict.
+       no later than the verdict. A null mark transfer has no cut mark.
      - ``formal_frame``
    * - ``f_summary*``
      - The commit summary is posted for committed segments only, with the
        session, the activity flag and the count of sequenced messages.
      - ``formal_frame``
-   * - ``f_state_write``, ``f_state_session``, ``f_state_write_commit`` (checker)
+   * - ``f_state_write``, ``f_state_release``, ``f_state_session``,
+       ``f_state_write_commit`` (checker)
      - After the start-up sweep the state RAMs are written only by the
-       write-back of a committed segment, two cycles after its close and not
-       after a clear of its session in those cycles, so a killed segment
-       leaves its session's state as it was.
+       write-back of a committed segment, two cycles after its close, so a
+       killed segment leaves its session's state as it was. A clear of the
+       session in those cycles leaves it cleared.
      - ``formal_frame``
    * - ``f_kill_rollback`` (checker)
      - A kill returns the session FIFO write pointer to the segment's mark.
@@ -171,9 +174,10 @@ second part in step 7, its close in step 8 and the pop of its record in
 step 11.
 
 The runs below were measured on an 8-core machine shared with other builds,
-the three runs of ``make formal`` together with ``make -j3`` and
-``formal_frame_records_deep`` alone. CPU time is the process time
-that sby reports, and wall time is the time the make target took.
+the three runs of ``make formal`` one after another. CPU time is the process
+time that sby reports, and wall time is the time the make target took.
+``formal_frame_records_deep`` was not run on the current harness, and its
+row gives the run before the replay fields were added.
 
 .. list-table:: Deframer runs
    :header-rows: 1
@@ -191,22 +195,22 @@ that sby reports, and wall time is the time the make target took.
      - 4
      - smtbmc bitwuzla
      - pass
-     - 163 s
-     - 164 s
+     - 112 s
+     - 212 s
    * - ``formal_frame_records``
      - bounded
      - 9
      - smtbmc bitwuzla
      - pass
-     - 50 s
-     - 51 s
+     - 36 s
+     - 63 s
    * - ``formal_frame_drain_verdict``
      - bounded
      - 8
      - smtbmc bitwuzla
      - pass
-     - 68 s
-     - 69 s
+     - 65 s
+     - 132 s
    * - ``formal_frame_records_deep``
      - bounded
      - 12
@@ -216,7 +220,7 @@ that sby reports, and wall time is the time the make target took.
      - 366 s
 
 ``formal_frame``, ``formal_frame_records`` and
-``formal_frame_drain_verdict`` run in ``make formal``, about 4.7 minutes of
+``formal_frame_drain_verdict`` run in ``make formal``, about 3.6 minutes of
 CPU together. ``formal_frame_records_deep`` runs in ``make formal-regress``.
 
 Two faults planted in copies of the unit show that the properties can fail.
@@ -230,6 +234,9 @@ the ``formal_frame`` properties.
 
 The stream is always well formed, so framing errors, the fifth session
 record of a connection and dead sessions are not covered by the proofs.
+Every LOGIN_ACCEPT names R = N, so the drop of replayed duplicates and the
+framing error of R > N are not covered either. The unit testbench covers
+them (``frame_replay``, ``frame_replay_bytes`` and ``frame_replay_ahead``).
 Message types of 16 bytes and more (ACK, FILL, CANCEL_ACK, BULLETIN) are not
 offered, although the harness can offer ACK (``MSG_MAX`` of 16), which was
 not run. The application FIFO never comes near full within the depth of the
