@@ -359,7 +359,9 @@ The cover points are bound to the units below.
    gy_mac_cov            Receive and transmit starts on lane 0 and lane 4
    gy_frame_cov          A committed segment that ends after the first length
                          byte, a one-byte segment holding the second, three
-                         heartbeats ending in one beat
+                         heartbeats ending in one beat, a duplicate in the
+                         beat of its LOGIN_ACCEPT's end, a beat of duplicates
+                         only, a duplicate count written back, a cut mark
    gy_tcprx_cov          A retransmitted segment delivered from RCV.NXT over
                          delivered bytes, RCV.NXT wraparound
    gy_tcprx_ooo_cov      Store outcomes: stored, merged, trimmed, dropped,
