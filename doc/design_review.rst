@@ -356,8 +356,13 @@ stand in the README's known issues.
      - minor
      - A message half-delivered when a connection closes is replayed in
        full after the reconnect, and nothing marks the partial start.
-     - Open.
-     - None.
+     - The first transfer after a deframer clear that found a message open
+       carries ``cut`` (specification section 5.2), and a venue that replays
+       from below the requested number has the duplicates dropped
+       (specification section 5).
+     - ``frame_cut``, ``frame_replay``, ``frame_replay_bytes``,
+       ``frame_replay_ahead``, ``top_small_cut_on_close``,
+       ``top_small_cut_none``, ``top_small_replay_gap``
    * - NR-10
      - minor
      - The retransmission cut uses the VLAN tag at the cut. A tag written to

@@ -240,7 +240,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | ACK after an RST close | An ACK of the venue's FIN that waits behind an order can leave after a venue RST has closed the session, with ACK number 0, where the specification (section 5.5) drops it (NR-21, `top_small_close_wait_rst`). |
 | Partial acknowledgement at a stopped drain | A drained run stopped by a live header ends inside a stored segment, and its immediate ACK is flagged by tshark as a partial acknowledgement (`top_small_rx_ooo_random` at seeds 1 and 4). |
 | Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
-| Replay marks | A venue that replays from below the requested sequence delivers those messages twice, and a message half delivered at a close is replayed whole with no mark (NR-09). |
+| Replay at a segment end | A message whose first length byte ends a segment while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer no replay, which the unit testbench covers. |
 | Store model | The reference model of the random store tests still moves its RCV.NXT up to the stream when the design frees a block later; the release timing is now stated (section 4.9.1) but the model does not follow it yet. |
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
 | Two-port store race | Frames of unequal length racing for the last free block are not modelled or tested. |
