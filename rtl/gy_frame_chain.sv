@@ -174,21 +174,21 @@ module gy_frame_chain
   // count left after it. A start is a duplicate when that count is not zero
   // and its length field is that of a sequenced type.
 
-  gy_fr_type_t      info0;
-  logic [10:0][7:0] window;
-  logic [ 2:0]      replay_at;
-  gy_vseq_t         replay;
-  gy_vseq_t         next_seq;
-  logic             accept_end;
-  logic             replay_low;
-  logic             replay_high;
-  logic             dup_end;
-  logic             dup_left;
-  gy_vseq_t         dup_after;
-  logic             h1;
-  logic             h2;
-  logic             h3;
-  logic             hide_last;
+  gy_fr_type_t             info0;
+  logic        [10:0][7:0] window;
+  logic        [ 2:0]      replay_at;
+  gy_vseq_t                replay;
+  gy_vseq_t                next_seq;
+  logic                    accept_end;
+  logic                    replay_low;
+  logic                    replay_high;
+  logic                    dup_end;
+  logic                    dup_left;
+  gy_vseq_t                dup_after;
+  logic                    h1;
+  logic                    h2;
+  logic                    h3;
+  logic                    hide_last;
 
   always_comb begin
     window[0] = carry_in.tail[2];
@@ -212,12 +212,12 @@ module gy_frame_chain
   end
 
   // N wraps with the count, as SESSION_IN_VSEQ + 1 does
-  assign next_seq    = carry_in.vseq + 1'b1;
+  assign next_seq = carry_in.vseq + 1'b1;
   assign accept_end  = (carry_in.hdr == GY_FR_HDR_BODY) && rem_le
                     && (carry_in.mtype == GY_VMSG_LOGIN_ACCEPT);
-  assign replay_low  = replay < next_seq;
+  assign replay_low = replay < next_seq;
   assign replay_high = replay > next_seq;
-  assign dup_end     = (carry_in.hdr == GY_FR_HDR_BODY) && rem_le && carry_in.hide && info0.seq;
+  assign dup_end = (carry_in.hdr == GY_FR_HDR_BODY) && rem_le && carry_in.hide && info0.seq;
 
   always_comb begin
     if (accept_end) begin
@@ -451,12 +451,11 @@ module gy_frame_chain
     end
 
     carry_out.vseq = carry_in.vseq + GY_VSEQ_W'(seq_end);
-    carry_out.ses  = carry_in.ses + GY_FR_SES_SEG_W'(ses_count);
-    carry_out.err  = carry_in.err || err_found;
-    carry_out.dup  = dup_after;
+    carry_out.ses = carry_in.ses + GY_FR_SES_SEG_W'(ses_count);
+    carry_out.err = carry_in.err || err_found;
+    carry_out.dup = dup_after;
     carry_out.hide = (carry_out.hdr != GY_FR_HDR_NONE) && (c1 ? hide_last : carry_in.hide);
-    carry_out.open = err_found ? !err_hide
-                               : ((carry_out.hdr != GY_FR_HDR_NONE) && !carry_out.hide);
+    carry_out.open = err_found ? !err_hide : ((carry_out.hdr != GY_FR_HDR_NONE) && !carry_out.hide);
     for (int k = 0; k < 3; k++) begin
       carry_out.tail[2-k] = window[4'(pre.nbytes)+4'(k)];
     end

@@ -57,19 +57,19 @@ package gy_frame_pkg;
   // byte was delivered. tail holds the last three bytes taken, oldest in the
   // top byte, for the replay number of a LOGIN_ACCEPT that ends in a beat.
   typedef struct packed {
-    logic                 err;
-    gy_fr_ses_t           ses;
-    gy_fr_hdr_e           hdr;
-    logic [7:0]           len_hi;
-    logic                 len_bad;
-    gy_fr_len_t           len;
-    logic [7:0]           mtype;
-    gy_fr_rem_t           rem;
-    logic                 hide;
-    logic                 open;
-    gy_vseq_t             dup;
-    logic [2:0][7:0]      tail;
-    gy_vseq_t             vseq;
+    logic            err;
+    gy_fr_ses_t      ses;
+    gy_fr_hdr_e      hdr;
+    logic [7:0]      len_hi;
+    logic            len_bad;
+    gy_fr_len_t      len;
+    logic [7:0]      mtype;
+    gy_fr_rem_t      rem;
+    logic            hide;
+    logic            open;
+    gy_vseq_t        dup;
+    logic [2:0][7:0] tail;
+    gy_vseq_t        vseq;
   } gy_fr_carry_t;
 
   // ---- Precompute stage output -----------------------------------------------

@@ -125,13 +125,13 @@ module gy_frame_pre
 
     // ---- Message whose length was carried in ---------------------------------
 
-    pre_d.lo_type = lo_byte;
+    pre_d.lo_type                  = lo_byte;
     {pre_d.lo_known, pre_d.lo_exp} = gy_fr_type_len(lo_byte);
 
     // ---- Bytes from lane lo up -----------------------------------------------
 
-    pre_d.packed_bytes = tcprx_frame_beat.data >> {lo, 3'b000};
-    pre_d.hi_byte      = lane_byte[hi];
+    pre_d.packed_bytes             = tcprx_frame_beat.data >> {lo, 3'b000};
+    pre_d.hi_byte                  = lane_byte[hi];
   end
 
   // ---- Stage register --------------------------------------------------------
@@ -169,7 +169,8 @@ module gy_frame_pre
 
   assign ahead_valid   = tcprx_frame_beat.valid && !tcprx_frame_beat.first
                       && tcprx_frame_beat.keep[0];
-  assign pre_split_seq = !ahead_valid
-                      || gy_fr_len_seq(pre_data_q.hi_byte, tcprx_frame_beat.data[7:0]);
+  assign pre_split_seq = !ahead_valid || gy_fr_len_seq(
+      pre_data_q.hi_byte, tcprx_frame_beat.data[7:0]
+  );
 
 endmodule
