@@ -684,6 +684,10 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
     uint32_t pos = s->committed + s->pending;
     int flags, was_err, want;
 
+    // A segment with a wrong byte is killed and decoded again, and its
+    // transfers after the fault need not follow the receive lanes.
+    if (g->bad) continue;
+
     // the masked tail of a drained run that ends in a framing error
     if (lane > last_kept && off == (int64_t)pos && off < (int64_t)s->stream_len && !kept &&
         !st && !en) {
@@ -705,7 +709,7 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
       continue;
     }
     // transfers masked whole after a framing error need not be delivered
-    if (g->next_off >= 0 && off != g->next_off && !g->bad && !s->df_spec.err)
+    if (g->next_off >= 0 && off != g->next_off && !s->df_spec.err)
       NOTE("session %d lane %d: stream offset %lld follows %lld in one segment", g->session, lane,
            (long long)off, (long long)g->next_off - 1);
     g->next_off = off + 1;

@@ -743,14 +743,7 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     if (last && g->bytes > DRAIN_RUN_MAX)
       env_errf("port %d session %d: drained run of %d bytes", port, session, g->bytes);
   } else {
-    // A null transfer carries only the mark and can follow the segment's
-    // last payload beat by fewer than RX_LATENCY cycles.
     live_lane_offsets(port, (uint64_t)cycle, session, t.lane_off, lane_frame);
-    if (last && !keep)
-      for (lane = 0; lane < 8; lane++) {
-        t.lane_off[lane] = -1;
-        lane_frame[lane] = 0;
-      }
     for (lane = 0; lane < 8; lane++) {
       uint64_t id = lane_frame[lane];
       frame_meta_t *fm;
@@ -1159,6 +1152,14 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       break;
     case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
     case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
+    case PEER_SET_SEG_CYCLE: {
+      int sizes[3];
+      sizes[0] = (int)a;
+      sizes[1] = (int)b;
+      sizes[2] = (int)c;
+      gyp_set_seg_script(s, sizes, 3);
+      break;
+    }
     case PEER_SEND_FOREIGN_FRAME: {
       // frame outside every session on port s, a bytes long
       uint8_t f[GY_FRAME_MAX];

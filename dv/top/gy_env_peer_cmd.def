@@ -42,3 +42,4 @@ PEER_DROP_TX_NEW        = 63,  // a on, new data of session s lost while retrans
 PEER_SET_FIN_WITH_ACK   = 88,  // a on, the venue's FIN also acknowledges the engine's, with no ACK before it
 PEER_SET_TICK_STEP      = 120, // a TIME_TICK_STEP written, the model's cycle and microsecond conversions follow it
 PEER_SET_REPLAY_OFFSET  = 140, // a R - N of every later LOGIN_ACCEPT, the venue replays from R
+PEER_SET_SEG_CYCLE      = 141, // a, b and c the lengths of later segments in turn

@@ -65,7 +65,9 @@
   // fills of a live order before N. Each must reach the stream, the order
   // table and SESSION_IN_VSEQ once. The first reconnect sends the accept and
   // the duplicates in one segment, the second cuts them into segments of 1
-  // to 13 bytes.
+  // to 13 bytes, and the third into segments of 12, 1 and 1 bytes in turn,
+  // so the first duplicate's length bytes and type byte arrive in three
+  // segments.
   task automatic t_replay_early();
     /*verilator no_inline_task*/
     longint unsigned clid = 64'd31001;
@@ -81,7 +83,7 @@
     if (res.cause != 0 || res.status != 0)
       fail($sformatf("order %0d: cause %0d status %0d", clid, res.cause, res.status));
 
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 3; round++) begin
       venue_mix(0, 6);
       if (round == 0) gy_env_peer(0, PEER_SEND_ACK, longint'(clid), longint'(qty), 0);
       else gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(clid), 2, longint'(qty));
@@ -96,7 +98,8 @@
       dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
       gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -3, 0, 0);
       if (round == 0) gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1400, 1460);
-      else gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 13);
+      else if (round == 1) gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 13);
+      else gy_env_peer(0, PEER_SET_SEG_CYCLE, 12, 1, 1);
       venue_rst(0);
       expect_reconnect(0, $sformatf("replay_early_%0d", round));
       gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
@@ -111,6 +114,7 @@
       replay_expect_in_vseq(0, $sformatf("round %0d after the replay", round));
 
       // new messages after the replay, the live order's included
+      gy_env_peer(0, PEER_SET_SEG_SCRIPT, 0, 0, 0);
       gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
       qty -= 5;
       gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(clid), 5, longint'(qty));
