@@ -106,7 +106,7 @@ gy_time      PORTS 1                   5,256    628     --                    72
 gy_mac       defaults                  6,542    370     --                    880
 gy_rxparse   PORTS 1, SESSIONS 8       9,925    1,492   --                    1,430
 gy_txsched   PORTS 1, SESSIONS 8       27,604   3,507   1 fakeregfile 128x64  3,854
-gy_frame     SESSIONS 8                30,112   4,535   8 fakeregfile 128x64  6,267
+gy_frame     SESSIONS 8                36,164   5,337   8 fakeregfile 128x64  7,066
 gy_csr       PORTS 1, SESSIONS 8,      36,711   6,590   3 fakeregfile 128x64  5,972
              ORDERS 512
 gy_rtx       PORTS 1, SESSIONS 8       39,190   5,916   4 fakeram7 256x256    16,314
