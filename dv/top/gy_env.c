@@ -783,6 +783,13 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     for (lane = 0; lane < 8; lane++) ends += (msg_end >> lane) & 1;
     if (ends == 3) env.three_ends++;
   }
+  // GY_RX_TRACE also lists every decoded transfer with the stream offsets of
+  // its first and last lanes
+  if (env.rx_trace)
+    printf("DEC port %d cycle %lld session %d first %d cut %d keep %02x last %d commit %d "
+           "kill %d drained %d frame_err %d offsets %lld to %lld\n", port, (long long)cycle,
+           session, seg_first, cut, keep, last, commit, kill, drained, frame_err,
+           (long long)t.lane_off[0], (long long)t.lane_off[7]);
   if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
   gys_transfer(port, session, (uint64_t)data, keep, last, seg_first, cut, msg_start, msg_end,
                commit, kill);

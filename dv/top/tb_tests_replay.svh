@@ -250,6 +250,91 @@
     finish_test(REPLAY_ALLOW);
   endtask
 
+  // ---- Close inside a duplicate ---------------------------------------------------------------
+
+  // The venue replays a bulletin below N and resets the connection after
+  // its first 100 bytes. Its bytes were all dropped, so no message is open
+  // and the next connection carries no cut. The venue then replays from N.
+  task automatic t_cut_duplicate();
+    /*verilator no_inline_task*/
+    longint logins, base;
+    int     len;
+    bit     ok;
+    replay_setup();
+    gy_env_peer(0, PEER_SEND_BULLETIN, 3, 0, 0);
+    gy_env_peer(0, PEER_SEND_BULLETIN, 4, 0, 0);
+    quiesce(0);
+
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -2, 0, 0);
+    logins = gy_env_peer_query(0, PEER_LOGINS);
+    venue_rst(0);
+    expect_reconnect(0, "cut_duplicate_open", 0, 1'b0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
+    wait_peer_count(0, PEER_LOGINS, logins, 4 * SES_MS, ok);
+    if (!ok) fail("no login after the reconnect");
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+    base = gy_env_model_query(0, MODEL_COMMITTED);
+    len = gy_env_peer_segment(0, 111, 0);
+    if (len != 111) fail($sformatf("%0d of 111 bytes sent", len));
+    replay_wait_committed(0);
+    if (gy_env_model_query(0, MODEL_COMMITTED) - base != 111)
+      fail($sformatf("%0d bytes committed before the loss",
+                     gy_env_model_query(0, MODEL_COMMITTED) - base));
+    if (gy_env_model_query(0, MODEL_CUT_DUE) != 0)
+      fail("the model holds a cut before the second loss");
+    venue_rst(0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    expect_reconnect(0, "cut_duplicate");
+    quiesce(0);
+    if (gy_env_model_query(0, MODEL_CUTS_SEEN) != 0)
+      fail($sformatf("%0d segments with cut", gy_env_model_query(0, MODEL_CUTS_SEEN)));
+    venue_mix(0, 6);
+    one_order(0, 64'd35001);
+    quiesce(0);
+    replay_expect_in_vseq(0, "after the replay");
+    check_tcp_registers(0);
+    replay_report(0);
+    finish_test(REPLAY_ALLOW);
+  endtask
+
+  // ---- Duplicates in drained runs -------------------------------------------------------------
+
+  // The venue reorders its short segments while it replays from N - 4, so
+  // duplicates reach the stream from the out-of-order store as well as live.
+  task automatic t_replay_reorder();
+    /*verilator no_inline_task*/
+    longint dups;
+    replay_setup();
+    for (int round = 0; round < 3; round++) begin
+      venue_mix(0, 8);
+      gy_env_peer(0, PEER_SEND_BULLETIN, round, 0, 0);
+      gy_env_peer(0, PEER_SEND_FILL, 64'h7300_0000 + round, 5, 777);
+      gy_env_peer(0, PEER_SEND_REJECT, 64'h7400_0000 + round, 1, 0);
+      gy_env_peer(0, PEER_SEND_CANCEL_ACK, 64'h7500_0000 + round, 0, 2);
+      quiesce(0);
+      dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -4, 0, 0);
+      gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 61);
+      gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 300);
+      venue_rst(0);
+      expect_reconnect(0, $sformatf("replay_reorder_%0d", round));
+      venue_mix(0, 8);
+      quiesce(0);
+      gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 0);
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+      if (gy_env_model_query(0, MODEL_DUPS_DROPPED) != dups + 4)
+        fail($sformatf("round %0d: %0d duplicates dropped, 4 expected", round,
+                       gy_env_model_query(0, MODEL_DUPS_DROPPED) - dups));
+      replay_expect_in_vseq(0, $sformatf("round %0d", round));
+    end
+    $display("MEASURE %s drained_runs=%0d drained_bytes=%0d", run_name,
+             gy_env_model_query(0, MODEL_DRAINED_RUNS), gy_env_model_query(0, MODEL_DRAINED_BYTES));
+    if (gy_env_model_query(0, MODEL_DRAINED_RUNS) == 0) fail("no drained run");
+    check_tcp_registers(0);
+    replay_report(0);
+    finish_test({REPLAY_ALLOW, ",Dup"});
+  endtask
+
   // ---- Close with no open message -----------------------------------------------------------
 
   // Closes by venue RST and by venue FIN after whole messages. No segment
@@ -293,6 +378,8 @@
       "replay_gap":   t_replay_gap();
       "cut_on_close": t_cut_on_close();
       "cut_none":     t_cut_none();
+      "cut_duplicate": t_cut_duplicate();
+      "replay_reorder": t_replay_reorder();
       default:        found = 1'b0;
     endcase
   endtask

@@ -974,7 +974,8 @@ module tb_top;
     gy_env_no_drain(int'(!(test_name == "rx_kill" || test_name == "rx_impair" ||
                            test_name == "rx_reorder" || test_name.substr(0, 5) == "rx_ooo" ||
                            test_name == "reset_traffic" || test_name == "session_cmds" ||
-                           test_name == "tx_loss_random" || test_name == "tx_rto_chain")));
+                           test_name == "tx_loss_random" || test_name == "tx_rto_chain" ||
+                           test_name == "replay_reorder")));
     begin
       bit found;
       run_closure_test(test_name, found);
