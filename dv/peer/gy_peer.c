@@ -365,10 +365,15 @@ static void venue_login(gyp_sess_t *s, const uint8_t *m) {
   stream_append(s, a, 11);
   s->logged_in = 1;
 
-  // replay from R
+  // replay from R, with a heartbeat among the replayed messages if asked
   if (replay_from >= 1 && replay_from <= s->log_count)
-    for (k = replay_from; k <= s->log_count; k++)
+    for (k = replay_from; k <= s->log_count; k++) {
       stream_append(s, s->log[k - 1], s->log_len[k - 1]);
+      if (s->replay_heartbeat > 0 && k - replay_from + 1 == (uint32_t)s->replay_heartbeat) {
+        msg_head(a, 0x48, 3);
+        stream_append(s, a, 3);
+      }
+    }
 }
 
 static void venue_parse(gyp_sess_t *s) {
@@ -1099,6 +1104,7 @@ void gyp_set_seg_script(int si, const int *sizes, int n) {
 
 void gyp_set_accept_figure(int si, int64_t figure) { p.s[si].accept_override = figure; }
 void gyp_set_replay_offset(int si, int32_t offset) { p.s[si].replay_offset = offset; }
+void gyp_set_replay_heartbeat(int si, int after) { p.s[si].replay_heartbeat = after; }
 void gyp_set_auto_reply(int si, int on) { p.s[si].auto_reply = on; }
 void gyp_set_window(int si, uint32_t bytes) { p.s[si].cfg.rcv_wnd = bytes; }
 void gyp_set_deaf(int si, int on) { p.s[si].deaf = on; }

@@ -110,6 +110,7 @@ typedef struct {
   int64_t  accept_override;
   int32_t  replay_offset;   // R - N of the next LOGIN_ACCEPT
   uint32_t replay_from;     // R of the last LOGIN_ACCEPT
+  int      replay_heartbeat; // heartbeat after this many replayed messages, 0 for none
   int      heartbeats_rx;
   uint64_t hb_last;
   uint64_t hb_gap_min;
@@ -220,6 +221,7 @@ void gyp_set_segmentation(int s, int automatic, int min, int max);
 void gyp_set_seg_script(int s, const int *sizes, int n);
 void gyp_set_accept_figure(int s, int64_t figure);
 void gyp_set_replay_offset(int s, int32_t offset);
+void gyp_set_replay_heartbeat(int s, int after);
 void gyp_set_auto_reply(int s, int on);
 void gyp_set_window(int s, uint32_t bytes);
 void gyp_set_deaf(int s, int on);

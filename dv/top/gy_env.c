@@ -1159,6 +1159,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       break;
     case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
     case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
+    case PEER_SET_REPLAY_HB: gyp_set_replay_heartbeat(s, (int)a); break;
     case PEER_SET_SEG_CYCLE: {
       int sizes[3];
       sizes[0] = (int)a;

@@ -43,3 +43,4 @@ PEER_SET_FIN_WITH_ACK   = 88,  // a on, the venue's FIN also acknowledges the en
 PEER_SET_TICK_STEP      = 120, // a TIME_TICK_STEP written, the model's cycle and microsecond conversions follow it
 PEER_SET_REPLAY_OFFSET  = 140, // a R - N of every later LOGIN_ACCEPT, the venue replays from R
 PEER_SET_SEG_CYCLE      = 141, // a, b and c the lengths of later segments in turn
+PEER_SET_REPLAY_HB      = 142, // a replayed messages after which the venue sends a heartbeat, 0 for none

@@ -64,10 +64,10 @@
   // The venue's LOGIN_ACCEPT gives R = N - 3 and replays an ACK and two
   // fills of a live order before N. Each must reach the stream, the order
   // table and SESSION_IN_VSEQ once. The first reconnect sends the accept and
-  // the duplicates in one segment, the second cuts them into segments of 1
-  // to 13 bytes, and the third into segments of 12, 1 and 1 bytes in turn,
-  // so the first duplicate's length bytes and type byte arrive in three
-  // segments.
+  // the duplicates in one segment, with a heartbeat after the first
+  // duplicate. The second cuts them into segments of 1 to 13 bytes, and the
+  // third into segments of 12, 1 and 1 bytes in turn, so the first
+  // duplicate's length bytes and type byte arrive in three segments.
   task automatic t_replay_early();
     /*verilator no_inline_task*/
     longint unsigned clid = 64'd31001;
@@ -97,6 +97,7 @@
 
       dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
       gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -3, 0, 0);
+      gy_env_peer(0, PEER_SET_REPLAY_HB, round == 0 ? 1 : 0, 0, 0);
       if (round == 0) gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1400, 1460);
       else if (round == 1) gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 13);
       else gy_env_peer(0, PEER_SET_SEG_CYCLE, 12, 1, 1);
@@ -125,6 +126,54 @@
     end
     replay_report(0);
     $display("MEASURE %s replay_checked_messages=%0d", run_name, gy_env_replay_check(0));
+    finish_test(REPLAY_ALLOW);
+  endtask
+
+  // A heartbeat between duplicates whose first length byte ends a segment.
+  // After the accept the venue replays three fills of 35 bytes and sends a
+  // heartbeat after the second, at stream offsets 81 to 83, and the
+  // segments are 82, 1 and 1460 bytes long. The heartbeat is delivered as
+  // usual and the fills are dropped.
+  task automatic t_replay_split();
+    /*verilator no_inline_task*/
+    longint unsigned clid = 64'd36001;
+    int unsigned     qty;
+    longint          dups;
+    ord_req_t        r;
+    ord_res_t        res;
+    replay_setup();
+    gy_env_peer(0, PEER_SET_AUTO_REPLY, 0, 0, 0);
+    r = new_order(0, clid);
+    qty = r.qty;
+    do_order(r, res);
+    if (res.cause != 0 || res.status != 0)
+      fail($sformatf("order %0d: cause %0d status %0d", clid, res.cause, res.status));
+    for (int k = 0; k < 3; k++) begin
+      qty -= 5;
+      gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(clid), 5, longint'(qty));
+    end
+    quiesce(0);
+
+    dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -3, 0, 0);
+    gy_env_peer(0, PEER_SET_REPLAY_HB, 2, 0, 0);
+    gy_env_peer(0, PEER_SET_SEG_CYCLE, 82, 1, 1460);
+    venue_rst(0);
+    expect_reconnect(0, "replay_split");
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_REPLAY_HB, 0, 0, 0);
+    quiesce(0);
+    gy_env_peer(0, PEER_SET_SEG_SCRIPT, 0, 0, 0);
+    if (gy_env_model_query(0, MODEL_DUPS_DROPPED) != dups + 3)
+      fail($sformatf("%0d duplicates dropped, 3 expected",
+                     gy_env_model_query(0, MODEL_DUPS_DROPPED) - dups));
+    replay_expect_in_vseq(0, "after the replay");
+    qty -= 5;
+    gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(clid), 5, longint'(qty));
+    venue_mix(0, 6);
+    quiesce(0);
+    check_tcp_registers(0);
+    replay_report(0);
     finish_test(REPLAY_ALLOW);
   endtask
 
@@ -376,6 +425,7 @@
     case (name)
       "replay_early": t_replay_early();
       "replay_gap":   t_replay_gap();
+      "replay_split": t_replay_split();
       "cut_on_close": t_cut_on_close();
       "cut_none":     t_cut_none();
       "cut_duplicate": t_cut_duplicate();

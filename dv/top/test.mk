@@ -62,7 +62,8 @@ TOP_LARGE     += sweep_time
 TOP_SV        += dv/top/tb_tests_plan.svh
 TOP_SMALL     += set_full abort_session fin_ack_close close_wait_rst
 TOP_SV        += dv/top/tb_tests_replay.svh
-TOP_SMALL     += replay_early replay_gap cut_on_close cut_none cut_duplicate replay_reorder
+TOP_SMALL     += replay_early replay_gap cut_on_close cut_none cut_duplicate replay_reorder \
+                 replay_split
 TOP_LARGE     += replay_early cut_on_close replay_reorder
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
