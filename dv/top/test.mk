@@ -45,6 +45,7 @@ MODEL_TESTS   += model_karn model_rst
 MODEL_TESTS   += model_replay
 PEER_TESTS    += peer_fin_resend
 PEER_TESTS    += peer_right_edge
+PEER_TESTS    += peer_replay
 TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
                  arm_send_limit
 TOP_LARGE     += reconnect_replay event_worst ordtab_mix

@@ -161,18 +161,20 @@ static void setup(uint64_t seed, uint32_t venue_iss, uint32_t engine_iss) {
   e.window = 0xFFFF;
 }
 
-static void login(void) {
+static void login_from(uint32_t next_in) {
   uint8_t m[15];
   memset(m, 0, sizeof(m));
   gy_put16(m, 13);
   m[2] = 0x4C;
   gy_put64(m + 3, e.cfg.user);
-  gy_put32(m + 11, 1);
+  gy_put32(m + 11, next_in);
   engine_send(GY_TCP_SYN, NULL, 0, 1);
   run(200);
   engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 15, 0);
   run(400);
 }
+
+static void login(void) { login_from(1); }
 
 // ---- Tests ------------------------------------------------------------------------
 
@@ -336,6 +338,26 @@ static void test_right_edge(void) {
         s->adv_shrinks);
 }
 
+// A login for N = 3 with R two below it: the accept carries R = 1 and the
+// venue replays messages 1 to 3, with a heartbeat after the first.
+static void test_replay(void) {
+  setup(8, 3000, 9000);
+  gyp_send_ack(0, 11, 100);
+  gyp_send_ack(0, 12, 100);
+  gyp_send_ack(0, 13, 100);
+  gyp_set_replay_offset(0, -2);
+  gyp_set_replay_heartbeat(0, 1);
+  login_from(3);
+  CHECK(e.rx_len == 11 + 16 + 3 + 16 + 16, "%u bytes after the login", e.rx_len);
+  CHECK(e.rx[2] == 0x41 && gy_get32(e.rx + 7) == 1 && gyp_sess(0)->replay_from == 1,
+        "login accept R %u", gy_get32(e.rx + 7));
+  CHECK(e.rx[13] == 0x4B && gy_get64(e.rx + 14) == 11, "first replayed message");
+  CHECK(e.rx[29] == 0x48, "heartbeat after the first replayed message");
+  CHECK(e.rx[32] == 0x4B && gy_get64(e.rx + 33) == 12 && e.rx[48] == 0x4B &&
+            gy_get64(e.rx + 49) == 13,
+        "second and third replayed messages");
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
@@ -346,7 +368,8 @@ int main(int argc, char **argv) {
                {"peer_bad_fcs", test_bad_fcs},
                {"peer_engine_loss", test_engine_loss},
                {"peer_fin_resend", test_fin_resend},
-               {"peer_right_edge", test_right_edge}};
+               {"peer_right_edge", test_right_edge},
+               {"peer_replay", test_replay}};
   int i, failed = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
