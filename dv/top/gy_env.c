@@ -1315,6 +1315,7 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_CUT_DUE: return gym_cut_due(s);
     case MODEL_STRATEGY_PARTIALS: return gys_partials_dropped(s);
     case MODEL_STRATEGY_SEQUENCED: return gys_sequenced(s);
+    case MODEL_STRATEGY_CUT_MARKS: return gys_cut_marks(s);
     default: return 0;
   }
 }

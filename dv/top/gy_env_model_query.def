@@ -64,3 +64,4 @@ MODEL_DUPS_DROPPED      = 141,  // replayed duplicates dropped in committed segm
 MODEL_CUT_DUE           = 142,  // the next delivered segment must carry cut
 MODEL_STRATEGY_PARTIALS = 143,  // open messages the strategy dropped at cut
 MODEL_STRATEGY_SEQUENCED = 144, // sequenced messages the strategy received
+MODEL_STRATEGY_CUT_MARKS = 145, // first transfers with cut, of killed segments too

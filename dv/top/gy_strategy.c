@@ -39,6 +39,7 @@ typedef struct {
   uint32_t   messages;
   uint32_t   sequenced;
   uint32_t   partials_dropped;
+  uint32_t   cut_marks;
   int        logins_at_reset;
 } strat_sess_t;
 
@@ -125,6 +126,7 @@ void gys_transfer(int port, int session, uint64_t data, int keep, int last, int 
     st.seg_session[port] = session;
     s = &st.s[session];
     s->done_count = 0;
+    s->cut_marks += (uint32_t)(cut != 0);
     if (cut && s->open.active) {
       s->open.active = 0;
       s->partials_dropped++;
@@ -192,3 +194,4 @@ void gys_finish(int sessions) {
 uint32_t gys_messages(int session) { return st.s[session].messages; }
 uint32_t gys_sequenced(int session) { return st.s[session].sequenced; }
 uint32_t gys_partials_dropped(int session) { return st.s[session].partials_dropped; }
+uint32_t gys_cut_marks(int session) { return st.s[session].cut_marks; }

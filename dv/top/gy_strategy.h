@@ -17,5 +17,6 @@ void gys_finish(int sessions);
 uint32_t gys_messages(int session);
 uint32_t gys_sequenced(int session);
 uint32_t gys_partials_dropped(int session);
+uint32_t gys_cut_marks(int session);
 
 #endif

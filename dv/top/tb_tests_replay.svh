@@ -235,7 +235,10 @@
   // The venue sends the first part of a long message, then resets the
   // connection. It replays the message whole on the next connection, whose
   // first transfer carries cut, and the strategy drops the part it held.
-  task automatic replay_cut_after(input int first_len, input string kind);
+  // With kill_first the first segment of the next connection fails its
+  // checksum, so the segment that the venue sends again carries cut as well.
+  task automatic replay_cut_after(input int first_len, input string kind,
+                                  input bit kill_first = 1'b0);
     /*verilator no_inline_task*/
     longint base;
     int     len;
@@ -247,7 +250,9 @@
       fail($sformatf("%s: %0d bytes committed before the loss", kind,
                      gy_env_model_query(0, MODEL_COMMITTED) - base));
     venue_rst(0);
-    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    // one segment after a kill, so that nothing waits in the store
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, kill_first ? 1460 : 1, 1460);
+    if (kill_first) gy_env_peer(0, PEER_CORRUPT_NEXT, 0, 0, 0);
     expect_reconnect(0, kind);
     quiesce(0);
   endtask
@@ -291,6 +296,17 @@
       fail($sformatf("%0d cuts, %0d partial messages dropped, 3 and 3 expected",
                      gy_env_model_query(0, MODEL_CUTS_SEEN),
                      gy_env_model_query(0, MODEL_STRATEGY_PARTIALS)));
+
+    // a bulletin cut after 300 bytes, and the first segment after it killed
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
+    gy_env_peer(0, PEER_SEND_BULLETIN, 9, 0, 0);
+    replay_cut_after(300, "cut_killed", 1'b1);
+    if (gy_env_model_query(0, MODEL_CUTS_SEEN) != 4 ||
+        gy_env_model_query(0, MODEL_STRATEGY_CUT_MARKS) != 5)
+      fail($sformatf("%0d committed segments with cut and %0d first transfers with cut, 4 and 5 expected",
+                     gy_env_model_query(0, MODEL_CUTS_SEEN),
+                     gy_env_model_query(0, MODEL_STRATEGY_CUT_MARKS)));
+    replay_expect_in_vseq(0, "killed segment");
     venue_mix(0, 6);
     one_order(0, 64'd33002);
     quiesce(0);
