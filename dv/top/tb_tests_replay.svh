@@ -433,6 +433,66 @@
     finish_test(REPLAY_ALLOW);
   endtask
 
+  // ---- Random rounds ---------------------------------------------------------------------
+
+  // Each round the venue sends a random mix, then loses the connection by
+  // RST at a quiet point, by RST inside a message or by FIN, and accepts
+  // the next login with R up to four below N, in segments of random length.
+  task automatic t_replay_random();
+    /*verilator no_inline_task*/
+    longint dups, closes, in_vseq;
+    int     back, mode, len;
+    bit     ok;
+    replay_setup();
+    for (int round = 0; round < 8; round++) begin
+      gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+      venue_mix(0, 4 + $urandom_range(8));
+      quiesce(0);
+      in_vseq = gy_env_model_query(0, MODEL_IN_VSEQ);
+      back = $urandom_range(in_vseq < 4 ? int'(in_vseq) : 4);
+      mode = $urandom_range(2);
+      dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -back, 0, 0);
+      $display("MEASURE %s round%0d mode=%0d replay_below_n=%0d in_vseq=%0d", run_name, round,
+               mode, back, in_vseq);
+      case (mode)
+        0: begin
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1 + $urandom_range(120));
+          venue_rst(0);
+        end
+        1: begin
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
+          if ($urandom_range(1)) gy_env_peer(0, PEER_SEND_BULLETIN, round, 0, 0);
+          else gy_env_peer(0, PEER_SEND_FILL, 64'h7600_0000 + round, 5, 99);
+          len = gy_env_peer_segment(0, 1 + $urandom_range(33), 0);
+          replay_wait_committed(0);
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1 + $urandom_range(120));
+          venue_rst(0);
+        end
+        default: begin
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1 + $urandom_range(120));
+          closes = gy_env_peer_query(0, PEER_CLOSES);
+          gy_env_peer(0, PEER_SEND_FIN, 0, 0, 0);
+          wait_peer_count(0, PEER_CLOSES, closes, 40000, ok);
+          if (!ok) fail($sformatf("round %0d: the engine did not close after the FIN", round));
+        end
+      endcase
+      expect_reconnect(0, $sformatf("replay_random_%0d", round));
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+      quiesce(0);
+      if (gy_env_model_query(0, MODEL_DUPS_DROPPED) != dups + back)
+        fail($sformatf("round %0d: %0d duplicates dropped, %0d expected", round,
+                       gy_env_model_query(0, MODEL_DUPS_DROPPED) - dups, back));
+      replay_expect_in_vseq(0, $sformatf("round %0d", round));
+    end
+    one_order(0, 64'd37001);
+    quiesce(0);
+    check_tcp_registers(0);
+    replay_report(0);
+    $display("MEASURE %s replay_checked_messages=%0d", run_name, gy_env_replay_check(0));
+    finish_test(REPLAY_ALLOW);
+  endtask
+
   // ---- Dispatch -------------------------------------------------------------------------
 
   task automatic run_replay_test(input string name, output bit found);
@@ -446,6 +506,7 @@
       "cut_none":     t_cut_none();
       "cut_duplicate": t_cut_duplicate();
       "replay_reorder": t_replay_reorder();
+      "replay_random": t_replay_random();
       default:        found = 1'b0;
     endcase
   endtask

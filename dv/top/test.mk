@@ -64,7 +64,7 @@ TOP_SV        += dv/top/tb_tests_plan.svh
 TOP_SMALL     += set_full abort_session fin_ack_close close_wait_rst
 TOP_SV        += dv/top/tb_tests_replay.svh
 TOP_SMALL     += replay_early replay_gap cut_on_close cut_none cut_duplicate replay_reorder \
-                 replay_split
+                 replay_split replay_random
 TOP_LARGE     += replay_early cut_on_close replay_reorder
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
@@ -78,7 +78,7 @@ TOP_REGRESS   := top_small_timer_regs top_small_reconnect \
                  top_large_reconnect_replay top_large_rx_line_rate top_large_event_worst \
                  top_large_rx_ooo_random top_large_tx_wrap_loss
 TOP_RANDOM    := top_small_rx_ooo_random top_large_rx_ooo_random \
-                 top_small_tx_loss_random top_large_tx_loss_random
+                 top_small_tx_loss_random top_large_tx_loss_random top_small_replay_random
 TOP_SEEDS     := 2 3 4 5
 TOP_SEEDED    := $(foreach test,$(TOP_RANDOM),$(addprefix $(test)_s,$(TOP_SEEDS)))
 
