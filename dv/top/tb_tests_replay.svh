@@ -61,9 +61,10 @@
 
   // ---- Replay from below the requested message -------------------------------------------
 
-  // The venue's LOGIN_ACCEPT gives R = N - 3 and replays an ACK and two
-  // fills of a live order before N. Each must reach the stream, the order
-  // table and SESSION_IN_VSEQ once. The first reconnect sends the accept and
+  // The venue's LOGIN_ACCEPT gives R = N - 3 and replays three messages of
+  // a live order before N, an ACK and two fills in the first round and
+  // three fills later. Each must reach the stream, the order table and
+  // SESSION_IN_VSEQ once. The first reconnect sends the accept and
   // the duplicates in one segment, with a heartbeat after the first
   // duplicate. The second cuts them into segments of 1 to 13 bytes, and the
   // third into segments of 12, 1 and 1 bytes in turn, so the first

@@ -599,10 +599,7 @@ static int replay_segment(const uint8_t *stream, uint32_t off, int n, int lane0,
       t.commit = close == 1;
       t.kill = close != 1;
     }
-    if (gym_dec(0, &t, err)) {
-      if (!rc) printf("  note: %s\n", err);
-      rc = 1;
-    }
+    if (gym_dec(0, &t, err)) rc = 1;
   }
   if (close == 1) replay_walker = walker;
   return rc;
