@@ -725,6 +725,9 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
   t.tail_open = drained && last;
   if (drained) {
     drained_transfer_check(port, session, ts_sec, ts_ns, ts_frac);
+    // The run starts at RCV.NXT, taken as the model's committed offset. A
+    // run that ends inside duplicate bytes leaves them unplaced, so a run
+    // that follows it can be placed one group early.
     if (seg_first) {
       uint32_t start = gym_committed(session);
       uint32_t seq = gyp_sess(session)->cfg.iss + 1 + start;
