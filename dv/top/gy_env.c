@@ -725,6 +725,9 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
   t.tail_open = drained && last;
   if (drained) {
     drained_transfer_check(port, session, ts_sec, ts_ns, ts_frac);
+    // The run starts at RCV.NXT, taken as the model's committed offset. A
+    // run that ends inside duplicate bytes leaves them unplaced, so a run
+    // that follows it can be placed one group early.
     if (seg_first) {
       uint32_t start = gym_committed(session);
       uint32_t seq = gyp_sess(session)->cfg.iss + 1 + start;
@@ -783,6 +786,13 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     for (lane = 0; lane < 8; lane++) ends += (msg_end >> lane) & 1;
     if (ends == 3) env.three_ends++;
   }
+  // GY_RX_TRACE also lists every decoded transfer with the stream offsets of
+  // its first and last lanes
+  if (env.rx_trace)
+    printf("DEC port %d cycle %lld session %d first %d cut %d keep %02x last %d commit %d "
+           "kill %d drained %d frame_err %d offsets %lld to %lld\n", port, (long long)cycle,
+           session, seg_first, cut, keep, last, commit, kill, drained, frame_err,
+           (long long)t.lane_off[0], (long long)t.lane_off[7]);
   if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
   gys_transfer(port, session, (uint64_t)data, keep, last, seg_first, cut, msg_start, msg_end,
                commit, kill);
@@ -1152,6 +1162,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
       break;
     case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
     case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
+    case PEER_SET_REPLAY_HB: gyp_set_replay_heartbeat(s, (int)a); break;
     case PEER_SET_SEG_CYCLE: {
       int sizes[3];
       sizes[0] = (int)a;
@@ -1307,6 +1318,7 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_CUT_DUE: return gym_cut_due(s);
     case MODEL_STRATEGY_PARTIALS: return gys_partials_dropped(s);
     case MODEL_STRATEGY_SEQUENCED: return gys_sequenced(s);
+    case MODEL_STRATEGY_CUT_MARKS: return gys_cut_marks(s);
     default: return 0;
   }
 }

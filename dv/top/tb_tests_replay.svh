@@ -61,13 +61,14 @@
 
   // ---- Replay from below the requested message -------------------------------------------
 
-  // The venue's LOGIN_ACCEPT gives R = N - 3 and replays an ACK and two
-  // fills of a live order before N. Each must reach the stream, the order
-  // table and SESSION_IN_VSEQ once. The first reconnect sends the accept and
-  // the duplicates in one segment, the second cuts them into segments of 1
-  // to 13 bytes, and the third into segments of 12, 1 and 1 bytes in turn,
-  // so the first duplicate's length bytes and type byte arrive in three
-  // segments.
+  // The venue's LOGIN_ACCEPT gives R = N - 3 and replays three messages of
+  // a live order before N, an ACK and two fills in the first round and
+  // three fills later. Each must reach the stream, the order table and
+  // SESSION_IN_VSEQ once. The first reconnect sends the accept and
+  // the duplicates in one segment, with a heartbeat after the first
+  // duplicate. The second cuts them into segments of 1 to 13 bytes, and the
+  // third into segments of 12, 1 and 1 bytes in turn, so the first
+  // duplicate's length bytes and type byte arrive in three segments.
   task automatic t_replay_early();
     /*verilator no_inline_task*/
     longint unsigned clid = 64'd31001;
@@ -97,6 +98,7 @@
 
       dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
       gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -3, 0, 0);
+      gy_env_peer(0, PEER_SET_REPLAY_HB, round == 0 ? 1 : 0, 0, 0);
       if (round == 0) gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1400, 1460);
       else if (round == 1) gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 13);
       else gy_env_peer(0, PEER_SET_SEG_CYCLE, 12, 1, 1);
@@ -125,6 +127,54 @@
     end
     replay_report(0);
     $display("MEASURE %s replay_checked_messages=%0d", run_name, gy_env_replay_check(0));
+    finish_test(REPLAY_ALLOW);
+  endtask
+
+  // A heartbeat between duplicates whose first length byte ends a segment.
+  // After the accept the venue replays three fills of 35 bytes and sends a
+  // heartbeat after the second, at stream offsets 81 to 83, and the
+  // segments are 82, 1 and 1460 bytes long. The heartbeat is delivered as
+  // usual and the fills are dropped.
+  task automatic t_replay_split();
+    /*verilator no_inline_task*/
+    longint unsigned clid = 64'd36001;
+    int unsigned     qty;
+    longint          dups;
+    ord_req_t        r;
+    ord_res_t        res;
+    replay_setup();
+    gy_env_peer(0, PEER_SET_AUTO_REPLY, 0, 0, 0);
+    r = new_order(0, clid);
+    qty = r.qty;
+    do_order(r, res);
+    if (res.cause != 0 || res.status != 0)
+      fail($sformatf("order %0d: cause %0d status %0d", clid, res.cause, res.status));
+    for (int k = 0; k < 3; k++) begin
+      qty -= 5;
+      gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(clid), 5, longint'(qty));
+    end
+    quiesce(0);
+
+    dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -3, 0, 0);
+    gy_env_peer(0, PEER_SET_REPLAY_HB, 2, 0, 0);
+    gy_env_peer(0, PEER_SET_SEG_CYCLE, 82, 1, 1460);
+    venue_rst(0);
+    expect_reconnect(0, "replay_split");
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+    gy_env_peer(0, PEER_SET_REPLAY_HB, 0, 0, 0);
+    quiesce(0);
+    gy_env_peer(0, PEER_SET_SEG_SCRIPT, 0, 0, 0);
+    if (gy_env_model_query(0, MODEL_DUPS_DROPPED) != dups + 3)
+      fail($sformatf("%0d duplicates dropped, 3 expected",
+                     gy_env_model_query(0, MODEL_DUPS_DROPPED) - dups));
+    replay_expect_in_vseq(0, "after the replay");
+    qty -= 5;
+    gy_env_peer(0, PEER_SEND_FILL_LEAVES, longint'(clid), 5, longint'(qty));
+    venue_mix(0, 6);
+    quiesce(0);
+    check_tcp_registers(0);
+    replay_report(0);
     finish_test(REPLAY_ALLOW);
   endtask
 
@@ -186,7 +236,10 @@
   // The venue sends the first part of a long message, then resets the
   // connection. It replays the message whole on the next connection, whose
   // first transfer carries cut, and the strategy drops the part it held.
-  task automatic replay_cut_after(input int first_len, input string kind);
+  // With kill_first the first segment of the next connection fails its
+  // checksum, so the segment that the venue sends again carries cut as well.
+  task automatic replay_cut_after(input int first_len, input string kind,
+                                  input bit kill_first = 1'b0);
     /*verilator no_inline_task*/
     longint base;
     int     len;
@@ -198,7 +251,9 @@
       fail($sformatf("%s: %0d bytes committed before the loss", kind,
                      gy_env_model_query(0, MODEL_COMMITTED) - base));
     venue_rst(0);
-    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    // one segment after a kill, so that nothing waits in the store
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, kill_first ? 1460 : 1, 1460);
+    if (kill_first) gy_env_peer(0, PEER_CORRUPT_NEXT, 0, 0, 0);
     expect_reconnect(0, kind);
     quiesce(0);
   endtask
@@ -242,12 +297,108 @@
       fail($sformatf("%0d cuts, %0d partial messages dropped, 3 and 3 expected",
                      gy_env_model_query(0, MODEL_CUTS_SEEN),
                      gy_env_model_query(0, MODEL_STRATEGY_PARTIALS)));
+
+    // a bulletin cut after 300 bytes, and the first segment after it killed
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
+    gy_env_peer(0, PEER_SEND_BULLETIN, 9, 0, 0);
+    replay_cut_after(300, "cut_killed", 1'b1);
+    if (gy_env_model_query(0, MODEL_CUTS_SEEN) != 4 ||
+        gy_env_model_query(0, MODEL_STRATEGY_CUT_MARKS) != 5)
+      fail($sformatf("%0d committed segments with cut and %0d first transfers with cut, 4 and 5 expected",
+                     gy_env_model_query(0, MODEL_CUTS_SEEN),
+                     gy_env_model_query(0, MODEL_STRATEGY_CUT_MARKS)));
+    replay_expect_in_vseq(0, "killed segment");
     venue_mix(0, 6);
     one_order(0, 64'd33002);
     quiesce(0);
     check_tcp_registers(0);
     replay_report(0);
     finish_test(REPLAY_ALLOW);
+  endtask
+
+  // ---- Close inside a duplicate ---------------------------------------------------------------
+
+  // The venue replays a bulletin below N and resets the connection after
+  // its first 100 bytes. Its bytes were all dropped, so no message is open
+  // and the next connection carries no cut. The venue then replays from N.
+  task automatic t_cut_duplicate();
+    /*verilator no_inline_task*/
+    longint logins, base;
+    int     len;
+    bit     ok;
+    replay_setup();
+    gy_env_peer(0, PEER_SEND_BULLETIN, 3, 0, 0);
+    gy_env_peer(0, PEER_SEND_BULLETIN, 4, 0, 0);
+    quiesce(0);
+
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -2, 0, 0);
+    logins = gy_env_peer_query(0, PEER_LOGINS);
+    venue_rst(0);
+    expect_reconnect(0, "cut_duplicate_open", 0, 1'b0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
+    wait_peer_count(0, PEER_LOGINS, logins, 4 * SES_MS, ok);
+    if (!ok) fail("no login after the reconnect");
+    gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+    base = gy_env_model_query(0, MODEL_COMMITTED);
+    len = gy_env_peer_segment(0, 111, 0);
+    if (len != 111) fail($sformatf("%0d of 111 bytes sent", len));
+    replay_wait_committed(0);
+    if (gy_env_model_query(0, MODEL_COMMITTED) - base != 111)
+      fail($sformatf("%0d bytes committed before the loss",
+                     gy_env_model_query(0, MODEL_COMMITTED) - base));
+    if (gy_env_model_query(0, MODEL_CUT_DUE) != 0)
+      fail("the model holds a cut before the second loss");
+    venue_rst(0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    expect_reconnect(0, "cut_duplicate");
+    quiesce(0);
+    if (gy_env_model_query(0, MODEL_CUTS_SEEN) != 0)
+      fail($sformatf("%0d segments with cut", gy_env_model_query(0, MODEL_CUTS_SEEN)));
+    venue_mix(0, 6);
+    one_order(0, 64'd35001);
+    quiesce(0);
+    replay_expect_in_vseq(0, "after the replay");
+    check_tcp_registers(0);
+    replay_report(0);
+    finish_test(REPLAY_ALLOW);
+  endtask
+
+  // ---- Duplicates in drained runs -------------------------------------------------------------
+
+  // The venue reorders its short segments while it replays from N - 4, so
+  // duplicates reach the stream from the out-of-order store as well as live.
+  task automatic t_replay_reorder();
+    /*verilator no_inline_task*/
+    longint dups;
+    replay_setup();
+    for (int round = 0; round < 3; round++) begin
+      venue_mix(0, 8);
+      gy_env_peer(0, PEER_SEND_BULLETIN, round, 0, 0);
+      gy_env_peer(0, PEER_SEND_FILL, 64'h7300_0000 + round, 5, 777);
+      gy_env_peer(0, PEER_SEND_REJECT, 64'h7400_0000 + round, 1, 0);
+      gy_env_peer(0, PEER_SEND_CANCEL_ACK, 64'h7500_0000 + round, 0, 2);
+      quiesce(0);
+      dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -4, 0, 0);
+      gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 61);
+      gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 300);
+      venue_rst(0);
+      expect_reconnect(0, $sformatf("replay_reorder_%0d", round));
+      venue_mix(0, 8);
+      quiesce(0);
+      gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 0);
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+      if (gy_env_model_query(0, MODEL_DUPS_DROPPED) != dups + 4)
+        fail($sformatf("round %0d: %0d duplicates dropped, 4 expected", round,
+                       gy_env_model_query(0, MODEL_DUPS_DROPPED) - dups));
+      replay_expect_in_vseq(0, $sformatf("round %0d", round));
+    end
+    $display("MEASURE %s drained_runs=%0d drained_bytes=%0d", run_name,
+             gy_env_model_query(0, MODEL_DRAINED_RUNS), gy_env_model_query(0, MODEL_DRAINED_BYTES));
+    if (gy_env_model_query(0, MODEL_DRAINED_RUNS) == 0) fail("no drained run");
+    check_tcp_registers(0);
+    replay_report(0);
+    finish_test({REPLAY_ALLOW, ",Dup"});
   endtask
 
   // ---- Close with no open message -----------------------------------------------------------
@@ -283,6 +434,66 @@
     finish_test(REPLAY_ALLOW);
   endtask
 
+  // ---- Random rounds ---------------------------------------------------------------------
+
+  // Each round the venue sends a random mix, then loses the connection by
+  // RST at a quiet point, by RST inside a message or by FIN, and accepts
+  // the next login with R up to four below N, in segments of random length.
+  task automatic t_replay_random();
+    /*verilator no_inline_task*/
+    longint dups, closes, in_vseq;
+    int     back, mode, len;
+    bit     ok;
+    replay_setup();
+    for (int round = 0; round < 8; round++) begin
+      gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+      venue_mix(0, 4 + $urandom_range(8));
+      quiesce(0);
+      in_vseq = gy_env_model_query(0, MODEL_IN_VSEQ);
+      back = $urandom_range(in_vseq < 4 ? int'(in_vseq) : 4);
+      mode = $urandom_range(2);
+      dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -back, 0, 0);
+      $display("MEASURE %s round%0d mode=%0d replay_below_n=%0d in_vseq=%0d", run_name, round,
+               mode, back, in_vseq);
+      case (mode)
+        0: begin
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1 + $urandom_range(120));
+          venue_rst(0);
+        end
+        1: begin
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
+          if ($urandom_range(1)) gy_env_peer(0, PEER_SEND_BULLETIN, round, 0, 0);
+          else gy_env_peer(0, PEER_SEND_FILL, 64'h7600_0000 + round, 5, 99);
+          len = gy_env_peer_segment(0, 1 + $urandom_range(33), 0);
+          replay_wait_committed(0);
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1 + $urandom_range(120));
+          venue_rst(0);
+        end
+        default: begin
+          gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1 + $urandom_range(120));
+          closes = gy_env_peer_query(0, PEER_CLOSES);
+          gy_env_peer(0, PEER_SEND_FIN, 0, 0, 0);
+          wait_peer_count(0, PEER_CLOSES, closes, 40000, ok);
+          if (!ok) fail($sformatf("round %0d: the engine did not close after the FIN", round));
+        end
+      endcase
+      expect_reconnect(0, $sformatf("replay_random_%0d", round));
+      gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+      quiesce(0);
+      if (gy_env_model_query(0, MODEL_DUPS_DROPPED) != dups + back)
+        fail($sformatf("round %0d: %0d duplicates dropped, %0d expected", round,
+                       gy_env_model_query(0, MODEL_DUPS_DROPPED) - dups, back));
+      replay_expect_in_vseq(0, $sformatf("round %0d", round));
+    end
+    one_order(0, 64'd37001);
+    quiesce(0);
+    check_tcp_registers(0);
+    replay_report(0);
+    $display("MEASURE %s replay_checked_messages=%0d", run_name, gy_env_replay_check(0));
+    finish_test(REPLAY_ALLOW);
+  endtask
+
   // ---- Dispatch -------------------------------------------------------------------------
 
   task automatic run_replay_test(input string name, output bit found);
@@ -291,8 +502,12 @@
     case (name)
       "replay_early": t_replay_early();
       "replay_gap":   t_replay_gap();
+      "replay_split": t_replay_split();
       "cut_on_close": t_cut_on_close();
       "cut_none":     t_cut_none();
+      "cut_duplicate": t_cut_duplicate();
+      "replay_reorder": t_replay_reorder();
+      "replay_random": t_replay_random();
       default:        found = 1'b0;
     endcase
   endtask

@@ -45,6 +45,7 @@ MODEL_TESTS   += model_karn model_rst
 MODEL_TESTS   += model_replay
 PEER_TESTS    += peer_fin_resend
 PEER_TESTS    += peer_right_edge
+PEER_TESTS    += peer_replay
 TOP_SMALL     += timer_regs reconnect reconnect_loss reconnect_disabled reconnect_inflight rtx_cut \
                  arm_send_limit
 TOP_LARGE     += reconnect_replay event_worst ordtab_mix
@@ -63,8 +64,9 @@ TOP_SV        += dv/top/tb_tests_plan.svh
 TOP_SMALL     += set_full abort_session fin_ack_close close_wait_rst close_cmd_ack
 TOP_SMALL     += order_other_session
 TOP_SV        += dv/top/tb_tests_replay.svh
-TOP_SMALL     += replay_early replay_gap cut_on_close cut_none
-TOP_LARGE     += replay_early cut_on_close
+TOP_SMALL     += replay_early replay_gap cut_on_close cut_none cut_duplicate replay_reorder \
+                 replay_split replay_random
+TOP_LARGE     += replay_early cut_on_close replay_reorder
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
@@ -77,7 +79,7 @@ TOP_REGRESS   := top_small_timer_regs top_small_reconnect \
                  top_large_reconnect_replay top_large_rx_line_rate top_large_event_worst \
                  top_large_rx_ooo_random top_large_tx_wrap_loss
 TOP_RANDOM    := top_small_rx_ooo_random top_large_rx_ooo_random \
-                 top_small_tx_loss_random top_large_tx_loss_random
+                 top_small_tx_loss_random top_large_tx_loss_random top_small_replay_random
 TOP_SEEDS     := 2 3 4 5
 TOP_SEEDED    := $(foreach test,$(TOP_RANDOM),$(addprefix $(test)_s,$(TOP_SEEDS)))
 
