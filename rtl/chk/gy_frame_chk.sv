@@ -310,11 +310,11 @@ module gy_frame_chk
     (dec_tvalid && out_seg_q) |-> (dec_tuser.drained == $past(dec_tuser.drained)));
 
   // A drained segment carries its mark on its last data transfer, whose
-  // lanes are all masked only when a framing error came before them
+  // lanes are all masked only after a framing error or by replayed duplicates
   a_drained_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
     (dec_tvalid && dec_tuser.drained && dec_tlast && dec_tuser.commit)
-      |-> ((dec_tkeep != '0) || dec_tuser.frame_err));
+      |-> ((dec_tkeep != '0) || dec_tuser.frame_err || $past((chain_lanes & ~chain_keep) != '0)));
 
   // The mark of a live segment follows the verdict within two cycles
   a_mark_after_verdict :
