@@ -365,9 +365,9 @@ than cycle ``t + 8``, which is 3 cycles after the terminate beat's lanes
 reach the stream. The mark is carried on the segment's last data transfer
 when the result is known in time, and otherwise on one null transfer
 (TKEEP zero, TLAST high). A segment taken into the out-of-order store
-delivers nothing on the stream and has no mark. A drained run carries its
-commit mark on its last data transfer (section 4.9), and a run ended by a
-session reset carries its kill mark on a null transfer.
+delivers nothing on the stream and has no mark. Each drained segment carries
+its commit mark on its last transfer (section 4.9.2), and a drained segment
+ended by a session reset carries its kill mark on a null transfer.
 
 4.3 Record room and refusal
 ---------------------------
@@ -382,8 +382,8 @@ segment that fails this rule delivers no byte, counts as dropped and is
 acknowledged at once with the current RCV.NXT, and a FIN in it is not taken.
 The venue's retransmission delivers the bytes later. A segment of a session
 whose SYN-ACK has not yet cleared the deframer state is refused the same way.
-A drained run has no header and is checked once, in the cycle it starts,
-with L the length of the run (section 4.9.2).
+A drained segment has no header and is checked at its first transfer
+(section 4.9.2).
 
 4.4 Framing errors
 ------------------
@@ -434,7 +434,8 @@ store needs no room in the window. A segment is in the window when
 
 An ACK is sent at once for a SYN-ACK in SYN-SENT, for any unacceptable or
 duplicate segment, for data or a FIN
-above RCV.NXT (stored or not), for the end of every drained run, for an
+above RCV.NXT (stored or not), for the end of every drained run that
+reaches the end of its first run (section 4.9.2), for an
 accepted FIN and for every second segment of at least the MSS. A segment of
 a session whose drain is under way that starts at or below RCV.NXT is stored
 without an ACK of its own (section 4.9.3), because RCV.NXT would be repeated
@@ -501,7 +502,8 @@ throughout.
    Store                         16 KiB      4 KiB
    Blocks of 256 bytes           64          16
    Runs per session              4           4
-   Longest drained run           1,460 bytes 1,460 bytes
+   Drained run, others ready     1,460 bytes 1,460 bytes
+   Longest drained segment       1,464 bytes 1,464 bytes
    ============================= =========== ===========
 
 4.9.1 Segments taken into the store
@@ -571,86 +573,195 @@ Blocks are freed at most SESSIONS + 8 cycles after E.
 
 A session is ready to drain when its first run starts at or below RCV.NXT.
 A first run that ends at or below RCV.NXT is discarded without delivery.
-Otherwise the drain delivers the run's bytes from RCV.NXT on the session's
-port, through the deframer, as a drained run. A drained run starts in a
-cycle in which all of the following hold:
+Otherwise the session's port delivers the run's bytes from RCV.NXT through
+the deframer as one drained run. A drained run uses the cycles in which the
+port has no live segment open, so it progresses under any receive traffic.
+It reaches the stream as one or more drained segments, each closed by its
+own commit mark, and RCV.NXT moves once, at the end of the run.
 
-* no live segment is open on the port (from its header to its verdict) and
-  no header is parsed in the cycle,
-* at least 6 cycles have passed since the last verdict on the port,
+The drain classes the cycles of its port as below. A frame that the CAM
+matched holds its port from the cycle after its header is parsed to the
+cycle of its verdict.
+
+.. table:: Port cycles seen by the drain
+
+   ======== ================================================================
+   Class    Condition
+   ======== ================================================================
+   Free     No header is parsed on the port in the cycle, and no frame
+            holds the port
+   Quiet    Free, and no verdict on the port in the cycle or in the two
+            cycles before
+   ======== ================================================================
+
+A drained run starts in a quiet cycle in which all of the following hold:
+
+* no drained run of the port is under way, and the last transfer of the
+  port's previous drained run was on ``dec_tdata`` at least 4 cycles before,
 * every store write of the port has finished,
-* the deframer has room for the records of the whole run by the rule of
-  section 4.3, with L the run length.
+* no session reset was requested in the cycle or in the three cycles
+  before,
+* the deframer has room for the records of a drained segment of the run by
+  the rule of section 4.3, with L the length of the run capped at 1,464
+  bytes.
 
-Among sessions of the port that are ready, the lowest session number goes
-first. A run ends at the end of the held run, after 1,460 bytes, or when a
-frame's header is parsed on the port, whichever comes first.
+Among the ready sessions of the port, the one that follows the session of
+the port's previous drained run in session order goes first, wrapping from
+the highest session to session 0. The candidate is formed over 4 cycles, so
+a run starts no earlier than 4 cycles after its session becomes ready. When
+a verdict in cycle ``t + 3`` makes a session ready and the port stays idle,
+the run starts in ``t + 8`` and its first transfer is on ``dec_tdata`` in
+``t + 15``.
 
-The drain delivers one transfer per cycle. A transfer holds the bytes of one
-8-byte group of sequence space (equal SEQ[31:3]) in lane SEQ mod 8, with
-TKEEP marking them, so only the first and last transfer of a run can be
-partial. The drain selects each transfer from store words it has read
-ahead, and that selection takes the place of the parser output of a live
-byte: the 5-cycle latency of a drained byte is counted from the cycle before
-its selection, so the byte is on ``dec_tdata`` 4 cycles after it is
-selected. The first transfer of a run is on ``dec_tdata`` 7 cycles after the
-start cycle. When the verdict of a frame in cycle ``t + 3`` makes a session
-ready and the port stays idle, the run starts in ``t + 9`` and its first
-transfer is on ``dec_tdata`` in ``t + 16``.
+A drained run selects at most one transfer per cycle, and only in a free
+cycle. A transfer holds the bytes of one 8-byte group of sequence space
+(equal SEQ[31:3]) in lane SEQ mod 8, with TKEEP marking them, so only the
+first and last transfer of a run can be partial. The drain selects each
+transfer from store words it has read ahead, and that selection takes the
+place of the parser output of a live byte: the 5-cycle latency of a drained
+byte is counted from the cycle before its selection, so the byte is on
+``dec_tdata`` 4 cycles after it is selected. The first transfer of a run is
+selected 3 cycles after the start cycle at the earliest.
 
-A drained run is one segment for the deframer. Its bytes carry over the
-session's deframer state and make records exactly as live bytes do, and its
-records are committed at its close. Every transfer has ``drained`` set and
-``ts`` zero, the first has ``seg_first`` set, and the last has TLAST and
-``commit`` set, so no null transfer follows a drained run. When a framing
-error in the run masks every lane of its last transfer, that transfer has
-TKEEP zero and ``frame_err`` set. A run can join
-bytes of several stored segments, and it decodes as the same bytes delivered
-live. RCV.NXT and the
-runs of the session move to the end of the drained run in the cycle in
-which its last transfer is on ``dec_tdata``, and an immediate ACK is
-requested.
+Selection also waits in the cases below.
 
-The commit of a drained run comes at least 10 cycles after the previous
-delivered-segment commit of its port, live or drained. The 6 quiet cycles
-after a verdict give this spacing after a live segment, and a run starts no
-earlier than 7 cycles after the previous run of the port ended. A run
-stopped by a live frame (section 4.9.3) is the one exception. The commit of
-that live frame can follow the run's commit by fewer than 10 cycles, so a
-port can post two delivered-segment commits within 10 cycles, the first
-always from a drained run and the second from a live frame.
+.. table:: Waits of the drain selection
+
+   =================== ======================================================
+   Transfer            Selected only when
+   =================== ======================================================
+   First of a segment  The deframer has room for the records of min(L, 1,464)
+                       bytes by section 4.3, with L the length of the run at
+                       its start, and the last transfer of the port's
+                       previous drained segment was on ``dec_tdata`` at least
+                       4 cycles before, or at least 10 cycles before when
+                       that segment did not end at a header
+   Last of a run       The cycle is quiet, and the transfer will be on
+                       ``dec_tdata`` at least 10 cycles after the last
+                       transfer of the port's previous drained segment
+   183rd of a segment  As the last transfer of a run
+   =================== ======================================================
+
+A drained segment ends with the first of these transfers:
+
+* the transfer that the acceptance lane takes in a cycle in which a header
+  is parsed on the port, which is on ``dec_tdata`` 3 cycles after the
+  header,
+* the last transfer of the run,
+* its 183rd transfer (1,464 bytes).
+
+When a header is parsed while a drained segment is open and the drain
+selected no transfer in the cycle before, the lane ends the segment with a
+transfer of TKEEP zero, which is on ``dec_tdata`` 3 cycles after the
+header. The next segment of the run starts with the first transfer that the
+waits allow.
+
+A drained run ends with the last byte of the first run as it stood at the
+start. While another session of the port is ready, it ends earlier, with the
+first transfer selected at that time whose last byte lies 1,460 bytes or
+more past the start of the run. RCV.NXT and the runs of the session move to
+the end of the drained run in the cycle in which its last transfer is on
+``dec_tdata``. An immediate ACK is requested when the run reached the end
+of the first run. A run ended at 1,460 bytes requests no ACK, and a later
+run of the session continues from the new RCV.NXT.
+
+Each drained segment is one segment for the deframer. Its bytes carry over
+the session's deframer state and make records exactly as live bytes do, and
+its records are committed at its close. Every transfer has ``drained`` set
+and ``ts`` zero, the first has ``seg_first`` set, and the last has TLAST and
+``commit`` set, so no null transfer follows a drained segment. The last
+transfer has TKEEP zero when the lane ended the segment as above, or when a
+framing error masks every lane of it, and then has ``frame_err`` set. A run
+can join bytes of several stored segments, and however the run is cut into
+drained segments it decodes as the same bytes delivered live.
+
+No drained transfer enters the deframer while a live segment is open, so a
+drained segment is never rolled back with a live frame. With frames of at
+least 64 bytes, headers on a port are at least 10 cycles apart, and the
+waits above space the other ends, so the commits of two drained segments of
+a port are at least 10 cycles apart. A live commit can follow the commit of
+a drained segment ended by its header by 1 or 2 cycles, so a port posts at
+most two delivered-segment commits in any 9 cycles, one drained and one
+live (section 5.3).
+
+The figures below hold for a port that receives minimum-size frames of other
+sessions back to back, each delivered live and each 64 bytes, untagged, with
+its start on lane 0 and the 5-byte receive gap, while both record FIFOs keep
+room for a drained segment.
+
+.. table:: Drain progress under minimum-size frames
+
+   ============= ================================================ ============
+   Figure        Meaning                                          Bound
+   ============= ================================================ ============
+   Free cycles   Free cycles of the port in every 10 cycles       5
+   Drain rate    Transfers of a run under way in every 10 cycles  5 (40 bytes)
+   First wait    Cycles from ready to the first transfer on       23
+                 ``dec_tdata``, no other run of the port under
+                 way or ahead
+   Run ahead     Cycles added by each run of the port under way   397
+                 or ahead of the session
+   Longest wait  Cycles from ready to the first transfer on       2,802 small,
+                 ``dec_tdata``, SESSIONS - 1 runs ahead           25,034 large
+   ============= ================================================ ============
+
+The frames start 10 cycles apart. With the start character in cycle ``s``,
+the header is parsed in ``s + 8`` and the verdict comes in ``s + 12``, so the
+cycles ``s + 13`` to ``s + 17`` are free and ``s + 15`` to ``s + 17`` are
+quiet. Transfers fill the free cycles, since the first transfer of each
+segment follows the previous segment's last by at least the 4 cycles that
+the waits ask for. A session that becomes ready in cycle R has its
+candidate in R + 4, waits at most 7 cycles for a quiet cycle, selects its
+first transfer 3 cycles after the start, waits at most 5 cycles for a free
+cycle, and the transfer is on ``dec_tdata`` 4 cycles later, which is 23
+cycles in all. A run ahead holds at most 185 transfers (1,467 bytes from any
+lane), which take at most 370 cycles at 5 in every 10 cycles. Its first
+transfer follows its start by at most 8 cycles, its last waits at most 10
+cycles for a quiet cycle and the spacing, and the next run starts at most 9
+cycles after that, which adds 397 cycles. At most SESSIONS - 1 runs are
+under way or ahead, 7 in the small build and 63 in the large build. Frames
+that start on lane 4 leave 6 free cycles in every 10. Longer frames leave
+at least 5 free cycles each, so a drained run advances by at least 5
+transfers per frame on its port, whether the frames are delivered, stored
+or dropped.
 
 4.9.3 Frames that meet a drain
 ''''''''''''''''''''''''''''''
 
-A drain is under way for its session from the cycle after it selects its
-first transfer to the cycle before its last transfer is on ``dec_tdata``. A
-header parsed in that last cycle reads RCV.NXT and the held runs as they
-stood before the run, and a segment of the draining session is taken into
-the store (table below). A header parsed one cycle later, in the cycle in
-which the last transfer is on ``dec_tdata``, reads RCV.NXT at the end of the
-run and the runs without it, and its segment is handled as any live segment,
-continuing from the deframer state that the run left. A
-run stopped before its first transfer changes nothing. A live frame on the port stops
-the drain. The drained transfer that reaches ``dec_tdata`` 3 cycles after
-the frame's header is parsed is the last of the run, and the frame's first
-payload transfer follows it by at least one cycle. The frame is handled as
-follows.
+A drain is under way for its session from the cycle after its run starts to
+the cycle before its last transfer is on ``dec_tdata``. A header parsed in
+that last cycle reads RCV.NXT and the held runs as they stood before the
+run, and a segment of the draining session is taken into the store (table
+below). A header parsed one cycle later, in the cycle in which the last
+transfer is on ``dec_tdata``, reads RCV.NXT at the end of the run and the
+runs without it, and its segment is handled as any live segment,
+continuing from the deframer state that the run left. A header never stops
+a drained run. It ends the open drained segment (section 4.9.2), and the
+run continues in the free cycles after the frame. Live frames on the port
+are handled as below.
 
-.. table:: Live frame during a drain
+.. table:: Live frame during a drained run
 
    ============================ ==============================================
    Frame                        Outcome
    ============================ ==============================================
-   Another session              Handled as usual. The drain continues as a new
-                                run once the port is quiet again
+   Another session, delivered   Handled as usual. Its commit or kill leaves
+                                the drained segments before it committed, and
+                                the run continues from the cycle after its
+                                verdict
+   Another, stored or dropped   Handled as usual, and the run continues from
+                                the cycle after its verdict
    The draining session         Taken into the store, whatever its sequence,
                                 and delivered by a later run
    ============================ ==============================================
 
-A session reset that reaches a drained run before its last transfer ends the
-run with a kill mark on a null transfer (TKEEP zero, TLAST and ``drained``
-set), and its records are rolled back.
+A session reset of the draining session ends the run. A drained segment
+that is open when the reset arrives ends with a kill mark on a null
+transfer (TKEEP zero, TLAST and ``drained`` set), and its records are
+rolled back. The drained segments that closed before it stay committed.
+A reset while no drained segment is open ends the run with no transfer. A
+reset of any other session, the session of an open live frame included,
+does not end the run.
 
 4.9.4 Resets
 ''''''''''''
@@ -921,18 +1032,18 @@ arm it.
 -----------------------
 
 The session state machine retires one event per cycle. Three kinds of event
-arrive without backpressure, each at most once per frame of a port: a
-received segment of a session, the commit of a delivered segment, and the
-commit of a sent order or session message (pure ACKs and retransmissions
-make none). Each kind has its own queue per port, of 4 entries (8 for
-delivered-segment commits), and the queues are served round robin in every
-cycle in which one of them holds an event.
+arrive without backpressure: a received segment of a session, the commit of
+a delivered segment, live or drained, and the commit of a sent order or
+session message (pure ACKs and retransmissions make none). Each kind has its
+own queue per port, of 4 entries (8 for delivered-segment commits), and the
+queues are served round robin in every cycle in which one of them holds an
+event.
 
 A received frame with its preamble and the shortest receive gap takes at
 least 77 bytes (64 + 8 + 5), a sent frame at least 81 bytes (64 + 8 + 9),
 and a start falls only in lane 0 or 4, so the frames of one port end at
 least 10 cycles apart. The events do not all follow the frame end at a fixed
-distance, and the closest spacing of two events of one kind on one port is
+distance, and the closest spacing of two events of one source on one port is
 given below, with ``t`` the cycle of the frame's terminate character.
 
 .. table:: Event spacing on one port
@@ -945,6 +1056,9 @@ given below, with ``t`` the cycle of the frame's terminate character.
    Delivered-segment commit     ``t + 4``, or ``t + 5`` when the   9 cycles
    (live frame)                 last payload byte is in the
                                 terminate beat
+   Delivered-segment commit     In the cycle in which the          10 cycles
+   (drained segment)            segment's last transfer is on
+                                ``dec_tdata``
    Transmit commit              Order: the cycle after its go      9 cycles
                                 deadline. Other frames: a fixed
                                 time after their start
@@ -953,28 +1067,36 @@ given below, with ``t`` the cycle of the frame's terminate character.
 Two live commits are 9 cycles apart when the first frame ends with payload
 in its terminate beat and the second, a minimum frame, does not. Two
 transmit commits are 9 cycles apart when an order is followed at the
-minimum gap by a session message. The offset is one cycle and does not add
-up over frames, so k events of one kind span at least 10(k - 1) - 1 cycles.
-Drained runs of the out-of-order store add delivered-segment commits as
-section 4.9.2 states, and a run stopped by a live frame is followed within
-10 cycles by that frame's commit.
+minimum gap by a session message. Drained commits are spaced by headers and
+by the waits of section 4.9.2. A live commit follows the commit of the
+drained segment that its header ended by at least 1 cycle (2 cycles for an
+untagged minimum frame on lane 0), and the next drained commit comes at
+least 5 cycles after the live one. None of the offsets adds
+up over frames, so k events of one source span at least 10(k - 1) - 1
+cycles.
 
-Each kind therefore arrives at most once in any 9 consecutive cycles per
-port, apart from that drained-run pair. Both ports together give at most 6
-events in any 9 cycles (0.67 events per cycle) and 0.6 events per cycle on
-average. Round robin serves a queue that holds an event within 3 x PORTS
-cycles (6 cycles in the large build), which is sooner than the next event of
-its kind. No queue holds more than one entry, and the delivered-segment
-commit queue holds at most two, the drained run and the live frame. The
-bound checker asserts both fill levels.
+Each source therefore posts at most once in any 9 consecutive cycles per
+port. A port posts at most 4 events in any 9 cycles, a received segment,
+a live commit, a drained commit and a transmit commit, and both ports
+together at most 8 (0.89 events per cycle). At minimum-size frames in both
+directions with a drained run on every port, both ports post 0.8 events per
+cycle on average. The queues together never hold more than 7 events, because
+no more than 8 arrive in any 9 cycles and one is served in every cycle in
+which one waits. Round robin serves a queue that holds an event within
+3 x PORTS cycles (6 cycles in the large build), which is sooner than the
+next event of a received-segment or transmit-commit queue, so neither holds
+more than one entry. A delivered-segment commit queue holds at most two, one
+drained commit and one live commit. The bound checker
+asserts these fill levels.
 
 Timer expiries, commands, configuration commits, sweep completions and
 venue session records are not counted in the bound. They wait as
 per-session flags or behind a ready handshake and take the cycles that the
 three kinds leave free, so none is lost. The worst case for verification is
 both ports receiving back-to-back 64-byte segments at the 5-byte gap, each
-carrying a complete venue message for a session, while both ports send
-minimum-size orders or heartbeats, with timers expiring on every session.
+carrying a complete venue message for a session, with a drained run of
+another session under way on each port, while both ports send minimum-size
+orders or heartbeats, with timers expiring on every session.
 
 The timer latency is the time from the microsecond tick that reaches a
 deadline to the cycle in which the session acts on the expiry. A sweep reads
@@ -984,25 +1106,29 @@ sessions, and a session with several flags gives the one listed first in
 the order command, configuration commit, sweep completion, retransmission
 timer, state timer, silence timer, heartbeat timer. A pick takes a cycle
 left free by the three kinds, shared round robin with the venue session
-records of each port. At the rates above at least 3 cycles in any 9 are
-free in the large build and 6 in any 9 in the small build, so with every
-source busy n picks take at most 9n + 8 cycles in the large build and
-3n + 9 cycles in the small build. An expiry whose session has h flags ahead of it in that
-order is acted on within the latency below, which holds at the worst rate
-of this section.
+records of each port. At the rates above at least 1 cycle in any 9 is free
+in the large build and 5 in any 9 in the small build. With every source busy
+a pick therefore gets at least 1 cycle in any 27 in the large build and 2 in
+any 9 in the small build, and n picks take at most 27n + 26 cycles in the
+large build and 9 x ceil(n / 2) + 8 cycles in the small build. An expiry
+whose session has h flags ahead of it in that order is acted on within the
+latency below, which holds at the worst rate of this section.
 
 .. table:: Timer latency
 
-   ======== ============================ =======================
-   Build    Latency, h flags ahead       No flag ahead (h = 0)
-   ======== ============================ =======================
-   Large    (9h + 10) x SESSIONS + 32    672 cycles
-   Small    (3h + 4) x SESSIONS + 32     64 cycles
-   ======== ============================ =======================
+   ======== ================================= =======================
+   Build    Latency, h flags ahead            No flag ahead (h = 0)
+   ======== ================================= =======================
+   Large    (27h + 28) x SESSIONS + 50        1,842 cycles
+   Small    (9h + 11) x SESSIONS / 2 + 32     76 cycles
+   ======== ================================= =======================
 
-When fewer events arrive, the latency is shorter. With no event queued and
-one flag on every session, an expiry is acted on within 2 x SESSIONS + 32
-cycles in both builds.
+When fewer events arrive, the latency is shorter. Without drained runs the
+three kinds leave at least 3 cycles in any 9 free in the large build and 6
+in the small build, and the latency is (9h + 10) x SESSIONS + 32 cycles
+(672 for h = 0) and (3h + 4) x SESSIONS + 32 cycles (64 for h = 0). With no
+event queued and one flag on every session, an expiry is acted on within
+2 x SESSIONS + 32 cycles in both builds.
 
 5.4 Send side
 -------------
