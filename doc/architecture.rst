@@ -508,58 +508,117 @@ holds pending.
 
 Each port has a drain engine (gy_tcprx_ooo_drain). A registered vector marks
 the sessions whose first run starts at or below RCV.NXT. A three-stage
-candidate pipeline picks the lowest such session of the port, takes its
-run length (at most 1,460 bytes) and the records that length can make. The
-run starts when the port has been quiet for 6 cycles after its last
-verdict, the port's write queue and read-modify-write are empty and the
-deframer has room. The quiet time covers the merge of the port's last
-frame and the deframer write-back of the last live segment, which lands at
-most 3 cycles after the verdict.
+candidate pipeline picks the next such session of the port in rotation,
+takes its run length and the records that a drained segment of that length
+can make (at most 1,464 bytes). A run starts in a quiet cycle of the port,
+which the lane reports when no header is parsed, no frame holds the port and
+the last verdict is at least 3 cycles old (GY_OOO_QUIET of 3). The port's
+write queue and read-modify-write must also be empty and the deframer must
+have room. The candidate reads RCV.NXT two cycles before the start, and a
+live commit at verdict V has loaded RCV.NXT by V + 1, so the candidate of a
+start in V + 3 already sees it. A merge of the same verdict lands in V + 3
+and can only lengthen the first run, which the next run then delivers. The
+session counts as draining from the cycle after the start, so a frame of it
+whose header follows the start is stored, not delivered.
 
-The engine reads words two ahead into a buffer, so a read that loses
-arbitration to the other port's drain costs no transfer, and it selects one
-8-byte group per cycle into a beat register. The lane loads that beat into
-its output register in place of a live beat. A header pulse on the port
-forces the beat of its cycle to be the last, so the live frame's first beat,
-at least two cycles behind the pulse, reaches the deframer after the drained
-run has closed, possibly in its close cycle. The run's end updates RCV.NXT
-and the first run two cycles after the lane takes the last beat, when the
-deframer has closed the run, and requests an immediate ACK. A header read
-before that update sees the session as draining, and the lane takes its
-frame into the store, because the drain may already have delivered bytes
-above the RCV.NXT it read.
+A run keeps the engine until it ends. Between live frames it is cut into
+drained segments, each a segment of its own for the deframer. The lane
+reports a free cycle when no header is parsed and no frame holds the port,
+and the engine selects at most one transfer in each free cycle. Its counter
+of cycles since the last segment end F of the port adds the waits below.
+
+.. table:: Drain engine waits
+
+   ======================= ====================================================
+   Transfer                Earliest selection
+   ======================= ====================================================
+   First of a segment      F + 3 after a segment ended at a header, F + 9 after
+                           any other end, and with room for a segment of the
+                           run (the need registered at the start)
+   Last of the run         A quiet cycle, F + 9 at the earliest
+   183rd of a segment      A quiet cycle, F + 9 at the earliest
+   ======================= ====================================================
+
+The header pulse marks the transfer that the lane takes in its cycle as the
+last of the segment, as before. The engine may hold a transfer for these
+waits while a segment is open, so the lane must also close a segment that
+has no transfer in the header cycle. It then loads a drained transfer with
+TKEEP zero, TLAST and the session of the open segment, which the engine
+reports with a segment-open flag. The read-ahead buffer of two words keeps
+up with 5 transfers in 10 cycles, and a header no longer stops the run, so
+the words read ahead stay valid across the frame.
+
+The run's stop is the end of the first run at the start, with no length
+limit. While another session of the port is ready, the engine ends the run
+with the first transfer it selects whose last byte is 1,460 bytes or more
+past the run's start. The end updates RCV.NXT and the first run two cycles
+after the lane takes the last transfer, when the deframer has closed the
+final segment, and it asks for an immediate ACK only when the run reached
+its stop. The ACK value is then the end of a stored segment, and a segment
+end cut by a header is never acknowledged.
 
 The end's session and new RCV.NXT are registered one cycle before the end
 is applied. In that cycle the run registers form the session's new runs and
 register them. The end then writes from these flops, which keeps the
-first-run compare out of the cycle of the write. No merge of the session can
-fall in the cycle before the
-end. A merge follows its verdict by 3 cycles, a run starts at least 6 cycles
-after the port's last verdict, and a frame whose header stops a run has its
-verdict after that header. A session reset in that cycle cancels the end.
-The bound checker asserts that the session is not written in that cycle
-unless the end is cancelled.
+first-run compare out of the cycle of the write. The last transfer is
+selected in a quiet cycle e, so the runs are formed in e + 2 or later, after
+the merge of any verdict up to e - 3 has written them. The next verdict on
+the port comes at least 3 cycles after the next header, which is at e + 1
+or later, so its merge reads the runs after the end has written them. A
+session reset in the cycle of the end cancels the end. The bound checker
+asserts that a merge and an end never write one session in the same cycle
+or read the runs that the other is about to write.
 
-A merge and a drain end of one port have separate writes into the run
-registers. The same timing keeps them in different cycles, but if they met
-on two sessions both writes would land. On one session the merge would
-overwrite the end, and the bound checker asserts that this never happens.
+The deframer sees one segment at a time, live or drained, and the timing
+below keeps its hazards closed. The table follows one minimum frame of
+another session, untagged on lane 0 with its start character in cycle s,
+while a run is under way on the port. The next frame starts in s + 10.
 
-Delivered-segment commits of drained runs are spaced by timing as well.
-A drained run commits no earlier than 7 cycles after it starts, because its
-first transfer reaches ``dec_tdata`` then. After a live verdict the 6 quiet
-cycles come first, and after a drained run the 5 hold cycles and the return
-to idle delay the next start by 7 cycles. Either way a drained commit lands
-at least 10 cycles after the port's previous one. A run stopped by a header
-is not spaced from the live frame behind it, whose commit can follow within
-about 2 cycles for a minimum frame. The bound checker of gy_frame asserts
-the spacing of every drained commit in simulation.
+.. table:: Drain between minimum frames
 
-The write-back hazard is closed by timing alone. A live segment's write-back
-lands at the end of cycle t + 5 or t + 6, and the first drained beat reaches
-the deframer in t + 14 at the earliest. A drained run's write-back lands two
-cycles after its close, and the next first beat of the same session, drained
-or live, comes at least three cycles after that close.
+   ====== =====================================================================
+   Cycle  Event
+   ====== =====================================================================
+   s + 8  Header pulse. The lane takes the transfer selected in s + 7 as the
+          last of the drained segment (F = s + 8)
+   s + 9  Last drained transfer on ``tcprx_frame_beat``
+   s + 10 Drained segment closes. First live beat on ``tcprx_frame_beat``
+   s + 11 Drained commit on ``dec_tdata`` and ``frame_session_commit``
+   s + 12 Verdict, live segment closes. Drained FIFO commit and state
+          write-back. Live FIFO mark in the same cycle, after the drained
+          records
+   s + 13 First free cycle. First transfer of the next segment selected.
+          Live commit on ``dec_tdata``
+   s + 14 Live FIFO commit, or rollback to its mark on a kill
+   s + 15 First drained transfer on ``tcprx_frame_beat`` reads the state
+          written in s + 12. First quiet cycle
+   s + 17 Last free cycle. Drained FIFO mark, after the live commit or
+          rollback
+   s + 18 Header of the next frame, which ends the segment
+   ====== =====================================================================
+
+A drained first beat therefore reaches the deframer no earlier than 3 cycles
+after the close of the session's previous segment, and its FIFO mark comes
+after the commit or rollback of the live segment before it, so the records
+of a killed live frame roll back alone. Drained commits of a port are at
+least 10 cycles apart. Header cuts are spaced by the frames, and the F + 9
+waits space the ends that the engine chooses. The bound checker of gy_frame
+asserts this spacing in simulation.
+
+A session reset of the draining session ends the run. With a segment open
+the engine sends a transfer with TKEEP zero and TLAST, which the deframer
+kills because the session's clear follows it, and the segments already
+closed stay committed. With no segment open the run ends without a
+transfer. Because the run ends only at its stop, at 1,460 bytes with
+another session waiting, or at a reset, the DR_HOLD wait of 5 cycles after
+the end still keeps the next start 7 cycles or more after the lane took the
+last transfer, as the quiet rule for a start needs.
+
+A drain never reads the store while its port has a live segment, so the
+store RAM arithmetic of section 3.7.1 still holds. The store write of a
+frame of the draining session proceeds while the run waits, and the run
+only reads bytes that were held at its start, which the write path never
+changes.
 
 4 Transmit path
 ===============
