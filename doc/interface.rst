@@ -606,12 +606,12 @@ A drained run starts in a quiet cycle in which all of the following hold:
   bytes.
 
 Among the ready sessions of the port, the one that follows the session of
-the port's previous drained run in session order goes first, wrapping from
-the highest session to session 0. The candidate is formed over 4 cycles, so
-a run starts no earlier than 4 cycles after its session becomes ready. When
-a verdict in cycle ``t + 3`` makes a session ready and the port stays idle,
-the run starts in ``t + 8`` and its first transfer is on ``dec_tdata`` in
-``t + 15``.
+the port's previous drained run or discarded first run in session order goes
+first, wrapping from the highest session to session 0. The candidate is
+formed over 4 cycles, so a run starts no earlier than 4 cycles after its
+session becomes ready. When a verdict in cycle ``t + 3`` makes a session
+ready and the port stays idle, the run starts in ``t + 8`` and its first
+transfer is on ``dec_tdata`` in ``t + 15``.
 
 A drained run selects at most one transfer per cycle, and only in a free
 cycle. A transfer holds the bytes of one 8-byte group of sequence space
@@ -658,12 +658,12 @@ waits allow.
 
 A drained run ends with the last byte of the first run as it stood at the
 start. While another session of the port is ready, it ends earlier, with the
-first transfer selected at that time whose last byte lies 1,460 bytes or
-more past the start of the run. RCV.NXT and the runs of the session move to
-the end of the drained run in the cycle in which its last transfer is on
-``dec_tdata``. An immediate ACK is requested when the run reached the end
-of the first run. A run ended at 1,460 bytes requests no ACK, and a later
-run of the session continues from the new RCV.NXT.
+first transfer selected at such a time that brings the run to 1,460 bytes or
+more. RCV.NXT and the runs of the session move to the end of the drained run
+in the cycle in which its last transfer is on ``dec_tdata``. An immediate
+ACK is requested when the run reached the end of the first run. A run ended
+at 1,460 bytes requests no ACK, and a later run of the session continues
+from the new RCV.NXT.
 
 Each drained segment is one segment for the deframer. Its bytes carry over
 the session's deframer state and make records exactly as live bytes do, and
@@ -679,10 +679,10 @@ No drained transfer enters the deframer while a live segment is open, so a
 drained segment is never rolled back with a live frame. With frames of at
 least 64 bytes, headers on a port are at least 10 cycles apart, and the
 waits above space the other ends, so the commits of two drained segments of
-a port are at least 10 cycles apart. A live commit can follow the commit of
-a drained segment ended by its header by 1 or 2 cycles, so a port posts at
-most two delivered-segment commits in any 9 cycles, one drained and one
-live (section 5.3).
+a port are at least 10 cycles apart. The live commit of a frame follows the
+commit of the drained segment that its header ended by at least 1 cycle, so
+a port posts at most two delivered-segment commits in any 9 cycles, one
+drained and one live (section 5.3).
 
 The figures below hold for a port that receives minimum-size frames of other
 sessions back to back, each delivered live and each 64 bytes, untagged, with
