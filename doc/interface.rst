@@ -377,7 +377,9 @@ records and one of 8 session records. A segment with payload length L
 delivers new data only when, at its header, the application FIFO has room
 for ceil(L/12) records and the session FIFO room for min(4, ceil(L/3))
 records, counting every record already written and one entry (three session
-entries) for each payload beat accepted in the previous four cycles. A
+entries) for each payload beat accepted in the previous four cycles and in
+the cycle of the header, which can hold the last transfer of a drained
+segment. A
 segment that fails this rule delivers no byte, counts as dropped and is
 acknowledged at once with the current RCV.NXT, and a FIN in it is not taken.
 The venue's retransmission delivers the bytes later. A segment of a session
