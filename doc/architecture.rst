@@ -546,7 +546,11 @@ has no transfer in the header cycle. It then loads a drained transfer with
 TKEEP zero, TLAST and the session of the open segment, which the engine
 reports with a segment-open flag. The read-ahead buffer of two words keeps
 up with 5 transfers in 10 cycles, and a header no longer stops the run, so
-the words read ahead stay valid across the frame.
+the words read ahead stay valid across the frame. The record room that the
+header reads must count the drained transfer that the lane takes in the
+header cycle, which the four-cycle history of sent beats does not yet hold.
+Headers now meet drained transfers in most frames, so this beat can no
+longer be left to the unfit backstop.
 
 The run's stop is the end of the first run at the start, with no length
 limit. While another session of the port is ready, the engine ends the run
