@@ -554,12 +554,12 @@ longer be left to the unfit backstop.
 
 The run's stop is the end of the first run at the start, with no length
 limit. While another session of the port is ready, the engine ends the run
-with the first transfer it selects whose last byte is 1,460 bytes or more
-past the run's start. The end updates RCV.NXT and the first run two cycles
+with the first transfer it selects that brings the run to 1,460 bytes or
+more. The end updates RCV.NXT and the first run two cycles
 after the lane takes the last transfer, when the deframer has closed the
 final segment, and it asks for an immediate ACK only when the run reached
-its stop. The ACK value is then the end of a stored segment, and a segment
-end cut by a header is never acknowledged.
+its stop. The ACK value is then the end of a stored segment, and the point
+at which a header cut a drained segment is never acknowledged.
 
 The end's session and new RCV.NXT are registered one cycle before the end
 is applied. In that cycle the run registers form the session's new runs and
