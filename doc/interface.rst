@@ -698,13 +698,13 @@ room for a drained segment.
    ============= ================================================ ============
    Free cycles   Free cycles of the port in every 10 cycles       5
    Drain rate    Transfers of a run under way in every 10 cycles  5 (40 bytes)
-   First wait    Cycles from ready to the first transfer on       23
+   First wait    Cycles from ready to the first transfer on       25
                  ``dec_tdata``, no other run of the port under
                  way or ahead
    Run ahead     Cycles added by each run of the port under way   397
                  or ahead of the session
-   Longest wait  Cycles from ready to the first transfer on       2,802 small,
-                 ``dec_tdata``, SESSIONS - 1 runs ahead           25,034 large
+   Longest wait  Cycles from ready to the first transfer on       2,804 small,
+                 ``dec_tdata``, SESSIONS - 1 runs ahead           25,036 large
    ============= ================================================ ============
 
 The frames start 10 cycles apart. With the start character in cycle ``s``,
@@ -715,7 +715,8 @@ segment follows the previous segment's last by at least the 4 cycles that
 the waits ask for. A session that becomes ready in cycle R has its
 candidate in R + 4, waits at most 7 cycles for a quiet cycle, selects its
 first transfer 3 cycles after the start, waits at most 5 cycles for a free
-cycle, and the transfer is on ``dec_tdata`` 4 cycles later, which is 23
+cycle, and 2 more when that transfer is also the last of the run and needs a
+quiet cycle. The transfer is on ``dec_tdata`` 4 cycles later, which is 25
 cycles in all. A run ahead holds at most 185 transfers (1,467 bytes from any
 lane), which take at most 370 cycles at 5 in every 10 cycles. Its first
 transfer follows its start by at most 8 cycles, its last waits at most 10
