@@ -470,3 +470,126 @@ stand in the README's known issues.
        accepted RST must drop the session's pending frames.
      - Open.
      - ``top_small_close_wait_rst`` (fails, listed in the known issues)
+
+The fourth review read the requirements and the specification and
+architecture of the drain that uses the free cycles of live traffic, before
+its RTL was written. Its findings are listed in the following table. In it,
+e is the cycle in which the last transfer of a run is selected, so the lane
+takes that transfer in e + 1, the new runs are formed in e + 2 and written in
+e + 3, and the transfer is on ``dec_tdata`` in e + 4.
+
+.. list-table:: Fourth review
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - NR-22
+     - serious
+     - A session reset of the draining session arrives in e + 2 of a run
+       cut at 1,460 bytes. The reset discards the runs in e + 2, but only a
+       reset in the cycle of the end (e + 3) cancels the end, so it writes
+       the runs formed in e + 2 from the runs before the reset, with RCV.NXT
+       and an ACK request. The CLOSED session holds runs again, the release
+       check keeps their blocks, and after the next open these runs are
+       compared with the new RCV.NXT and can be drained as bytes of the old
+       connection. The last drained segment is no longer open from e + 1,
+       so no null transfer can kill it, and the specification gives no
+       outcome for a reset from e + 1 to e + 3, nor between a header cut
+       and the close of the segment it ends.
+     - The end (RCV.NXT, runs and ACK request) must be cancelled by a reset
+       of its session in any cycle from e + 1 to e + 3, and the bound
+       checker must assert that no end writes a session reset since e + 1.
+       The specification must state that a drained segment whose last
+       transfer the lane took before the reset commits without writing back
+       its deframer state, as a live frame past its verdict (section 4.5),
+       and that only a segment still open is killed.
+     - None yet
+   * - NR-23
+     - serious
+     - The venue streams 1,460-byte segments of one session at line rate
+       and one segment arrives behind the next. When the late segment
+       commits, a run of 1,460 bytes (183 transfers) starts. The session's
+       own frames leave 6 free cycles each, so the run lasts about 31
+       frames, and RCV.NXT stays at its start throughout. Each of those
+       frames is stored, starts above RCV.NXT and is acknowledged at once
+       with the same value, so the third such ACK makes the venue fast
+       retransmit bytes the engine already holds and halve its window.
+       With no other session ready the run is not limited to 1,460 bytes,
+       and the next run of about 10 stored segments holds RCV.NXT for some
+       300 frames.
+     - A stored frame of the draining session that starts at or below the
+       end of its first run must get no ACK of its own and be acknowledged
+       by the run end, as in NR-19. A run must end at 1,460 bytes whether
+       or not another session is ready, so an ACK that advances leaves at
+       least once every 1,460 drained bytes.
+     - None yet
+   * - NR-24
+     - minor
+     - Runts with a complete TCP header (58 bytes) at the minimum gap start
+       every 9 cycles, and the MAC drops them only at their end, so their
+       headers are parsed 9 cycles apart. Each header cuts the open drained
+       segment, and drained commits follow 9 cycles apart, against the
+       10 cycles stated in sections 4.9.2 and 5.3 and asserted by
+       ``a_drain_commit_gap``.
+     - Document fault. Drained commits of a port are at least 9 cycles
+       apart, and k drained commits span at least 9(k - 1) cycles. Every
+       source still posts at most once in any 9 cycles, so the event
+       bounds of section 5.3 stand. The checker must use 9 cycles.
+     - None yet
+   * - NR-25
+     - minor
+     - The first row of the table of drain waits (section 4.9.2) compares
+       the previous segment's last transfer on ``dec_tdata`` with the
+       selection cycle. Read so, after a header in cycle h the first
+       transfer is selected in h + 7 at the earliest, and between minimum
+       frames a run gets 3 transfers in 10 cycles, not the 5 of the drain
+       progress table.
+     - Document fault. The row must say that the transfer will be on
+       ``dec_tdata`` at least 4 cycles (10 cycles after an end that was not
+       a header) after the last transfer of the previous drained segment,
+       as the row for the last transfer of a run does.
+     - None yet
+   * - NR-26
+     - minor
+     - Section 4.9.2 says that the last transfer of a drained segment has
+       TKEEP zero when the lane ended the segment at a header, or when a
+       framing error masks every lane, "and then has ``frame_err`` set".
+       Read as written, a valid stream cut by a header carries
+       ``frame_err``, and it does not decode the same live and drained.
+     - Document fault. ``frame_err`` is set only by a framing error, as
+       section 4.4 states. The null transfer of a header cut has it clear.
+     - None yet
+   * - NR-27
+     - minor
+     - A run with another session ready ends with the first transfer that
+       brings it to 1,460 bytes or more, so a run from lane 5 is 1,467
+       bytes in 184 transfers. The store sizes table gives 1,460 bytes,
+       and the run-ahead figure counts 185 transfers.
+     - Document fault. The table gives 1,467 bytes and the text 184
+       transfers. The run-ahead bound of 397 cycles then holds with 2
+       cycles to spare.
+     - None yet
+   * - NR-28
+     - minor
+     - Between minimum frames with the start character of one in cycle s,
+       the run of session Z reaches 1,460 bytes and ends with its last
+       transfer in s + 17, because
+       session X is ready with a first run that a live frame of X has
+       already covered. The next frame is a stored segment of X above
+       RCV.NXT with its verdict V in s + 22, and its merge writes the runs
+       of X in V + 3. The next start is in s + 25 at the earliest (e + 8 and
+       quiet), which is V + 3, so the discard of X starts in the cycle of
+       the merge, with runs that the candidate read in V + 1. The documents
+       give the write cycle of a drain end but not of a discard. A discard
+       formed from that read drops the stored segment from the runs, and a
+       discard written in V + 3 meets the merge, which the bound checker
+       forbids. With 6 quiet cycles every merge landed before a start.
+     - The specification must give the cycle in which a discard writes the
+       runs, and the discard must form them from the runs after every merge
+       that can land before that write. The bound checker must cover
+       discards as it covers drain ends.
+     - None yet
