@@ -552,14 +552,17 @@ header cycle, which the four-cycle history of sent beats does not yet hold.
 Headers now meet drained transfers in most frames, so this beat can no
 longer be left to the unfit backstop.
 
-The run's stop is the end of the first run at the start, with no length
-limit. While another session of the port is ready, the engine ends the run
-with the first transfer it selects that brings the run to 1,460 bytes or
-more. The end updates RCV.NXT and the first run two cycles
-after the lane takes the last transfer, when the deframer has closed the
-final segment, and it asks for an immediate ACK only when the run reached
-its stop. The ACK value is then the end of a stored segment, and the point
-at which a header cut a drained segment is never acknowledged.
+The run's stop is set at the start to the end of the first run or the end
+of the transfer that holds the run's 1,460th byte, whichever comes first,
+so a run has at most 184 transfers. The limit holds whether or not another
+session is ready, because the session's own frames are stored while it
+drains and RCV.NXT only moves at a run end. The end updates RCV.NXT and the
+first run two cycles after the lane takes the last transfer, when the
+deframer has closed the final segment, and sets the ``ack`` bit of the end,
+which makes gy_tcprx_ack request an immediate ACK. A discard clears the
+bit. A frame of the draining session that the lane stores and that starts
+at or below the end of the first run asks for no ACK of its own, so the
+venue sees one advancing ACK per run instead of a duplicate ACK per frame.
 
 The end's session and new RCV.NXT are registered one cycle before the end
 is applied. In that cycle the run registers form the session's new runs and
@@ -569,9 +572,15 @@ selected in a quiet cycle e, so the runs are formed in e + 2 or later, after
 the merge of any verdict up to e - 3 has written them. The next verdict on
 the port comes at least 3 cycles after the next header, which is at e + 1
 or later, so its merge reads the runs after the end has written them. A
-session reset in the cycle of the end cancels the end. The bound checker
-asserts that a merge and an end never write one session in the same cycle
-or read the runs that the other is about to write.
+session reset of the end's session in e + 1, e + 2 or e + 3 cancels the
+end: the engine clears the pending end in the first two cycles and masks
+its valid in the third. A discard is decided in a quiet start cycle d,
+forms its runs in d + 1 and writes them in d + 2, so the merge of any
+verdict up to d - 3 is in them, and the next merge of the port is at
+d + 7 or later. The bound checker asserts that a merge and an end or
+discard never write one session in the same cycle or read the runs that the
+other is about to write, and that no end writes a session reset since
+e + 1.
 
 The deframer sees one segment at a time, live or drained, and the timing
 below keeps its hazards closed. The table follows one minimum frame of
@@ -605,16 +614,20 @@ A drained first beat therefore reaches the deframer no earlier than 3 cycles
 after the close of the session's previous segment, and its FIFO mark comes
 after the commit or rollback of the live segment before it, so the records
 of a killed live frame roll back alone. Drained commits of a port are at
-least 10 cycles apart. Header cuts are spaced by the frames, and the F + 9
-waits space the ends that the engine chooses. The bound checker of gy_frame
+least 9 cycles apart. Header cuts are spaced by the headers, which runts
+with a complete TCP header can bring 9 cycles apart, and the F + 9 waits
+space the ends that the engine chooses by 10 cycles. The bound checker of gy_frame
 asserts this spacing in simulation.
 
 A session reset of the draining session ends the run. With a segment open
-the engine sends a transfer with TKEEP zero and TLAST, which the deframer
-kills because the session's clear follows it, and the segments already
+and no last transfer selected, the engine sends a transfer with TKEEP zero
+and TLAST, which the deframer kills because the session's clear follows
+it. A segment whose last transfer is already selected is killed when the
+clear reaches gy_frame no later than its close (a reset up to 2 cycles
+before the transfer is on ``dec_tdata``) and otherwise commits with its
+write-back dropped, as a live frame after its verdict. The segments already
 closed stay committed. With no segment open the run ends without a
-transfer. Because the run ends only at its stop, at 1,460 bytes with
-another session waiting, or at a reset, the DR_HOLD wait of 5 cycles after
+transfer. Because the run ends only at its stop or at a reset, the DR_HOLD wait of 5 cycles after
 the end still keeps the next start 7 cycles or more after the lane took the
 last transfer, as the quiet rule for a start needs.
 

@@ -500,13 +500,13 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        so no null transfer can kill it, and the specification gives no
        outcome for a reset from e + 1 to e + 3, nor between a header cut
        and the close of the segment it ends.
-     - The end (RCV.NXT, runs and ACK request) must be cancelled by a reset
-       of its session in any cycle from e + 1 to e + 3, and the bound
-       checker must assert that no end writes a session reset since e + 1.
-       The specification must state that a drained segment whose last
-       transfer the lane took before the reset commits without writing back
-       its deframer state, as a live frame past its verdict (section 4.5),
-       and that only a segment still open is killed.
+     - Fixed in the specification (sections 4.9.3 and 4.9.4) and the
+       drain engine. A reset of the end's session in e + 1 to e + 3
+       cancels RCV.NXT, the runs and the ACK request. A drained segment
+       whose last transfer is selected is killed by a reset up to 2 cycles
+       before that transfer is on ``dec_tdata`` and otherwise commits
+       without its write-back. The bound checker asserts that no end
+       writes a session reset since e + 1.
      - None yet
    * - NR-23
      - serious
@@ -521,11 +521,12 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        With no other session ready the run is not limited to 1,460 bytes,
        and the next run of about 10 stored segments holds RCV.NXT for some
        300 frames.
-     - A stored frame of the draining session that starts at or below the
-       end of its first run must get no ACK of its own and be acknowledged
-       by the run end, as in NR-19. A run must end at 1,460 bytes whether
-       or not another session is ready, so an ACK that advances leaves at
-       least once every 1,460 drained bytes.
+     - Fixed in sections 4.6, 4.9.1 and 4.9.2. A run always ends at the
+       end of its first run or with the transfer that brings it to 1,460
+       bytes, and every run end requests an immediate ACK. A stored frame
+       of the draining session that starts at or below the end of the
+       first run, read at its header, asks for no ACK. The store sizes
+       table gives the longest run (1,467 bytes).
      - None yet
    * - NR-24
      - minor
@@ -535,10 +536,8 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        segment, and drained commits follow 9 cycles apart, against the
        10 cycles stated in sections 4.9.2 and 5.3 and asserted by
        ``a_drain_commit_gap``.
-     - Document fault. Drained commits of a port are at least 9 cycles
-       apart, and k drained commits span at least 9(k - 1) cycles. Every
-       source still posts at most once in any 9 cycles, so the event
-       bounds of section 5.3 stand. The checker must use 9 cycles.
+     - Fixed in sections 4.9.2 and 5.3 and in ``a_drain_commit_gap``,
+       which now holds drained commits 9 cycles apart.
      - None yet
    * - NR-25
      - minor
@@ -548,10 +547,7 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        transfer is selected in h + 7 at the earliest, and between minimum
        frames a run gets 3 transfers in 10 cycles, not the 5 of the drain
        progress table.
-     - Document fault. The row must say that the transfer will be on
-       ``dec_tdata`` at least 4 cycles (10 cycles after an end that was not
-       a header) after the last transfer of the previous drained segment,
-       as the row for the last transfer of a run does.
+     - Fixed in the table of drain waits (section 4.9.2).
      - None yet
    * - NR-26
      - minor
@@ -560,8 +556,9 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        framing error masks every lane, "and then has ``frame_err`` set".
        Read as written, a valid stream cut by a header carries
        ``frame_err``, and it does not decode the same live and drained.
-     - Document fault. ``frame_err`` is set only by a framing error, as
-       section 4.4 states. The null transfer of a header cut has it clear.
+     - Fixed in section 4.9.2. ``a_drained_mark`` of the deframer's
+       bound checker accepts a drained mark on an empty transfer without
+       ``frame_err``.
      - None yet
    * - NR-27
      - minor
@@ -569,9 +566,8 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        brings it to 1,460 bytes or more, so a run from lane 5 is 1,467
        bytes in 184 transfers. The store sizes table gives 1,460 bytes,
        and the run-ahead figure counts 185 transfers.
-     - Document fault. The table gives 1,467 bytes and the text 184
-       transfers. The run-ahead bound of 397 cycles then holds with 2
-       cycles to spare.
+     - Fixed in the store sizes table and the run-ahead text of section
+       4.9.2 (184 transfers, 395 of the 397 cycles).
      - None yet
    * - NR-28
      - minor
@@ -588,8 +584,9 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        formed from that read drops the stored segment from the runs, and a
        discard written in V + 3 meets the merge, which the bound checker
        forbids. With 6 quiet cycles every merge landed before a start.
-     - The specification must give the cycle in which a discard writes the
-       runs, and the discard must form them from the runs after every merge
-       that can land before that write. The bound checker must cover
-       discards as it covers drain ends.
+     - Fixed in section 4.9.2. A discard is decided in a quiet start
+       cycle d, forms the runs from those of d + 1 and writes them in
+       d + 2, after every merge that can land before it. The bound
+       checker's merge and end checks take discards, which share the end
+       write.
      - None yet

@@ -435,15 +435,17 @@ store needs no room in the window. A segment is in the window when
 0 <= SEG.SEQ - RCV.NXT < 0xFFFF << S.
 
 An ACK is sent at once for a SYN-ACK in SYN-SENT, for any unacceptable or
-duplicate segment, for data or a FIN
-above RCV.NXT (stored or not), for the end of every drained run that
-reaches the end of its first run (section 4.9.2), for an
-accepted FIN and for every second segment of at least the MSS. A segment of
-a session whose drain is under way that starts at or below RCV.NXT is stored
-without an ACK of its own (section 4.9.3), because RCV.NXT would be repeated
-as a duplicate ACK of in-order data. The end of the run that delivers its
-bytes is acknowledged at once. Other data is acknowledged by a
-delayed ACK 20 to 40 us later. The MSS and scale come from header
+duplicate segment, for data or a FIN above RCV.NXT (stored or not), for the
+end of every drained run (section 4.9.2), for an accepted FIN and for every
+second segment of at least the MSS. A segment taken into the store while
+its session's drain is under way (section 4.9.3) that starts at or below the
+end of the session's first run, both as read at its header, gets no ACK of
+its own, whatever its sequence or the outcome of its merge. Its bytes extend
+the run that is draining, so an ACK of it would repeat RCV.NXT, and the
+venue would count it as a duplicate of in-order data. A drained run is at
+most 1,467 bytes long, so the ACKs of run ends advance at least once every
+1,467 drained bytes. Other data is acknowledged by a delayed ACK 20 to 40 us
+later. The MSS and scale come from header
 template word 10, which the SYN carries, and are taken by each
 configuration commit to a CLOSED session (section 6.3). 536 and 0 apply
 until the first such commit.
@@ -504,7 +506,7 @@ throughout.
    Store                         16 KiB      4 KiB
    Blocks of 256 bytes           64          16
    Runs per session              4           4
-   Drained run, others ready     1,460 bytes 1,460 bytes
+   Longest drained run           1,467 bytes 1,467 bytes
    Longest drained segment       1,464 bytes 1,464 bytes
    ============================= =========== ===========
 
@@ -545,9 +547,9 @@ order:
 A dropped segment leaves the runs unchanged, its blocks are freed, and it
 counts once in CNT_DROP. A stored segment is not counted. Either way a
 segment that starts above RCV.NXT is acknowledged at once with the current
-RCV.NXT, and one that starts at or below it, taken because its session was
-draining, is acknowledged by the end of the run that delivers it (section
-4.6).
+RCV.NXT. A segment taken while its session was draining that starts at or
+below the end of the session's first run is the exception. It is
+acknowledged by the end of the run that delivers its bytes (section 4.6).
 
 A block is freed when its session holds no byte in its window and no frame
 in flight has written it. The release is checked per session. A session asks
@@ -607,6 +609,14 @@ A drained run starts in a quiet cycle in which all of the following hold:
   the rule of section 4.3, with L the length of the run capped at 1,464
   bytes.
 
+A first run to be discarded takes the place of a start, in a cycle that
+meets the first three conditions. The discard writes the session's runs 2
+cycles after that cycle, formed from the runs as they stand 1 cycle after
+it. A merge lands no later than the cycle of the discard (a quiet cycle
+follows the port's last verdict by at least 3 cycles), so the discard never
+removes bytes that a merge has added. The next merge of the port comes at
+least 7 cycles after the discard and reads the runs that it wrote.
+
 Among the ready sessions of the port, the one that follows the session of
 the port's previous drained run or discarded first run in session order goes
 first, wrapping from the highest session to session 0. The candidate is
@@ -634,10 +644,11 @@ Selection also waits in the cases below.
    =================== ======================================================
    First of a segment  The deframer has room for the records of min(L, 1,464)
                        bytes by section 4.3, with L the length of the run at
-                       its start, and the last transfer of the port's
-                       previous drained segment was on ``dec_tdata`` at least
-                       4 cycles before, or at least 10 cycles before when
-                       that segment did not end at a header
+                       its start, and the transfer will be on ``dec_tdata``
+                       at least 4 cycles after the last transfer of the
+                       port's previous drained segment, or at least 10
+                       cycles after it when that segment did not end at a
+                       header
    Last of a run       The cycle is quiet, and the transfer will be on
                        ``dec_tdata`` at least 10 cycles after the last
                        transfer of the port's previous drained segment
@@ -659,13 +670,14 @@ header. The next segment of the run starts with the first transfer that the
 waits allow.
 
 A drained run ends with the last byte of the first run as it stood at the
-start. While another session of the port is ready, it ends earlier, with the
-first transfer selected at such a time that brings the run to 1,460 bytes or
-more. RCV.NXT and the runs of the session move to the end of the drained run
-in the cycle in which its last transfer is on ``dec_tdata``. An immediate
-ACK is requested when the run reached the end of the first run. A run ended
-at 1,460 bytes requests no ACK, and a later run of the session continues
-from the new RCV.NXT.
+start, or earlier with the first transfer that brings the run to 1,460
+bytes or more, whichever comes first. A run is therefore at most 1,467 bytes
+in 184 transfers. RCV.NXT and the runs of the session are written with the end of the
+drained run in the cycle before its last transfer is on ``dec_tdata``, so
+they read as moved from the cycle in which it is, and an immediate ACK is
+requested with the write. A later run of the session
+continues from the new RCV.NXT. A discard moves neither RCV.NXT nor the ACK
+state.
 
 Each drained segment is one segment for the deframer. Its bytes carry over
 the session's deframer state and make records exactly as live bytes do, and
@@ -673,15 +685,17 @@ its records are committed at its close. Every transfer has ``drained`` set
 and ``ts`` zero, the first has ``seg_first`` set, and the last has TLAST and
 ``commit`` set, so no null transfer follows a drained segment. The last
 transfer has TKEEP zero when the lane ended the segment as above, or when a
-framing error masks every lane of it, and then has ``frame_err`` set. A run
-can join bytes of several stored segments, and however the run is cut into
+framing error masks every lane of it. ``frame_err`` is set only in the
+second case (section 4.4). A run can join bytes of several stored segments, and however the run is cut into
 drained segments it decodes as the same bytes delivered live.
 
 No drained transfer enters the deframer while a live segment is open, so a
-drained segment is never rolled back with a live frame. With frames of at
-least 64 bytes, headers on a port are at least 10 cycles apart, and the
-waits above space the other ends, so the commits of two drained segments of
-a port are at least 10 cycles apart. The live commit of a frame follows the
+drained segment is never rolled back with a live frame. Headers on a port
+are at least 9 cycles apart, because a frame that reaches the parser holds
+at least a complete TCP header (58 bytes) and runts are dropped only at
+their end. The waits above space the ends that the drain chooses by 10
+cycles, so the commits of two drained segments of a port are at least 9
+cycles apart, and k of them span at least 9(k - 1) cycles. The live commit of a frame follows the
 commit of the drained segment that its header ended by at least 1 cycle, so
 a port posts at most two delivered-segment commits in any 9 cycles, one
 drained and one live (section 5.3).
@@ -717,12 +731,12 @@ candidate in R + 4, waits at most 7 cycles for a quiet cycle, selects its
 first transfer 3 cycles after the start, waits at most 5 cycles for a free
 cycle, and 2 more when that transfer is also the last of the run and needs a
 quiet cycle. The transfer is on ``dec_tdata`` 4 cycles later, which is 25
-cycles in all. A run ahead holds at most 185 transfers (1,467 bytes from any
-lane), which take at most 370 cycles at 5 in every 10 cycles. Its first
+cycles in all. A run ahead holds at most 184 transfers (1,467 bytes from any
+lane), which take at most 368 cycles at 5 in every 10 cycles. Its first
 transfer follows its start by at most 8 cycles, its last waits at most 10
 cycles for a quiet cycle and the spacing, and the next run starts at most 9
-cycles after that, which adds 397 cycles. At most SESSIONS - 1 runs are
-under way or ahead, 7 in the small build and 63 in the large build. Frames
+cycles after that, which adds 395 cycles, within the bound of 397. At most
+SESSIONS - 1 runs are under way or ahead, 7 in the small build and 63 in the large build. Frames
 that start on lane 4 leave 6 free cycles in every 10. Longer frames leave
 at least 5 free cycles each, so a drained run advances by at least 5
 transfers per frame on its port, whether the frames are delivered, stored
@@ -758,13 +772,24 @@ are handled as below.
                                 and delivered by a later run
    ============================ ==============================================
 
-A session reset of the draining session ends the run. A drained segment
-that is open when the reset arrives ends with a kill mark on a null
-transfer (TKEEP zero, TLAST and ``drained`` set), and its records are
-rolled back. The drained segments that closed before it stay committed.
-A reset while no drained segment is open ends the run with no transfer. A
-reset of any other session, the session of an open live frame included,
-does not end the run.
+A session reset of the draining session ends the run, and the outcome of
+each drained segment depends on the cycle d in which its last transfer is,
+or would be, on ``dec_tdata``:
+
+* A segment that has no last transfer yet when the reset arrives ends with
+  a kill mark on a null transfer (TKEEP zero, TLAST and ``drained`` set),
+  and its records are rolled back.
+* A reset in cycle d - 2 or earlier kills a segment whose last transfer is
+  already selected, with its mark on that transfer.
+* A reset in cycle d - 1 or later lets the segment commit without writing
+  back its deframer state, as a live frame after its verdict (section 4.5).
+
+The drained segments that closed before stay committed. The end of the run
+(RCV.NXT, the runs and the ACK request) is cancelled by a reset of its
+session in any cycle up to d - 1 of its last segment, so a reset session
+never holds runs again. A reset while no drained segment is open ends the
+run with no transfer. A reset of any other session, the session of an open
+live frame included, does not end the run.
 
 4.9.4 Resets
 ''''''''''''
@@ -772,7 +797,8 @@ does not end the run.
 A session reset (SESSION_CMD reset, a received RST or any other close to
 CLOSED) discards the session's runs in the reset cycle, stops its drain and
 frees its blocks within the bound of section 4.9.1. A frame of the session
-in flight is killed (section 4.5) and its blocks are freed. The hardware
+in flight is killed (section 4.5) and its blocks are freed. A drained run
+of the session ends as section 4.9.3 states, and its end is cancelled. The hardware
 reset frees every block and run.
 
 4.10 Receiving port
@@ -1059,7 +1085,7 @@ given below, with ``t`` the cycle of the frame's terminate character.
    Delivered-segment commit     ``t + 4``, or ``t + 5`` when the   9 cycles
    (live frame)                 last payload byte is in the
                                 terminate beat
-   Delivered-segment commit     In the cycle in which the          10 cycles
+   Delivered-segment commit     In the cycle in which the          9 cycles
    (drained segment)            segment's last transfer is on
                                 ``dec_tdata``
    Transmit commit              Order: the cycle after its go      9 cycles
@@ -1074,9 +1100,9 @@ minimum gap by a session message. Drained commits are spaced by headers and
 by the waits of section 4.9.2. A live commit follows the commit of the
 drained segment that its header ended by at least 1 cycle (2 cycles for an
 untagged minimum frame on lane 0), and the next drained commit comes at
-least 5 cycles after the live one. None of the offsets adds
-up over frames, so k events of one source span at least 10(k - 1) - 1
-cycles.
+least 5 cycles after the live one. None of the offsets adds up over
+frames, so k events of one source span at least 10(k - 1) - 1 cycles,
+except k drained commits, which span at least 9(k - 1) cycles.
 
 Each source therefore posts at most once in any 9 consecutive cycles per
 port. A port posts at most 4 events in any 9 cycles, a received segment,
