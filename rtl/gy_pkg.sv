@@ -31,7 +31,7 @@ package gy_pkg;
   localparam int unsigned GY_OOO_WORD_BYTES   = 32;
   localparam int unsigned GY_OOO_RUNS         = 4;
   localparam int unsigned GY_OOO_RUN_MAX      = 1460;
-  localparam int unsigned GY_OOO_QUIET        = 6;
+  localparam int unsigned GY_OOO_QUIET        = 3;
 
   localparam int unsigned GY_NONORDER_MAX     = 256;
   localparam int unsigned GY_ORDER_MSG_MAX    = 230;

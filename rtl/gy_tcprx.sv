@@ -148,7 +148,10 @@ module gy_tcprx
   gy_acc_beat_t [   PORTS-1:0]      drain_beat;
   gy_ooo_beat_t [   PORTS-1:0]      ooo_beat;
   gy_ooo_seg_t  [   PORTS-1:0]      ooo_seg;
+  logic         [   PORTS-1:0]      lane_free;
   logic         [   PORTS-1:0]      lane_quiet;
+  logic         [   PORTS-1:0]      drain_open;
+  gy_sess_t     [   PORTS-1:0]      drain_session;
   logic         [   PORTS-1:0]      lane_hdr_pulse;
   logic         [   PORTS-1:0][GY_ROOM_APP_W:0] lane_room_app;
   logic         [   PORTS-1:0][4:0] lane_room_ses;
@@ -175,9 +178,12 @@ module gy_tcprx
         .ooo_runs          (ooo_runs),
         .drain_busy        (drain_busy),
         .drain_beat        (drain_beat[p]),
+        .drain_open        (drain_open[p]),
+        .drain_session     (drain_session[p]),
         .ooo_beat          (ooo_beat[p]),
         .ooo_seg           (ooo_seg[p]),
         .hdr_pulse         (lane_hdr_pulse[p]),
+        .free              (lane_free[p]),
         .quiet             (lane_quiet[p]),
         .room_app          (lane_room_app[p]),
         .room_ses          (lane_room_ses[p]),
@@ -201,11 +207,14 @@ module gy_tcprx
       .rst_n         (rst_n),
       .ooo_beat      (ooo_beat),
       .ooo_seg       (ooo_seg),
+      .lane_free     (lane_free),
       .lane_quiet    (lane_quiet),
       .lane_hdr_pulse(lane_hdr_pulse),
       .lane_room_app (lane_room_app),
       .lane_room_ses (lane_room_ses),
       .drain_beat    (drain_beat),
+      .drain_open    (drain_open),
+      .drain_session (drain_session),
       .rcv_nxt       (rcv_nxt_q),
       .reset_valid   (session_tcprx_reset_valid),
       .reset_session (session_tcprx_reset_session),

@@ -101,7 +101,7 @@ module gy_tcprx_ack
           hit_data = hit_data || evt[p].data;
           hit_full = hit_full || (evt[p].data && evt[p].full);
         end
-        if (ooo_end[p].valid && (ooo_end[p].session == GY_SESS_W'(s))) begin
+        if (ooo_end[p].valid && ooo_end[p].ack && (ooo_end[p].session == GY_SESS_W'(s))) begin
           hit_now = 1'b1;
         end
       end

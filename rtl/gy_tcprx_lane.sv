@@ -33,9 +33,12 @@ module gy_tcprx_lane
     input  gy_ooo_runs_t [SESSIONS-1:0] ooo_runs,
     input  logic         [SESSIONS-1:0] drain_busy,
     input  gy_acc_beat_t                drain_beat,
+    input  logic                        drain_open,
+    input  gy_sess_t                    drain_session,
     output gy_ooo_beat_t                ooo_beat,
     output gy_ooo_seg_t                 ooo_seg,
     output logic                        hdr_pulse,
+    output logic                        free,
     output logic                        quiet,
     output logic         [GY_ROOM_APP_W:0] room_app,
     output logic         [         4:0] room_ses,
@@ -83,6 +86,7 @@ module gy_tcprx_lane
     gy_ooo_off_t [GY_OOO_RUNS-1:0] held_lo;
     gy_ooo_off_t [GY_OOO_RUNS-1:0] held_hi;
     logic          drain_busy;
+    logic          in_first;
     logic          foreign;
   } hdr_t;
 
@@ -97,9 +101,11 @@ module gy_tcprx_lane
   logic                            open_reset;
 
   gy_ooo_runs_t                    hdr_runs;
+  gy_seq_t                         first_dist;
 
   assign hdr_rcv_nxt = rcv_nxt[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_runs    = ooo_runs[SessW'(rxparse_tcprx_hdr.session)];
+  assign first_dist  = rxparse_tcprx_hdr.seq - hdr_runs[0].fin;
   assign hdr_state   = tcp_state[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_scale   = rcv_scale[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_load    = rxparse_tcprx_hdr.valid;
@@ -139,7 +145,9 @@ module gy_tcprx_lane
   // The room counts every record written to the FIFOs. Records of beats sent
   // in the last GY_TRX_ROOM_LAG cycles may not be written yet, so each such
   // beat holds back the most one beat can make: one application record and
-  // three session records, at most one segment's worth of the latter.
+  // three session records, at most one segment's worth of the latter. A
+  // drained beat that the lane takes in this cycle counts as well, because
+  // a header can meet it.
 
   logic [GY_TRX_ROOM_LAG-1:0] sent_hist_q;
   logic [           LagW-1:0] lag_beats;
@@ -153,6 +161,7 @@ module gy_tcprx_lane
     for (int i = 0; i < GY_TRX_ROOM_LAG; i++) begin
       lag_beats = lag_beats + LagW'(sent_hist_q[i]);
     end
+    lag_beats = lag_beats + LagW'(drain_beat.valid);
   end
 
   assign hold_ses  = (5'(lag_beats) * 5'd3 > 5'(GY_TRX_SES_SEG)) ? 5'(GY_TRX_SES_SEG)
@@ -201,6 +210,7 @@ module gy_tcprx_lane
                                               : '0;
       end
       hdr_q.drain_busy <= drain_busy[SessW'(rxparse_tcprx_hdr.session)];
+      hdr_q.in_first <= hdr_runs[0].valid && (first_dist[GY_SEQ_W-1] || (first_dist == '0));
       hdr_q.foreign <= session_port[SessW'(rxparse_tcprx_hdr.session)] != GY_PORT_W'(PORT);
     end
   end
@@ -283,11 +293,14 @@ module gy_tcprx_lane
   assign fin_again = (hdr_q.state == GY_TCP_TIME_WAIT) && hdr_q.fin && !hdr_q.syn && !hdr_q.rst
                   && !hdr_q.foreign && (hdr_q.end_dist == '1);
 
-  // In-order data stored only because its session drains is acknowledged at
-  // the end of the run that delivers it. An ACK at once would repeat
+  // Data stored while its session drains that starts at or below the end of
+  // the first run is acknowledged by a run end. An ACK at once would repeat
   // RCV.NXT, and the venue would count it as a duplicate of in-order data.
+  logic hush;
+
+  assign hush       = store && hdr_q.drain_busy && hdr_q.in_first;
   assign ack_now    = synack
-                   || (synced && !hdr_q.rst
+                   || (synced && !hdr_q.rst && !hush
                        && (hdr_q.syn || !acceptable || ahead || fin_accept || refused
                            || (new_data && !data_state) || (hdr_q.fin && !fin_accept)));
 
@@ -351,6 +364,7 @@ module gy_tcprx_lane
   gy_acc_beat_t beat_q;
   logic         empty_last;
   logic         beat_load;
+  logic         drain_close;
 
   // A frame cut short before its IP length marks its payload end on a beat
   // without payload lanes. An empty last beat then closes the segment.
@@ -358,13 +372,16 @@ module gy_tcprx_lane
                    && (keep == '0) && sent_q;
   assign beat_load = beat_sent || empty_last;
 
-  // A drained beat never meets a live one. The header of the next frame
-  // ends the drained run with the beat of its cycle.
+  // A drained beat never meets a live one. A header ends the open drained
+  // segment with the beat of its cycle, or with an empty beat when the drain
+  // has none in that cycle.
+  assign drain_close = rxparse_tcprx_hdr.valid && drain_open && !drain_beat.valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= beat_load || drain_beat.valid;
+      beat_valid_q <= beat_load || drain_beat.valid || drain_close;
     end
   end
 
@@ -373,6 +390,14 @@ module gy_tcprx_lane
       beat_q       <= drain_beat;
       beat_q.valid <= 1'b0;
       beat_q.last  <= drain_beat.last || rxparse_tcprx_hdr.valid;
+    end else if (drain_close) begin
+      beat_q.valid   <= 1'b0;
+      beat_q.session <= drain_session;
+      beat_q.first   <= 1'b0;
+      beat_q.last    <= 1'b1;
+      beat_q.drained <= 1'b1;
+      beat_q.keep    <= '0;
+      beat_q.data    <= '0;
     end else if (beat_load) begin
       beat_q.valid   <= 1'b0;
       beat_q.session <= hdr_q.session;
@@ -461,10 +486,9 @@ module gy_tcprx_lane
     ooo_beat.valid = st_valid_q;
   end
 
-  // ---- Drain window ----------------------------------------------------------
-  // A drain may start once no segment is open and GY_OOO_QUIET cycles have
-  // passed since the last verdict, so the deframer write-back of the last
-  // live segment is done before a drained beat reads the state.
+  // ---- Drain cycles ----------------------------------------------------------
+  // A cycle is free when no header is parsed and no frame holds the port,
+  // and quiet when also the last verdict is GY_OOO_QUIET cycles old.
 
   localparam int unsigned QuietW = $clog2(GY_OOO_QUIET + 1);
 
@@ -480,7 +504,8 @@ module gy_tcprx_lane
     end
   end
 
-  assign quiet     = (quiet_q >= QuietW'(GY_OOO_QUIET - 1)) && !hdr_valid_q && !hdr_load;
+  assign free      = !hdr_valid_q && !hdr_load;
+  assign quiet     = (quiet_q >= QuietW'(GY_OOO_QUIET - 1)) && free;
   assign hdr_pulse = rxparse_tcprx_hdr.valid;
   assign room_app  = avail_app;
   assign room_ses  = avail_ses;

@@ -16,11 +16,14 @@ module gy_tcprx_ooo
     // acceptance lanes
     input  gy_ooo_beat_t [PORTS-1:0] ooo_beat,
     input  gy_ooo_seg_t  [PORTS-1:0] ooo_seg,
+    input  logic         [PORTS-1:0] lane_free,
     input  logic         [PORTS-1:0] lane_quiet,
     input  logic         [PORTS-1:0] lane_hdr_pulse,
     input  logic         [PORTS-1:0][GY_ROOM_APP_W:0] lane_room_app,
     input  logic         [PORTS-1:0][4:0] lane_room_ses,
     output gy_acc_beat_t [PORTS-1:0] drain_beat,
+    output logic         [PORTS-1:0] drain_open,
+    output gy_sess_t     [PORTS-1:0] drain_session,
 
     // receive state
     input  gy_seq_t      [SESSIONS-1:0] rcv_nxt,
@@ -587,6 +590,7 @@ module gy_tcprx_ooo
         .ready        (port_ready),
         .runs         (runs_q),
         .rcv_nxt      (rcv_nxt),
+        .free         (lane_free[p]),
         .quiet        (lane_quiet[p]),
         .hdr_pulse    (lane_hdr_pulse[p]),
         .room_app     (lane_room_app[p]),
@@ -603,6 +607,8 @@ module gy_tcprx_ooo
         .rd_grant     (rd_grant[p]),
         .rd_data      (ram_rdata),
         .drain_beat   (drain_beat[p]),
+        .seg_open     (drain_open[p]),
+        .seg_session  (drain_session[p]),
         .busy_valid   (busy_valid[p]),
         .busy_session (busy_session[p]),
         .drain_end    (drain_end[p]),

@@ -67,6 +67,11 @@ package gy_tcprx_pkg;
   localparam int unsigned GY_OOO_WNUM_W = GY_SEQ_W - $clog2(GY_OOO_WORD_BYTES);
   localparam int unsigned GY_OOO_OFF_W = GY_LEN_W + 1;
 
+  // A drained segment ends by its 183rd transfer, which holds at most 1,464
+  // bytes and fits the record need of a full-size live segment
+  localparam int unsigned GY_OOO_SEG_BEATS = 183;
+  localparam int unsigned GY_OOO_SEG_MAX = 8 * GY_OOO_SEG_BEATS;
+
   typedef logic [GY_OOO_WIN_W-1:0] gy_ooo_win_t;
   typedef logic [GY_OOO_WNUM_W-1:0] gy_ooo_wnum_t;
   typedef logic [GY_OOO_OFF_W-1:0] gy_ooo_off_t;
@@ -110,10 +115,12 @@ package gy_tcprx_pkg;
     gy_seq_t  fin;
   } gy_ooo_seg_t;
 
-  // End of a drained run: RCV.NXT moves to rcv_nxt
+  // End of a drained run or discard: RCV.NXT moves to rcv_nxt, and ack asks
+  // for an immediate ACK (clear for a discard)
   typedef struct packed {
     logic     valid;
     gy_sess_t session;
+    logic     ack;
     gy_seq_t  rcv_nxt;
   } gy_ooo_end_t;
 

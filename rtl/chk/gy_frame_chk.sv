@@ -297,12 +297,13 @@ module gy_frame_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (dec_tvalid && out_seg_q) |-> (dec_tuser.drained == $past(dec_tuser.drained)));
 
-  // A drained segment carries its mark on its last data transfer, whose
-  // lanes are all masked only when a framing error came before them
+  // A drained segment carries its commit mark on its last transfer. That
+  // transfer is empty only after a framing error or at a header cut, and
+  // then never the first of its segment.
   a_drained_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dec_tvalid && dec_tuser.drained && dec_tlast && dec_tuser.commit)
-      |-> ((dec_tkeep != '0) || dec_tuser.frame_err));
+    (dec_tvalid && dec_tuser.drained && dec_tlast && dec_tuser.commit && (dec_tkeep == '0))
+      |-> (!dec_tuser.seg_first || dec_tuser.frame_err));
 
   // The mark of a live segment follows the verdict within two cycles
   a_mark_after_verdict :
@@ -326,19 +327,22 @@ module gy_frame_chk
 `endif
 
   // ---- Commit spacing ----------------------------------------------------------
-  // The session event queues rest on one delivered-segment commit per 10
-  // cycles. A drained commit keeps that gap to the commit before it. Live
-  // commits are spaced by the frames themselves, which unit testbenches
-  // drive closer than the wire allows, so they are not checked here.
+  // Drained commits of a port are at least 9 cycles apart, and one follows
+  // a live commit by at least 5. Live commits are spaced by the frames
+  // themselves, which unit testbenches drive closer than the wire allows,
+  // so they are not checked here.
 
-  localparam int unsigned CommitGap = 10;
+  localparam int unsigned DrainGap = 9;
+  localparam int unsigned LiveGap = 5;
 
   logic [3:0] since_commit_q;
+  logic [3:0] since_drained_q;
   logic       drained_commit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_commit_q   <= '1;
+      since_drained_q  <= '1;
       drained_commit_q <= 1'b0;
     end else begin
       drained_commit_q <= close && report && commit && seg_drained_q;
@@ -347,13 +351,22 @@ module gy_frame_chk
       end else if (since_commit_q != '1) begin
         since_commit_q <= since_commit_q + 1'b1;
       end
+      if (frame_session_commit.valid && drained_commit_q) begin
+        since_drained_q <= '0;
+      end else if (since_drained_q != '1) begin
+        since_drained_q <= since_drained_q + 1'b1;
+      end
     end
   end
 
 `ifndef FORMAL
   a_drain_commit_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (frame_session_commit.valid && drained_commit_q) |-> (since_commit_q >= 4'(CommitGap - 1)));
+    (frame_session_commit.valid && drained_commit_q) |-> (since_drained_q >= 4'(DrainGap - 1)));
+
+  a_drain_after_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frame_session_commit.valid && drained_commit_q) |-> (since_commit_q >= 4'(LiveGap - 1)));
 `endif
 
   // ---- Record room -----------------------------------------------------------

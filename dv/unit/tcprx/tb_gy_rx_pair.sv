@@ -182,8 +182,11 @@ module tb_gy_rx_pair;
         if (dec_tlast && dec_tuser.commit) drained_runs++;
         if (dec_tlast && dec_tuser.kill) drained_kills++;
         if (dec_tuser.ts != '0) fail("drained transfer with a timestamp");
-        if (dec_tlast && dec_tkeep == '0 && dec_tuser.commit && !dec_tuser.frame_err) begin
-          fail("drained mark on a null transfer");
+        // An empty committed last transfer closes a segment at a header, never
+        // a segment of its own (section 4.9.2)
+        if (dec_tlast && dec_tkeep == '0 && dec_tuser.commit && !dec_tuser.frame_err
+            && dec_tuser.seg_first) begin
+          fail("drained segment of a null transfer alone");
         end
       end
       if (dec_tvalid && !dec_tuser.drained && dec_tuser.seg_first
@@ -267,6 +270,12 @@ module tb_gy_rx_pair;
   int    errors;
   string test_name;
 
+  // Fewest cycles from one header to the next. The wire allows 9 (a runt
+  // with a complete TCP header), and only tests in which drained segments
+  // meet headers need it.
+  int unsigned hdr_gap;
+  int unsigned last_hdr_cycle;
+
   task automatic fail(input string what);
     $display("  error in %s at cycle %0d: %s", test_name, cycle, what);
     errors++;
@@ -299,6 +308,11 @@ module tb_gy_rx_pair;
     t     = 0;
     @(negedge clk);
     idle();
+    while (cycle < last_hdr_cycle + hdr_gap) begin
+      @(negedge clk);
+      idle();
+    end
+    last_hdr_cycle = cycle;
     rxparse_tcprx_hdr[0]         = '0;
     rxparse_tcprx_hdr[0].valid   = 1'b1;
     rxparse_tcprx_hdr[0].hit     = 1'b1;
@@ -431,6 +445,8 @@ module tb_gy_rx_pair;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     cycle                       = 0;
+    hdr_gap                     = 0;
+    last_hdr_cycle              = 0;
     total_failures              = 0;
     room_min                    = GY_FRAME_APP_RECS;
     rnd_state                   = 32'h0BAD_5EED;
@@ -512,6 +528,7 @@ module tb_gy_rx_pair;
       make_stream(1200);
       base = 32'hFFFF_F000;
       open(base);
+      hdr_gap = 9;
       snd_nxt = 0;
       rounds  = 0;
       done    = 0;
@@ -552,6 +569,7 @@ module tb_gy_rx_pair;
       check_records(0, msg_at.size(), "end");
       if (kills != 0) fail($sformatf("%0d frames killed", kills));
       if (refused == 0 || room_min > 16) fail("the application FIFO never came near full");
+      hdr_gap = 0;
       $display("  %0d rounds, %0d segments dropped or refused, least room %0d", rounds, refused,
                room_min);
       end_test();
@@ -872,11 +890,11 @@ module tb_gy_rx_pair;
       step(600);
       expect_all(base, "end");
       if (drained_runs < 2) fail($sformatf("%0d drained runs, want the run split", drained_runs));
-      // The drain starts GY_OOO_QUIET cycles after the verdict, and its first
-      // transfer is on the stream 7 cycles after the start
-      if (run_delay.size() == 0 || run_delay[0] != GY_OOO_QUIET + 7) begin
-        fail($sformatf("first drained transfer %0d cycles after the verdict, want %0d",
-                       (run_delay.size() != 0) ? run_delay[0] : 0, GY_OOO_QUIET + 7));
+      // A verdict in t + 3 that makes the session ready puts the first
+      // drained transfer on the stream in t + 15 (section 4.9.2)
+      if (run_delay.size() == 0 || run_delay[0] != 12) begin
+        fail($sformatf("first drained transfer %0d cycles after the verdict, want 12",
+                       (run_delay.size() != 0) ? run_delay[0] : 0));
       end
       if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
       end_test();
