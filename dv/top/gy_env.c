@@ -39,7 +39,7 @@ typedef enum {
 #define RX_LATENCY  5
 #define COMMIT_MAX  8
 #define MAX_ALLOWED 16
-#define DRAIN_RUN_MAX 1460
+#define DRAIN_SEG_MAX 1464
 
 typedef long long          sv_long;
 typedef unsigned long long sv_ulong;
@@ -608,40 +608,36 @@ static int find_rx(int port, uint64_t cycle, int lane, int session, uint32_t off
   return -1;
 }
 
-// A drained run starts only with the port quiet: no verdict in the 6 cycles
-// before its start cycle, which is 5 cycles before its first transfer, and
-// no frame of a session open across the start.
-static void drain_start_check(int port, uint64_t cycle, int session) {
+// A drained transfer is selected 4 cycles before it is decoded, and only in
+// a free cycle (Interface Specification, section 4.9.2), so never while a
+// matched frame holds the port. The frame holds it up to its verdict, 3
+// cycles after its terminate, and from at latest 11 cycles after its start.
+static void drain_free_check(int port, uint64_t cycle, int session) {
   int k;
-  for (k = 8; k < HIST && (uint64_t)k <= cycle; k++) {
+  for (k = 15; k < HIST && (uint64_t)k <= cycle; k++) {
     hist_t *h = &env.hist[port][(cycle - k) % HIST];
     frame_meta_t *fm;
     if (h->cycle != cycle - k) break;
-    if (h->beat.term_lane >= 0 && k < 14) {
-      fm = meta(h->beat.term_id);
-      if (fm->valid && fm->session >= 0 && !fm->discard)
-        env_errf("port %d session %d: drained run starts %d cycles after the terminate of a "
-                 "frame of session %d", port, session, k, fm->session);
-    }
-    if (h->beat.start_lane >= 0 && k >= 13) {
+    if (h->beat.start_lane >= 0) {
       fm = meta(h->beat.start_id);
       if (fm->valid && fm->session >= 0 && !fm->discard &&
-          (!fm->terminated || fm->term_cycle > cycle - 8))
-        env_errf("port %d session %d: drained run starts while a frame of session %d is open",
-                 port, session, fm->session);
+          (!fm->terminated || fm->term_cycle + 3 >= cycle - 4))
+        env_errf("port %d session %d: drained transfer selected while a frame of session %d "
+                 "holds the port", port, session, fm->session);
     }
   }
 }
 
 // Drained transfers hold one 8-byte group of sequence space, each byte in
-// lane SEQ mod 8, and close on a data transfer unless a session reset kills
-// the run, whose mark then comes on a null transfer.
+// lane SEQ mod 8. A segment closes on a null transfer only when a session
+// reset kills it or a header ends it after its first transfer (Interface
+// Specification, section 4.9.2).
 static void drained_transfer_check(int port, int session, int first, int last, int keep,
                                    int kill, sv_long ts_sec, int ts_ns, int ts_frac) {
   int lo, hi;
   if (ts_sec || ts_ns || ts_frac)
     env_errf("port %d session %d: drained transfer with a timestamp", port, session);
-  if (!keep && last && kill) return;
+  if (!keep && last && (kill || !first)) return;
   if (!keep) {
     env_errf("port %d session %d: drained transfer with no byte%s", port, session,
              last ? " closes the run" : "");
@@ -694,19 +690,17 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     g->frame_id = 0;
     g->bytes = 0;
     env.dec_segments++;
-    if (drained) {
-      env.drained_runs++;
-      drain_start_check(port, (uint64_t)cycle, session);
-    }
+    if (drained) env.drained_runs++;
   }
   if (g->open && drained != g->drained)
     env_errf("port %d session %d: drained flag %d inside a segment that began with %d", port,
              session, drained, g->drained);
   if (drained) {
     drained_transfer_check(port, session, seg_first, last, keep, kill, ts_sec, ts_ns, ts_frac);
+    drain_free_check(port, (uint64_t)cycle, session);
     for (lane = 0; lane < 8; lane++) g->bytes += (keep >> lane) & 1;
-    if (last && g->bytes > DRAIN_RUN_MAX)
-      env_errf("port %d session %d: drained run of %d bytes", port, session, g->bytes);
+    if (last && g->bytes > DRAIN_SEG_MAX)
+      env_errf("port %d session %d: drained segment of %d bytes", port, session, g->bytes);
   }
 
   // live bytes: lane and latency against the receive history

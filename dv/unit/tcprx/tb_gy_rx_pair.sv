@@ -143,6 +143,19 @@ module tb_gy_rx_pair;
   gy_vrec_e     got_ses  [$];
   int unsigned  three_end_drained;
 
+  // Drained transfers of SESSION with bytes, empty segment ends at a header,
+  // and the selection of the last transfer of a run by the drain engine
+  int unsigned  drain_cycles[$];
+  int unsigned  empty_cuts;
+  bit           last_sel_seen;
+
+  always @(posedge clk) begin
+    if (live && u_tcprx.u_ooo.g_drain[0].u_drain.emit
+        && u_tcprx.u_ooo.g_drain[0].u_drain.run_last) begin
+      last_sel_seen <= 1'b1;
+    end
+  end
+
   always @(negedge clk) begin
     cycle <= cycle + 1;
     // nothing is sampled before reset ends
@@ -175,6 +188,14 @@ module tb_gy_rx_pair;
       end
       if (dec_tvalid && dec_tuser.drained && dec_tuser.seg_first) begin
         run_delay.push_back(cycle - last_verdict_cycle);
+      end
+      if (dec_tvalid && dec_tuser.drained && (dec_tuser.session == GY_SESS_W'(SESSION))
+          && (dec_tkeep != '0)) begin
+        drain_cycles.push_back(cycle);
+      end
+      if (dec_tvalid && dec_tuser.drained && dec_tlast && dec_tuser.commit && (dec_tkeep == '0)
+          && !dec_tuser.frame_err) begin
+        empty_cuts++;
       end
       if (dec_tvalid && dec_tuser.drained) begin
         drained_beats++;
@@ -349,6 +370,49 @@ module tb_gy_rx_pair;
     rxparse_verdict[0].good    = good;
     rxparse_verdict[0].hit     = 1'b1;
     rxparse_verdict[0].session = GY_SESS_W'(sess);
+  endtask
+
+  // A frame of session sess with one heartbeat, timed as a minimum frame on
+  // the wire: header in its first cycle, the payload beat 3 cycles later,
+  // the verdict 4 cycles after the header, and period cycles in all
+  task automatic send_short(input int unsigned sess, input logic [31:0] seq,
+                            input int unsigned period = 10);
+    @(negedge clk);
+    idle();
+    last_hdr_cycle               = cycle;
+    rxparse_tcprx_hdr[0]         = '0;
+    rxparse_tcprx_hdr[0].valid   = 1'b1;
+    rxparse_tcprx_hdr[0].hit     = 1'b1;
+    rxparse_tcprx_hdr[0].session = GY_SESS_W'(sess);
+    rxparse_tcprx_hdr[0].ack     = 1'b1;
+    rxparse_tcprx_hdr[0].seq     = seq;
+    rxparse_tcprx_hdr[0].window  = 16'd8000;
+    rxparse_tcprx_hdr[0].pay_len = GY_LEN_W'(3);
+    step(3);
+    rxparse_tcprx_beat[0].valid     = 1'b1;
+    rxparse_tcprx_beat[0].pay_first = 1'b1;
+    rxparse_tcprx_beat[0].pay_last  = 1'b1;
+    rxparse_tcprx_beat[0].pay_keep  = 8'h07;
+    rxparse_tcprx_beat[0].data      = 64'h48_01_00;
+    step(1);
+    rxparse_verdict[0].valid   = 1'b1;
+    rxparse_verdict[0].good    = 1'b1;
+    rxparse_verdict[0].hit     = 1'b1;
+    rxparse_verdict[0].session = GY_SESS_W'(sess);
+    step(period - 5);
+  endtask
+
+  // Wait for the drain engine to select the last transfer of a run. It
+  // returns in the cycle after that selection (e + 1).
+  task automatic wait_last_sel(input int unsigned limit);
+    int unsigned waited;
+    last_sel_seen = 1'b0;
+    waited        = 0;
+    while (!last_sel_seen && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    if (!last_sel_seen) fail("no run end");
   endtask
 
   function automatic logic [31:0] rcv_nxt(input int unsigned sess = SESSION);
@@ -1119,6 +1183,200 @@ module tb_gy_rx_pair;
           fail("byte 600 not delivered as expected");
         end
       end
+      end_test();
+    end
+
+
+    if (want("rx_pair_drain_between")) begin
+      logic [31:0] base;
+      logic [31:0] other_base;
+      int unsigned ready_cycle;
+      int unsigned first_wait;
+      int unsigned window_start;
+      int unsigned in_window;
+      test_name = "rx_pair_drain_between";
+      errors    = 0;
+      // A run drains between minimum frames of another session that follow
+      // each other every 10 cycles. The first transfer must be on the stream
+      // within 25 cycles of the session becoming ready, and the run must take
+      // 5 transfers in every 10 cycles (section 4.9.2, drain progress).
+      make_stream(120);
+      base       = 32'hA100_0000;
+      other_base = 32'h0000_2000;
+      fresh(base);
+      open(other_base, 5);
+      send(base, 200, 600, 0);
+      step(12);
+      send(base, 800, stream.size() - 800, 0);
+      step(12);
+      drain_cycles = {};
+      drained_runs = 0;
+      send(base, 0, 200, 0);
+      ready_cycle = cycle + 1;
+      for (int unsigned n = 0; n < 60; n++) begin
+        send_short(5, other_base + 32'(3 * n));
+      end
+      step(300);
+      expect_all(base, "drain between minimum frames");
+      if (rcv_nxt(5) != other_base + 32'(3 * 60)) fail("frames of the other session lost");
+      if (drain_cycles.size() == 0) begin
+        fail("nothing drained");
+      end else begin
+        first_wait = drain_cycles[0] - ready_cycle;
+        $display("  first wait %0d cycles, %0d drained segments", first_wait, drained_runs);
+        if (first_wait > 25) fail($sformatf("first wait of %0d cycles, bound 25", first_wait));
+        // every 10 cycles between the first transfer and the run's end
+        window_start = drain_cycles[0] + 10;
+        for (int unsigned w = 0; w < 20; w++) begin
+          in_window = 0;
+          foreach (drain_cycles[i]) begin
+            if (drain_cycles[i] >= window_start + 10 * w
+                && drain_cycles[i] < window_start + 10 * (w + 1)) begin
+              in_window++;
+            end
+          end
+          if (in_window < 5) begin
+            fail($sformatf("%0d drained transfers in cycles %0d to %0d, want 5", in_window,
+                           window_start + 10 * w, window_start + 10 * w + 9));
+          end
+        end
+      end
+      if (drained_runs < 10) fail($sformatf("%0d drained segments, want one per frame", drained_runs));
+      end_test();
+    end
+
+    if (want("rx_pair_drain_empty_cut")) begin
+      logic [31:0] base;
+      logic [31:0] other_base;
+      test_name = "rx_pair_drain_empty_cut";
+      errors    = 0;
+      // Frames of another session 9 cycles apart (runts with a complete TCP
+      // header) leave 4 free cycles and never the 9 that the last transfer
+      // of a run waits for. The segment that holds it open is ended by the
+      // next header with an empty transfer, which commits without
+      // frame_err, and the run ends once the frames stop.
+      make_stream(40);
+      base       = 32'hA200_0004;
+      other_base = 32'h0000_3000;
+      fresh(base);
+      open(other_base, 5);
+      clear_got();
+      send(base, 100, stream.size() - 100, 0);
+      step(12);
+      empty_cuts   = 0;
+      drained_runs = 0;
+      send(base, 0, 100, 0);
+      for (int unsigned n = 0; n < 50; n++) begin
+        send_short(5, other_base + 32'(3 * n), 9);
+      end
+      step(300);
+      expect_all(base, "empty cut");
+      if (empty_cuts == 0) fail("no segment ended with an empty transfer");
+      foreach (got_err[i]) begin
+        if (got_err[i]) begin
+          fail("frame_err on a drained byte");
+          break;
+        end
+      end
+      $display("  %0d empty segment ends, %0d drained segments", empty_cuts, drained_runs);
+      end_test();
+    end
+
+    if (want("rx_pair_drain_reset_end")) begin
+      logic [31:0] base;
+      int unsigned kills_before;
+      int unsigned commits_before;
+      bit          ack_seen;
+      test_name = "rx_pair_drain_reset_end";
+      errors    = 0;
+      // A reset of the draining session in e + 1, e + 2 or e + 3 of its run
+      // end cancels RCV.NXT, the runs and the ACK request. The last drained
+      // segment is killed by a reset in e + 1 or e + 2 (up to 2 cycles
+      // before its last transfer is on the stream) and commits after a
+      // reset in e + 3 (sections 4.9.3 and 4.9.4).
+      make_stream(60);
+      for (int unsigned k = 1; k <= 3; k++) begin
+        base = 32'hA300_0000 + 32'(k * 32'h0100_0000);
+        fresh(base);
+        send(base, 200, 400, 0);
+        step(12);
+        send(base, 0, 200, 0);
+        kills_before   = drained_kills;
+        commits_before = drained_runs;
+        wait_last_sel(400);
+        repeat (k - 1) step(1);
+        session_tcprx_reset_valid   = 1'b1;
+        session_tcprx_reset_session = GY_SESS_W'(SESSION);
+        ack_seen                    = 1'b0;
+        for (int unsigned c = 0; c < 40; c++) begin
+          step(1);
+          ack_seen |= tcprx_txsched_ack_req[SESSION];
+        end
+        if (rcv_nxt() != 0) fail($sformatf("reset in e + %0d: RCV.NXT moved by the end", k));
+        if (runs_held() != 0) fail($sformatf("reset in e + %0d: runs held again", k));
+        if (blocks_used() != 0) fail($sformatf("reset in e + %0d: blocks held", k));
+        if (ack_seen) fail($sformatf("reset in e + %0d: ACK requested", k));
+        if (k < 3) begin
+          if (drained_kills != kills_before + 1 || drained_runs != commits_before) begin
+            fail($sformatf("reset in e + %0d: %0d kills, %0d commits of the last segment", k,
+                           drained_kills - kills_before, drained_runs - commits_before));
+          end
+        end else begin
+          if (drained_kills != kills_before || drained_runs != commits_before + 1) begin
+            fail($sformatf("reset in e + 3: %0d kills, %0d commits of the last segment",
+                           drained_kills - kills_before, drained_runs - commits_before));
+          end
+        end
+      end
+      end_test();
+    end
+
+    if (want("rx_pair_drain_ack")) begin
+      logic [31:0] base;
+      logic [31:0] mid;
+      bit          early_ack;
+      bit          end_ack;
+      int unsigned waited;
+      test_name = "rx_pair_drain_ack";
+      errors    = 0;
+      // A frame of the draining session that starts at the end of its first
+      // run is stored with no ACK of its own, and the run end asks for one
+      // (section 4.6). A first run of 2,300 bytes drains as two runs even
+      // with no other session ready, the first ending at 1,460 to 1,467
+      // bytes.
+      make_stream(210);
+      base = 32'hA400_0003;
+      fresh(base);
+      send(base, 200, 1200, 0);
+      step(12);
+      send(base, 1400, 1100, 0);
+      step(12);
+      if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
+      send(base, 0, 200, 0);
+      step(8);
+      if (!u_tcprx.drain_busy[SESSION]) fail("drain not under way");
+      early_ack = 1'b0;
+      send(base, 2500, stream.size() - 2500, 0);
+      if (!u_tcprx.g_lane[0].u_lane.hdr_q.drain_busy) fail("frame not seen as draining");
+      mid = 32'hFFFF_FFFF;
+      waited = 0;
+      // the immediate ACK event of the session, whose request the earlier
+      // stored frames have already raised
+      end_ack = 1'b0;
+      while (rcv_nxt() == base + 32'd200 && waited < 800) begin
+        if (u_tcprx.u_ack.g_session[SESSION].hit_now) begin
+          if (u_tcprx.ooo_end[0].valid) end_ack = 1'b1;
+          else early_ack = 1'b1;
+        end
+        step(1);
+        waited++;
+      end
+      mid = rcv_nxt() - base - 32'd200;
+      if (early_ack) fail("ACK requested before the first run end");
+      if (mid < 32'd1460 || mid > 32'd1467) fail($sformatf("first run of %0d bytes", mid));
+      if (!end_ack) fail("no immediate ACK with the run end");
+      step(800);
+      expect_all(base, "two runs");
       end_test();
     end
 
