@@ -535,9 +535,14 @@ of cycles since the last segment end F of the port adds the waits below.
    First of a segment      F + 3 after a segment ended at a header, F + 9 after
                            any other end, and with room for a segment of the
                            run (the need registered at the start)
-   Last of the run         A quiet cycle, F + 9 at the earliest
-   183rd of a segment      A quiet cycle, F + 9 at the earliest
+   Last of the run         A quiet cycle, F + 8 at the earliest
+   183rd of a segment      A quiet cycle, F + 8 at the earliest
    ======================= ====================================================
+
+A last transfer waits for F + 8 and not F + 9. Runts with a complete TCP
+header bring headers 9 cycles apart, so F + 9 would be the next header
+cycle and the run would not end while they arrive. F + 8 still keeps the
+engine's ends 9 cycles apart on ``dec_tdata``.
 
 The header pulse marks the transfer that the lane takes in its cycle as the
 last of the segment, as before. The engine may hold a transfer for these
@@ -615,9 +620,9 @@ after the close of the session's previous segment, and its FIFO mark comes
 after the commit or rollback of the live segment before it, so the records
 of a killed live frame roll back alone. Drained commits of a port are at
 least 9 cycles apart. Header cuts are spaced by the headers, which runts
-with a complete TCP header can bring 9 cycles apart, and the F + 9 waits
-space the ends that the engine chooses by 10 cycles. The bound checker of gy_frame
-asserts this spacing in simulation.
+with a complete TCP header can bring 9 cycles apart, and the F + 8 waits
+space the ends that the engine chooses by 9 cycles. The bound checker of
+gy_frame asserts this spacing in simulation.
 
 A session reset of the draining session ends the run. With a segment open
 and no last transfer selected, the engine sends a transfer with TKEEP zero

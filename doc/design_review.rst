@@ -507,7 +507,9 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        before that transfer is on ``dec_tdata`` and otherwise commits
        without its write-back. The bound checker asserts that no end
        writes a session reset since e + 1.
-     - None yet
+     - ``rx_pair_drain_reset_end`` (reset in e + 1, e + 2 and e + 3),
+       ``rx_pair_ooo_reset``, and ``a_end_after_reset`` of the drain
+       engine's bound checker in every test
    * - NR-23
      - serious
      - The venue streams 1,460-byte segments of one session at line rate
@@ -527,7 +529,7 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        of the draining session that starts at or below the end of the
        first run, read at its header, asks for no ACK. The store sizes
        table gives the longest run (1,467 bytes).
-     - None yet
+     - ``rx_pair_drain_ack``
    * - NR-24
      - minor
      - Runts with a complete TCP header (58 bytes) at the minimum gap start
@@ -537,8 +539,13 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        10 cycles stated in sections 4.9.2 and 5.3 and asserted by
        ``a_drain_commit_gap``.
      - Fixed in sections 4.9.2 and 5.3 and in ``a_drain_commit_gap``,
-       which now holds drained commits 9 cycles apart.
-     - None yet
+       which now holds drained commits 9 cycles apart. Under such runts
+       the wait of F + 9 for the last transfer of a run (architecture
+       section 3.7.4) is never met, so the run would not end while they
+       arrive. The last transfer now waits for F + 8, which still spaces
+       the engine's own ends 9 cycles apart.
+     - ``a_drain_commit_gap`` in ``rx_pair_room`` and
+       ``rx_pair_drain_runt_flood``, whose headers come 9 cycles apart
    * - NR-25
      - minor
      - The first row of the table of drain waits (section 4.9.2) compares
@@ -548,7 +555,8 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        frames a run gets 3 transfers in 10 cycles, not the 5 of the drain
        progress table.
      - Fixed in the table of drain waits (section 4.9.2).
-     - None yet
+     - ``rx_pair_drain_between`` (5 transfers in every 10 cycles) and
+       ``a_drain_wait_first``
    * - NR-26
      - minor
      - Section 4.9.2 says that the last transfer of a drained segment has
@@ -559,7 +567,7 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
      - Fixed in section 4.9.2. ``a_drained_mark`` of the deframer's
        bound checker accepts a drained mark on an empty transfer without
        ``frame_err``.
-     - None yet
+     - ``rx_pair_drain_empty_cut`` and ``a_drained_mark``
    * - NR-27
      - minor
      - A run with another session ready ends with the first transfer that
@@ -568,7 +576,8 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        and the run-ahead figure counts 185 transfers.
      - Fixed in the store sizes table and the run-ahead text of section
        4.9.2 (184 transfers, 395 of the 397 cycles).
-     - None yet
+     - ``rx_pair_drain_ack`` (a run of 1,461 bytes from lane 3). No test
+       starts a run on lane 5
    * - NR-28
      - minor
      - Between minimum frames with the start character of one in cycle s,
@@ -589,4 +598,6 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        d + 2, after every merge that can land before it. The bound
        checker's merge and end checks take discards, which share the end
        write.
-     - None yet
+     - ``a_merge_end_apart`` and ``a_end_runs_current``, which see
+       discards as ends, in every test with the store. No directed test
+       builds the timing of the failing case

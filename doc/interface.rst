@@ -650,7 +650,7 @@ Selection also waits in the cases below.
                        cycles after it when that segment did not end at a
                        header
    Last of a run       The cycle is quiet, and the transfer will be on
-                       ``dec_tdata`` at least 10 cycles after the last
+                       ``dec_tdata`` at least 9 cycles after the last
                        transfer of the port's previous drained segment
    183rd of a segment  As the last transfer of a run
    =================== ======================================================
@@ -693,8 +693,8 @@ No drained transfer enters the deframer while a live segment is open, so a
 drained segment is never rolled back with a live frame. Headers on a port
 are at least 9 cycles apart, because a frame that reaches the parser holds
 at least a complete TCP header (58 bytes) and runts are dropped only at
-their end. The waits above space the ends that the drain chooses by 10
-cycles, so the commits of two drained segments of a port are at least 9
+their end. The waits above space the ends that the drain chooses by 9
+cycles as well, so the commits of two drained segments of a port are at least 9
 cycles apart, and k of them span at least 9(k - 1) cycles. The live commit of a frame follows the
 commit of the drained segment that its header ended by at least 1 cycle, so
 a port posts at most two delivered-segment commits in any 9 cycles, one

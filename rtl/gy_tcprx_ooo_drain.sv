@@ -55,9 +55,13 @@ module gy_tcprx_ooo_drain
   localparam int unsigned CountW = $clog2(GY_OOO_SEG_BEATS);
 
   // Cycles from the end of a drained segment F to the first selection of the
-  // next one: after a header cut, and after an end the engine chose
+  // next one, after a header cut and after an end the engine chose, and to
+  // the selection of a last transfer. The last waits 8, not 9, because runts
+  // with a complete TCP header put headers 9 cycles apart, and a wait of 9
+  // would never end the run under them.
   localparam int unsigned WaitHdr = 3;
   localparam int unsigned WaitEnd = 9;
+  localparam int unsigned WaitLast = 8;
   localparam int unsigned SinceW = 4;
 
   // ---- Candidate pipeline ----------------------------------------------------
@@ -253,7 +257,7 @@ module gy_tcprx_ooo_drain
                    && !room_ses[4] && (room_ses[3:0] >= run_ses_q);
   assign wait_first = open_q
                    || ((since_q >= SinceW'(after_hdr_q ? WaitHdr : WaitEnd)) && room_seg);
-  assign wait_last  = !seg_last || (quiet && (since_q >= SinceW'(WaitEnd)));
+  assign wait_last  = !seg_last || (quiet && (since_q >= SinceW'(WaitLast)));
   assign emit       = (state_q == DR_RUN) && (buf_count_q != 2'd0) && free && !reset_here
                    && wait_first && wait_last;
   assign word_done  = emit && ((quarter == 2'd3) || run_last);

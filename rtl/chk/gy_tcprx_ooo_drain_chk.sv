@@ -35,6 +35,7 @@ module gy_tcprx_ooo_drain_chk
 
   localparam int unsigned WaitHdr = 3;
   localparam int unsigned WaitEnd = 9;
+  localparam int unsigned WaitLast = 8;
   localparam int unsigned SinceW = 6;
 
   // ---- Segment ends seen by the lane -------------------------------------------
@@ -84,7 +85,7 @@ module gy_tcprx_ooo_drain_chk
   a_drain_wait_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     (drain_beat.valid && drain_beat.last && (drain_beat.keep != '0))
-      |-> (quiet_q && (since_end_q >= SinceW'(WaitEnd + 1))));
+      |-> (quiet_q && (since_end_q >= SinceW'(WaitLast + 1))));
 
   // A drained segment holds at most 183 transfers
   logic [7:0] seg_beats_q;

@@ -374,9 +374,10 @@ module tb_gy_rx_pair;
 
   // A frame of session sess with one heartbeat, timed as a minimum frame on
   // the wire: header in its first cycle, the payload beat 3 cycles later,
-  // the verdict 4 cycles after the header, and period cycles in all
+  // the verdict 4 cycles after the header, and period cycles in all. A later
+  // verdict moves the beat with it.
   task automatic send_short(input int unsigned sess, input logic [31:0] seq,
-                            input int unsigned period = 10);
+                            input int unsigned period = 10, input int unsigned verdict_at = 4);
     @(negedge clk);
     idle();
     last_hdr_cycle               = cycle;
@@ -388,7 +389,7 @@ module tb_gy_rx_pair;
     rxparse_tcprx_hdr[0].seq     = seq;
     rxparse_tcprx_hdr[0].window  = 16'd8000;
     rxparse_tcprx_hdr[0].pay_len = GY_LEN_W'(3);
-    step(3);
+    step(verdict_at - 1);
     rxparse_tcprx_beat[0].valid     = 1'b1;
     rxparse_tcprx_beat[0].pay_first = 1'b1;
     rxparse_tcprx_beat[0].pay_last  = 1'b1;
@@ -399,7 +400,7 @@ module tb_gy_rx_pair;
     rxparse_verdict[0].good    = 1'b1;
     rxparse_verdict[0].hit     = 1'b1;
     rxparse_verdict[0].session = GY_SESS_W'(sess);
-    step(period - 5);
+    step(period - verdict_at - 1);
   endtask
 
   // Wait for the drain engine to select the last transfer of a run. It
@@ -1250,35 +1251,94 @@ module tb_gy_rx_pair;
       logic [31:0] other_base;
       test_name = "rx_pair_drain_empty_cut";
       errors    = 0;
-      // Frames of another session 9 cycles apart (runts with a complete TCP
-      // header) leave 4 free cycles and never the 9 that the last transfer
-      // of a run waits for. The segment that holds it open is ended by the
-      // next header with an empty transfer, which commits without
-      // frame_err, and the run ends once the frames stop.
-      make_stream(40);
-      base       = 32'hA200_0004;
+      // A run drains between minimum frames of another session. Its store
+      // reads are refused, as when they lose to the other port's drain,
+      // until the read-ahead buffer is dry, and then one read is let through
+      // in the last free cycle before a frame. The 4 transfers of that word
+      // take 4 of the 5 free cycles after the frame, so the segment is open
+      // with no transfer when the next header comes, and the lane ends it
+      // with an empty transfer, which commits without frame_err.
+      make_stream(60);
+      base       = 32'hA200_0000;
       other_base = 32'h0000_3000;
       fresh(base);
       open(other_base, 5);
       clear_got();
-      send(base, 100, stream.size() - 100, 0);
+      send(base, 96, stream.size() - 96, 0);
       step(12);
-      empty_cuts   = 0;
-      drained_runs = 0;
-      send(base, 0, 100, 0);
-      for (int unsigned n = 0; n < 50; n++) begin
-        send_short(5, other_base + 32'(3 * n), 9);
-      end
+      empty_cuts    = 0;
+      drained_beats = 0;
+      send(base, 0, 96, 0);
+      fork
+        begin
+          for (int unsigned n = 0; n < 40; n++) begin
+            send_short(5, other_base + 32'(3 * n));
+          end
+        end
+        begin
+          // This thread waits on the clock alone, because step() would clear
+          // the frame that the other thread drives. Inputs are sampled at
+          // the rising edge and forced at the falling one.
+          while (drained_beats < 12) @(posedge clk);
+          @(negedge clk);
+          force u_tcprx.u_ooo.rd_req = '0;
+          while ((u_tcprx.u_ooo.g_drain[0].u_drain.buf_count_q != '0)
+                 || u_tcprx.u_ooo.g_drain[0].u_drain.open_q) begin
+            @(posedge clk);
+          end
+          @(posedge clk);
+          while (!rxparse_verdict[0].valid) @(posedge clk);
+          repeat (4) @(posedge clk);
+          @(negedge clk);
+          release u_tcprx.u_ooo.rd_req;
+          @(negedge clk);
+          force u_tcprx.u_ooo.rd_req = '0;
+          repeat (2) begin
+            @(posedge clk);
+            while (!rxparse_tcprx_hdr[0].valid) @(posedge clk);
+          end
+          @(negedge clk);
+          release u_tcprx.u_ooo.rd_req;
+        end
+      join
       step(300);
       expect_all(base, "empty cut");
-      if (empty_cuts == 0) fail("no segment ended with an empty transfer");
       foreach (got_err[i]) begin
         if (got_err[i]) begin
           fail("frame_err on a drained byte");
           break;
         end
       end
-      $display("  %0d empty segment ends, %0d drained segments", empty_cuts, drained_runs);
+      if (empty_cuts != 1) fail($sformatf("%0d segments ended with an empty transfer, want 1",
+                                          empty_cuts));
+      end_test();
+    end
+
+    if (want("rx_pair_drain_runt_flood")) begin
+      logic [31:0] base;
+      logic [31:0] other_base;
+      test_name = "rx_pair_drain_runt_flood";
+      errors    = 0;
+      // Runts with a complete TCP header 9 cycles apart, their verdict 4
+      // cycles after the header, leave 4 free cycles and 2 quiet ones. A run
+      // must still end while they arrive (section 4.9.2).
+      make_stream(40);
+      base       = 32'hA500_0006;
+      other_base = 32'h0000_4000;
+      fresh(base);
+      open(other_base, 5);
+      send(base, 100, stream.size() - 100, 0);
+      step(12);
+      send(base, 0, 100, 0);
+      for (int unsigned n = 0; n < 120; n++) begin
+        send_short(5, other_base + 32'(3 * n), 9);
+      end
+      if (rcv_nxt() != base + 32'(stream.size())) begin
+        fail($sformatf("run not ended under the runts, RCV.NXT %0d of %0d bytes",
+                       rcv_nxt() - base, stream.size()));
+      end
+      step(100);
+      expect_all(base, "runt flood");
       end_test();
     end
 
@@ -1373,7 +1433,9 @@ module tb_gy_rx_pair;
       end
       mid = rcv_nxt() - base - 32'd200;
       if (early_ack) fail("ACK requested before the first run end");
-      if (mid < 32'd1460 || mid > 32'd1467) fail($sformatf("first run of %0d bytes", mid));
+      // The run ends with the transfer that brings it to 1,460 bytes. From
+      // lane 3 the first transfer holds 5 bytes, so 183 transfers make 1,461.
+      if (mid != 32'd1461) fail($sformatf("first run of %0d bytes, want 1,461", mid));
       if (!end_ack) fail("no immediate ACK with the run end");
       step(800);
       expect_all(base, "two runs");
