@@ -576,8 +576,8 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
        and the run-ahead figure counts 185 transfers.
      - Fixed in the store sizes table and the run-ahead text of section
        4.9.2 (184 transfers, 395 of the 397 cycles).
-     - ``rx_pair_drain_ack`` (a run of 1,461 bytes from lane 3). No test
-       starts a run on lane 5
+     - ``rx_pair_drain_ack`` (1,461 bytes from lane 3, and 1,467 bytes
+       in 184 transfers from lane 5, cut by the 183rd)
    * - NR-28
      - minor
      - Between minimum frames with the start character of one in cycle s,

@@ -1394,51 +1394,69 @@ module tb_gy_rx_pair;
     if (want("rx_pair_drain_ack")) begin
       logic [31:0] base;
       logic [31:0] mid;
+      logic [31:0] want_len;
       bit          early_ack;
       bit          end_ack;
       int unsigned waited;
+      int unsigned segments;
       test_name = "rx_pair_drain_ack";
       errors    = 0;
-      // A frame of the draining session that starts at the end of its first
-      // run is stored with no ACK of its own, and the run end asks for one
-      // (section 4.6). A first run of 2,300 bytes drains as two runs even
-      // with no other session ready, the first ending at 1,460 to 1,467
-      // bytes.
+      // A first run of 2,300 bytes drains as two runs even with no other
+      // session ready. The first ends with the transfer that brings it to
+      // 1,460 bytes (section 4.9.2), and its end asks for an immediate ACK
+      // (section 4.6). From lane 3 the run is 1,461 bytes in 183 transfers.
+      // A frame of the session that starts at the end of its first run
+      // arrives during it, is stored with no ACK of its own and cuts the run
+      // into two drained segments. From lane 5 the run is 1,467 bytes in 184
+      // transfers, with no frame during it, and its 183rd transfer ends the
+      // first drained segment.
       make_stream(210);
-      base = 32'hA400_0003;
-      fresh(base);
-      send(base, 200, 1200, 0);
-      step(12);
-      send(base, 1400, 1100, 0);
-      step(12);
-      if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
-      send(base, 0, 200, 0);
-      step(8);
-      if (!u_tcprx.drain_busy[SESSION]) fail("drain not under way");
-      early_ack = 1'b0;
-      send(base, 2500, stream.size() - 2500, 0);
-      if (!u_tcprx.g_lane[0].u_lane.hdr_q.drain_busy) fail("frame not seen as draining");
-      mid = 32'hFFFF_FFFF;
-      waited = 0;
-      // the immediate ACK event of the session, whose request the earlier
-      // stored frames have already raised
-      end_ack = 1'b0;
-      while (rcv_nxt() == base + 32'd200 && waited < 800) begin
-        if (u_tcprx.u_ack.g_session[SESSION].hit_now) begin
-          if (u_tcprx.ooo_end[0].valid) end_ack = 1'b1;
-          else early_ack = 1'b1;
+      for (int unsigned variant = 0; variant < 2; variant++) begin
+        base     = 32'hA400_0003 + 32'(variant * 32'h0100_0002);
+        want_len = (variant == 0) ? 32'd1461 : 32'd1467;
+        fresh(base);
+        send(base, 200, 1200, 0);
+        step(12);
+        send(base, 1400, 1100, 0);
+        step(12);
+        if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
+        segments = drained_runs;
+        send(base, 0, 200, 0);
+        step(8);
+        if (!u_tcprx.drain_busy[SESSION]) fail("drain not under way");
+        early_ack = 1'b0;
+        end_ack   = 1'b0;
+        if (variant == 0) begin
+          send(base, 2500, stream.size() - 2500, 0);
+          if (!u_tcprx.g_lane[0].u_lane.hdr_q.drain_busy) fail("frame not seen as draining");
         end
-        step(1);
-        waited++;
+        // The immediate ACK event of the session is watched, because the
+        // stored frames before the drain have already raised its request.
+        waited = 0;
+        while (rcv_nxt() == base + 32'd200 && waited < 800) begin
+          if (u_tcprx.u_ack.g_session[SESSION].hit_now) begin
+            if (u_tcprx.ooo_end[0].valid) end_ack = 1'b1;
+            else early_ack = 1'b1;
+          end
+          step(1);
+          waited++;
+        end
+        mid = rcv_nxt() - base - 32'd200;
+        if (early_ack) fail("ACK requested before the first run end");
+        if (mid != want_len) fail($sformatf("first run of %0d bytes, want %0d", mid, want_len));
+        if (!end_ack) fail("no immediate ACK with the run end");
+        // the last commit is on the stream in the cycle after RCV.NXT moved
+        step(3);
+        if (drained_runs - segments != 2) begin
+          fail($sformatf("first run in %0d drained segments, want 2", drained_runs - segments));
+        end
+        step(800);
+        if (variant == 1) begin
+          send(base, 2500, stream.size() - 2500, 0);
+          step(20);
+        end
+        expect_all(base, $sformatf("two runs from lane %0d", (variant == 0) ? 3 : 5));
       end
-      mid = rcv_nxt() - base - 32'd200;
-      if (early_ack) fail("ACK requested before the first run end");
-      // The run ends with the transfer that brings it to 1,460 bytes. From
-      // lane 3 the first transfer holds 5 bytes, so 183 transfers make 1,461.
-      if (mid != 32'd1461) fail($sformatf("first run of %0d bytes, want 1,461", mid));
-      if (!end_ack) fail("no immediate ACK with the run end");
-      step(800);
-      expect_all(base, "two runs");
       end_test();
     end
 
