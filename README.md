@@ -156,7 +156,8 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Receive latency, last byte to record | exactly 5 cycles | 5 cycles on every byte | every `top_*_rx_*` test |
 | Receive at the minimum gap on both ports | line rate | 1,280,000 bytes per port in 187,502 cycles, every frame length from 64 to 1,518 bytes on both ports, 5-byte gaps, 5-cycle latency on all 2,560,014 bytes | `top_large_rx_line_rate` |
 | Stream commit or kill mark after the terminate on `xgmii_rx` | at most 8 cycles (3 after the terminate beat reaches the stream) | 4 to 5 cycles | every `top_small_rx_*` test |
-| First drained transfer after the terminate of the frame that fills the gap | t + 16 on an idle port (specification) | t + 16 | `rx_pair_ooo_writeback` |
+| First drained transfer after the terminate of the frame that fills the gap | t + 15 on an idle port (specification) | t + 15 | `rx_pair_ooo_writeback` |
+| First drained transfer after the session becomes ready, between minimum frames | at most 25 cycles (specification) | 19 cycles, then 5 transfers in every 10 cycles | `rx_pair_drain_between` |
 | Late fields accepted | at least arm + 7 | start + 3, which is arm + 7 on an idle port, every tag and lane | `tx_late_deadline` |
 | Go or abort accepted | at least 2 cycles before the FCS beat | F - 2 | `tx_go_deadline_lane0`, `tx_go_deadline_lane4` |
 | Abort in the last allowed cycle with an ACK queued | no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
@@ -238,13 +239,12 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Failing tests | `top_small_close_wait_rst` and `top_small_rx_ooo_random` in CI, and `top_large_rx_ooo_random` (seeds 1 and 5) and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
 | Order events of the large random store test | At seeds 1 and 5 UNKNOWN_ID events of one client ID on two sessions come in another order than the model's, and the change that caused it in this release has not been traced. |
 | ACK after an RST close | An ACK of the venue's FIN that waits behind an order can leave after a venue RST has closed the session, with ACK number 0, where the specification (section 5.5) drops it (NR-21, `top_small_close_wait_rst`). |
-| Partial acknowledgement at a stopped drain | A drained run stopped by a live header ends inside a stored segment, and its immediate ACK is flagged by tshark as a partial acknowledgement (`top_small_rx_ooo_random` at seeds 1 and 4). |
-| Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
+| Drain order | The lowest ready session of a port goes first, where the specification (section 4.9.2) takes them in rotation, so a low session that is ready again and again can hold a higher one off. |
 | Replay marks | A venue that replays from below the requested sequence delivers those messages twice, and a message half delivered at a close is replayed whole with no mark (NR-09). |
 | Store model | The reference model of the random store tests still moves its RCV.NXT up to the stream when the design frees a block later; the release timing is now stated (section 4.9.1) but the model does not follow it yet. |
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
 | Two-port store race | Frames of unequal length racing for the last free block are not modelled or tested. |
-| Drain spacing and merge | A run stopped by a live header is followed within 10 cycles by that frame's commit (NR-02), and a merge and a drain end of one session in one cycle rest on an assertion (`a_merge_end_apart`). |
+| Drain spacing and merge | Drained commits 9 cycles apart and a merge and a drain end or discard of one session in one cycle rest on assertions (`a_drain_commit_gap`, `a_merge_end_apart`). The header cut with an empty transfer is reached in the unit test only by refusing store reads, and no test builds the discard timing of NR-28. |
 | Staging behind a queued append | By reasoning only: gy_rtx's staging may read a ring word of session B while B's append still waits behind a long order of session A in gy_txspec's append queue, so a retransmission could carry stale bytes. No test or proof reaches it. |
 | Template write | Covered by the unit test `tx_mtpl_write_undecided` only. |
 | Arm check window | Exact only while the hot fields show a commit within 32 cycles, and an entry is dropped after 255 cycles. |
