@@ -156,9 +156,10 @@ module gy_session_chk
       32'(frc_count[p]) <= GY_SS_FRC_FILL);
 
     // Event spacing of specification section 5.3: received segments 10
-    // cycles apart, transmit and delivered-segment commits 9, and no two
-    // short gaps in a row. Only a drained run followed by a live frame's
-    // commit may put two delivered-segment commits closer than 9 cycles.
+    // cycles apart, transmit commits 9 and no two short gaps in a row.
+    // Delivered-segment commits come from two sources, drained and live,
+    // each at most once in any 9 cycles, so a port posts at most two of
+    // them in any 9 cycles.
     localparam int unsigned GapMax = 31;
 
     logic            txc_event;
@@ -209,7 +210,7 @@ module gy_session_chk
 
     a_frame_spacing :
     assert property (@(posedge clk) disable iff (!rst_n || !spacing_check)
-      frc_event |-> ((frc_gap_q >= 5'd9) || (frc_prev_q >= 5'd9)));
+      frc_event |-> (6'(frc_gap_q) + 6'(frc_prev_q) >= 6'd9));
 
     a_rec_held :
     assert property (@(posedge clk) disable iff (!rst_n)
