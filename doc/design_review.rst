@@ -504,3 +504,134 @@ stand in the README's known issues.
        session. The bound assertion ``a_close_drops`` checks the rule in
        every unit and top-level test that includes gy_txspec. The retry
        limit is covered through the common pulse at unit level only.
+
+The fourth review read the requirements and the specification and
+architecture of the drain that uses the free cycles of live traffic, before
+its RTL was written. Its findings are listed in the following table. In it,
+e is the cycle in which the last transfer of a run is selected, so the lane
+takes that transfer in e + 1, the new runs are formed in e + 2 and written in
+e + 3, and the transfer is on ``dec_tdata`` in e + 4.
+
+.. list-table:: Fourth review
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - NR-22
+     - serious
+     - A session reset of the draining session arrives in e + 2 of a run
+       cut at 1,460 bytes. The reset discards the runs in e + 2, but only a
+       reset in the cycle of the end (e + 3) cancels the end, so it writes
+       the runs formed in e + 2 from the runs before the reset, with RCV.NXT
+       and an ACK request. The CLOSED session holds runs again, the release
+       check keeps their blocks, and after the next open these runs are
+       compared with the new RCV.NXT and can be drained as bytes of the old
+       connection. The last drained segment is no longer open from e + 1,
+       so no null transfer can kill it, and the specification gives no
+       outcome for a reset from e + 1 to e + 3, nor between a header cut
+       and the close of the segment it ends.
+     - Fixed in the specification (sections 4.9.3 and 4.9.4) and the
+       drain engine. A reset of the end's session in e + 1 to e + 3
+       cancels RCV.NXT, the runs and the ACK request. A drained segment
+       whose last transfer is selected is killed by a reset up to 2 cycles
+       before that transfer is on ``dec_tdata`` and otherwise commits
+       without its write-back. The bound checker asserts that no end
+       writes a session reset since e + 1.
+     - ``rx_pair_drain_reset_end`` (reset in e + 1, e + 2 and e + 3),
+       ``rx_pair_ooo_reset``, and ``a_end_after_reset`` of the drain
+       engine's bound checker in every test
+   * - NR-23
+     - serious
+     - The venue streams 1,460-byte segments of one session at line rate
+       and one segment arrives behind the next. When the late segment
+       commits, a run of 1,460 bytes (183 transfers) starts. The session's
+       own frames leave 6 free cycles each, so the run lasts about 31
+       frames, and RCV.NXT stays at its start throughout. Each of those
+       frames is stored, starts above RCV.NXT and is acknowledged at once
+       with the same value, so the third such ACK makes the venue fast
+       retransmit bytes the engine already holds and halve its window.
+       With no other session ready the run is not limited to 1,460 bytes,
+       and the next run of about 10 stored segments holds RCV.NXT for some
+       300 frames.
+     - Fixed in sections 4.6, 4.9.1 and 4.9.2. A run always ends at the
+       end of its first run or with the transfer that brings it to 1,460
+       bytes, and every run end requests an immediate ACK. A stored frame
+       of the draining session that starts at or below the end of the
+       first run, read at its header, asks for no ACK. The store sizes
+       table gives the longest run (1,467 bytes).
+     - ``rx_pair_drain_ack``
+   * - NR-24
+     - minor
+     - Runts with a complete TCP header (58 bytes) at the minimum gap start
+       every 9 cycles, and the MAC drops them only at their end, so their
+       headers are parsed 9 cycles apart. Each header cuts the open drained
+       segment, and drained commits follow 9 cycles apart, against the
+       10 cycles stated in sections 4.9.2 and 5.3 and asserted by
+       ``a_drain_commit_gap``.
+     - Fixed in sections 4.9.2 and 5.3 and in ``a_drain_commit_gap``,
+       which now holds drained commits 9 cycles apart. Under such runts
+       the wait of F + 9 for the last transfer of a run (architecture
+       section 3.7.4) is never met, so the run would not end while they
+       arrive. The last transfer now waits for F + 8, which still spaces
+       the engine's own ends 9 cycles apart.
+     - ``a_drain_commit_gap`` in ``rx_pair_room`` and
+       ``rx_pair_drain_runt_flood``, whose headers come 9 cycles apart
+   * - NR-25
+     - minor
+     - The first row of the table of drain waits (section 4.9.2) compares
+       the previous segment's last transfer on ``dec_tdata`` with the
+       selection cycle. Read so, after a header in cycle h the first
+       transfer is selected in h + 7 at the earliest, and between minimum
+       frames a run gets 3 transfers in 10 cycles, not the 5 of the drain
+       progress table.
+     - Fixed in the table of drain waits (section 4.9.2).
+     - ``rx_pair_drain_between`` (5 transfers in every 10 cycles) and
+       ``a_drain_wait_first``
+   * - NR-26
+     - minor
+     - Section 4.9.2 says that the last transfer of a drained segment has
+       TKEEP zero when the lane ended the segment at a header, or when a
+       framing error masks every lane, "and then has ``frame_err`` set".
+       Read as written, a valid stream cut by a header carries
+       ``frame_err``, and it does not decode the same live and drained.
+     - Fixed in section 4.9.2. ``a_drained_mark`` of the deframer's
+       bound checker accepts a drained mark on an empty transfer without
+       ``frame_err``.
+     - ``rx_pair_drain_empty_cut`` and ``a_drained_mark``
+   * - NR-27
+     - minor
+     - A run with another session ready ends with the first transfer that
+       brings it to 1,460 bytes or more, so a run from lane 5 is 1,467
+       bytes in 184 transfers. The store sizes table gives 1,460 bytes,
+       and the run-ahead figure counts 185 transfers.
+     - Fixed in the store sizes table and the run-ahead text of section
+       4.9.2 (184 transfers, 395 of the 397 cycles).
+     - ``rx_pair_drain_ack`` (1,461 bytes from lane 3, and 1,467 bytes
+       in 184 transfers from lane 5, cut by the 183rd)
+   * - NR-28
+     - minor
+     - Between minimum frames with the start character of one in cycle s,
+       the run of session Z reaches 1,460 bytes and ends with its last
+       transfer in s + 17, because
+       session X is ready with a first run that a live frame of X has
+       already covered. The next frame is a stored segment of X above
+       RCV.NXT with its verdict V in s + 22, and its merge writes the runs
+       of X in V + 3. The next start is in s + 25 at the earliest (e + 8 and
+       quiet), which is V + 3, so the discard of X starts in the cycle of
+       the merge, with runs that the candidate read in V + 1. The documents
+       give the write cycle of a drain end but not of a discard. A discard
+       formed from that read drops the stored segment from the runs, and a
+       discard written in V + 3 meets the merge, which the bound checker
+       forbids. With 6 quiet cycles every merge landed before a start.
+     - Fixed in section 4.9.2. A discard is decided in a quiet start
+       cycle d, forms the runs from those of d + 1 and writes them in
+       d + 2, after every merge that can land before it. The bound
+       checker's merge and end checks take discards, which share the end
+       write.
+     - ``a_merge_end_apart`` and ``a_end_runs_current``, which see
+       discards as ends, in every test with the store. No directed test
+       builds the timing of the failing case

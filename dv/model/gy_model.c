@@ -686,7 +686,8 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
   if (t->tail_open) {
     for (last_kept = 7; last_kept >= 0 && !((t->keep >> last_kept) & 1); last_kept--) {
     }
-    if (last_kept < 0 && t->commit && !t->frame_err) {
+    // a header can end a drained segment with an empty transfer after its first
+    if (last_kept < 0 && t->commit && !t->frame_err && t->seg_first) {
       for (lane = 0; lane < 8; lane++)
         if (t->lane_off[lane] == (int64_t)(s->committed + s->pending)) break;
       if (lane == 8 || !df_would_drop(s, s->committed + s->pending))

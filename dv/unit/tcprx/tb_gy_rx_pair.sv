@@ -143,6 +143,19 @@ module tb_gy_rx_pair;
   gy_vrec_e     got_ses  [$];
   int unsigned  three_end_drained;
 
+  // Drained transfers of SESSION with bytes, empty segment ends at a header,
+  // and the selection of the last transfer of a run by the drain engine
+  int unsigned  drain_cycles[$];
+  int unsigned  empty_cuts;
+  bit           last_sel_seen;
+
+  always @(posedge clk) begin
+    if (live && u_tcprx.u_ooo.g_drain[0].u_drain.emit
+        && u_tcprx.u_ooo.g_drain[0].u_drain.run_last) begin
+      last_sel_seen <= 1'b1;
+    end
+  end
+
   always @(negedge clk) begin
     cycle <= cycle + 1;
     // nothing is sampled before reset ends
@@ -176,14 +189,25 @@ module tb_gy_rx_pair;
       if (dec_tvalid && dec_tuser.drained && dec_tuser.seg_first) begin
         run_delay.push_back(cycle - last_verdict_cycle);
       end
+      if (dec_tvalid && dec_tuser.drained && (dec_tuser.session == GY_SESS_W'(SESSION))
+          && (dec_tkeep != '0)) begin
+        drain_cycles.push_back(cycle);
+      end
+      if (dec_tvalid && dec_tuser.drained && dec_tlast && dec_tuser.commit && (dec_tkeep == '0)
+          && !dec_tuser.frame_err) begin
+        empty_cuts++;
+      end
       if (dec_tvalid && dec_tuser.drained) begin
         drained_beats++;
         last_drained_cycle = cycle;
         if (dec_tlast && dec_tuser.commit) drained_runs++;
         if (dec_tlast && dec_tuser.kill) drained_kills++;
         if (dec_tuser.ts != '0) fail("drained transfer with a timestamp");
-        if (dec_tlast && dec_tkeep == '0 && dec_tuser.commit && !dec_tuser.frame_err) begin
-          fail("drained mark on a null transfer");
+        // An empty committed last transfer closes a segment at a header, never
+        // a segment of its own (section 4.9.2)
+        if (dec_tlast && dec_tkeep == '0 && dec_tuser.commit && !dec_tuser.frame_err
+            && dec_tuser.seg_first) begin
+          fail("drained segment of a null transfer alone");
         end
       end
       if (dec_tvalid && !dec_tuser.drained && dec_tuser.seg_first
@@ -267,6 +291,12 @@ module tb_gy_rx_pair;
   int    errors;
   string test_name;
 
+  // Fewest cycles from one header to the next. The wire allows 9 (a runt
+  // with a complete TCP header), and only tests in which drained segments
+  // meet headers need it.
+  int unsigned hdr_gap;
+  int unsigned last_hdr_cycle;
+
   task automatic fail(input string what);
     $display("  error in %s at cycle %0d: %s", test_name, cycle, what);
     errors++;
@@ -299,6 +329,11 @@ module tb_gy_rx_pair;
     t     = 0;
     @(negedge clk);
     idle();
+    while (cycle < last_hdr_cycle + hdr_gap) begin
+      @(negedge clk);
+      idle();
+    end
+    last_hdr_cycle = cycle;
     rxparse_tcprx_hdr[0]         = '0;
     rxparse_tcprx_hdr[0].valid   = 1'b1;
     rxparse_tcprx_hdr[0].hit     = 1'b1;
@@ -335,6 +370,50 @@ module tb_gy_rx_pair;
     rxparse_verdict[0].good    = good;
     rxparse_verdict[0].hit     = 1'b1;
     rxparse_verdict[0].session = GY_SESS_W'(sess);
+  endtask
+
+  // A frame of session sess with one heartbeat, timed as a minimum frame on
+  // the wire: header in its first cycle, the payload beat 3 cycles later,
+  // the verdict 4 cycles after the header, and period cycles in all. A later
+  // verdict moves the beat with it.
+  task automatic send_short(input int unsigned sess, input logic [31:0] seq,
+                            input int unsigned period = 10, input int unsigned verdict_at = 4);
+    @(negedge clk);
+    idle();
+    last_hdr_cycle               = cycle;
+    rxparse_tcprx_hdr[0]         = '0;
+    rxparse_tcprx_hdr[0].valid   = 1'b1;
+    rxparse_tcprx_hdr[0].hit     = 1'b1;
+    rxparse_tcprx_hdr[0].session = GY_SESS_W'(sess);
+    rxparse_tcprx_hdr[0].ack     = 1'b1;
+    rxparse_tcprx_hdr[0].seq     = seq;
+    rxparse_tcprx_hdr[0].window  = 16'd8000;
+    rxparse_tcprx_hdr[0].pay_len = GY_LEN_W'(3);
+    step(verdict_at - 1);
+    rxparse_tcprx_beat[0].valid     = 1'b1;
+    rxparse_tcprx_beat[0].pay_first = 1'b1;
+    rxparse_tcprx_beat[0].pay_last  = 1'b1;
+    rxparse_tcprx_beat[0].pay_keep  = 8'h07;
+    rxparse_tcprx_beat[0].data      = 64'h48_01_00;
+    step(1);
+    rxparse_verdict[0].valid   = 1'b1;
+    rxparse_verdict[0].good    = 1'b1;
+    rxparse_verdict[0].hit     = 1'b1;
+    rxparse_verdict[0].session = GY_SESS_W'(sess);
+    step(period - verdict_at - 1);
+  endtask
+
+  // Wait for the drain engine to select the last transfer of a run. It
+  // returns in the cycle after that selection (e + 1).
+  task automatic wait_last_sel(input int unsigned limit);
+    int unsigned waited;
+    last_sel_seen = 1'b0;
+    waited        = 0;
+    while (!last_sel_seen && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    if (!last_sel_seen) fail("no run end");
   endtask
 
   function automatic logic [31:0] rcv_nxt(input int unsigned sess = SESSION);
@@ -431,6 +510,8 @@ module tb_gy_rx_pair;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     cycle                       = 0;
+    hdr_gap                     = 0;
+    last_hdr_cycle              = 0;
     total_failures              = 0;
     room_min                    = GY_FRAME_APP_RECS;
     rnd_state                   = 32'h0BAD_5EED;
@@ -512,6 +593,7 @@ module tb_gy_rx_pair;
       make_stream(1200);
       base = 32'hFFFF_F000;
       open(base);
+      hdr_gap = 9;
       snd_nxt = 0;
       rounds  = 0;
       done    = 0;
@@ -552,6 +634,7 @@ module tb_gy_rx_pair;
       check_records(0, msg_at.size(), "end");
       if (kills != 0) fail($sformatf("%0d frames killed", kills));
       if (refused == 0 || room_min > 16) fail("the application FIFO never came near full");
+      hdr_gap = 0;
       $display("  %0d rounds, %0d segments dropped or refused, least room %0d", rounds, refused,
                room_min);
       end_test();
@@ -872,11 +955,11 @@ module tb_gy_rx_pair;
       step(600);
       expect_all(base, "end");
       if (drained_runs < 2) fail($sformatf("%0d drained runs, want the run split", drained_runs));
-      // The drain starts GY_OOO_QUIET cycles after the verdict, and its first
-      // transfer is on the stream 7 cycles after the start
-      if (run_delay.size() == 0 || run_delay[0] != GY_OOO_QUIET + 7) begin
-        fail($sformatf("first drained transfer %0d cycles after the verdict, want %0d",
-                       (run_delay.size() != 0) ? run_delay[0] : 0, GY_OOO_QUIET + 7));
+      // A verdict in t + 3 that makes the session ready puts the first
+      // drained transfer on the stream in t + 15 (section 4.9.2)
+      if (run_delay.size() == 0 || run_delay[0] != 12) begin
+        fail($sformatf("first drained transfer %0d cycles after the verdict, want 12",
+                       (run_delay.size() != 0) ? run_delay[0] : 0));
       end
       if (blocks_used() != 0) fail($sformatf("%0d blocks held at the end", blocks_used()));
       end_test();
@@ -1100,6 +1183,279 @@ module tb_gy_rx_pair;
         if (got_drain.size() != stream.size() || got_drain[600] != (variant == 0)) begin
           fail("byte 600 not delivered as expected");
         end
+      end
+      end_test();
+    end
+
+
+    if (want("rx_pair_drain_between")) begin
+      logic [31:0] base;
+      logic [31:0] other_base;
+      int unsigned ready_cycle;
+      int unsigned first_wait;
+      int unsigned window_start;
+      int unsigned in_window;
+      test_name = "rx_pair_drain_between";
+      errors    = 0;
+      // A run drains between minimum frames of another session that follow
+      // each other every 10 cycles. The first transfer must be on the stream
+      // within 25 cycles of the session becoming ready, and the run must take
+      // 5 transfers in every 10 cycles (section 4.9.2, drain progress).
+      make_stream(120);
+      base       = 32'hA100_0000;
+      other_base = 32'h0000_2000;
+      fresh(base);
+      open(other_base, 5);
+      send(base, 200, 600, 0);
+      step(12);
+      send(base, 800, stream.size() - 800, 0);
+      step(12);
+      drain_cycles = {};
+      drained_runs = 0;
+      send(base, 0, 200, 0);
+      ready_cycle = cycle + 1;
+      for (int unsigned n = 0; n < 60; n++) begin
+        send_short(5, other_base + 32'(3 * n));
+      end
+      step(300);
+      expect_all(base, "drain between minimum frames");
+      if (rcv_nxt(5) != other_base + 32'(3 * 60)) fail("frames of the other session lost");
+      if (drain_cycles.size() == 0) begin
+        fail("nothing drained");
+      end else begin
+        first_wait = drain_cycles[0] - ready_cycle;
+        $display("  first wait %0d cycles, %0d drained segments", first_wait, drained_runs);
+        if (first_wait > 25) fail($sformatf("first wait of %0d cycles, bound 25", first_wait));
+        // every 10 cycles between the first transfer and the run's end
+        window_start = drain_cycles[0] + 10;
+        for (int unsigned w = 0; w < 20; w++) begin
+          in_window = 0;
+          foreach (drain_cycles[i]) begin
+            if (drain_cycles[i] >= window_start + 10 * w
+                && drain_cycles[i] < window_start + 10 * (w + 1)) begin
+              in_window++;
+            end
+          end
+          if (in_window < 5) begin
+            fail($sformatf("%0d drained transfers in cycles %0d to %0d, want 5", in_window,
+                           window_start + 10 * w, window_start + 10 * w + 9));
+          end
+        end
+      end
+      if (drained_runs < 10) fail($sformatf("%0d drained segments, want one per frame", drained_runs));
+      end_test();
+    end
+
+    if (want("rx_pair_drain_empty_cut")) begin
+      logic [31:0] base;
+      logic [31:0] other_base;
+      test_name = "rx_pair_drain_empty_cut";
+      errors    = 0;
+      // A run drains between minimum frames of another session. Its store
+      // reads are refused, as when they lose to the other port's drain,
+      // until the read-ahead buffer is dry, and then one read is let through
+      // in the last free cycle before a frame. The 4 transfers of that word
+      // take 4 of the 5 free cycles after the frame, so the segment is open
+      // with no transfer when the next header comes, and the lane ends it
+      // with an empty transfer, which commits without frame_err.
+      make_stream(60);
+      base       = 32'hA200_0000;
+      other_base = 32'h0000_3000;
+      fresh(base);
+      open(other_base, 5);
+      clear_got();
+      send(base, 96, stream.size() - 96, 0);
+      step(12);
+      empty_cuts    = 0;
+      drained_beats = 0;
+      send(base, 0, 96, 0);
+      fork
+        begin
+          for (int unsigned n = 0; n < 40; n++) begin
+            send_short(5, other_base + 32'(3 * n));
+          end
+        end
+        begin
+          // This thread waits on the clock alone, because step() would clear
+          // the frame that the other thread drives. Inputs are sampled at
+          // the rising edge and forced at the falling one.
+          while (drained_beats < 12) @(posedge clk);
+          @(negedge clk);
+          force u_tcprx.u_ooo.rd_req = '0;
+          while ((u_tcprx.u_ooo.g_drain[0].u_drain.buf_count_q != '0)
+                 || u_tcprx.u_ooo.g_drain[0].u_drain.open_q) begin
+            @(posedge clk);
+          end
+          @(posedge clk);
+          while (!rxparse_verdict[0].valid) @(posedge clk);
+          repeat (4) @(posedge clk);
+          @(negedge clk);
+          release u_tcprx.u_ooo.rd_req;
+          @(negedge clk);
+          force u_tcprx.u_ooo.rd_req = '0;
+          repeat (2) begin
+            @(posedge clk);
+            while (!rxparse_tcprx_hdr[0].valid) @(posedge clk);
+          end
+          @(negedge clk);
+          release u_tcprx.u_ooo.rd_req;
+        end
+      join
+      step(300);
+      expect_all(base, "empty cut");
+      foreach (got_err[i]) begin
+        if (got_err[i]) begin
+          fail("frame_err on a drained byte");
+          break;
+        end
+      end
+      if (empty_cuts != 1) fail($sformatf("%0d segments ended with an empty transfer, want 1",
+                                          empty_cuts));
+      end_test();
+    end
+
+    if (want("rx_pair_drain_runt_flood")) begin
+      logic [31:0] base;
+      logic [31:0] other_base;
+      test_name = "rx_pair_drain_runt_flood";
+      errors    = 0;
+      // Runts with a complete TCP header 9 cycles apart, their verdict 4
+      // cycles after the header, leave 4 free cycles and 2 quiet ones. A run
+      // must still end while they arrive (section 4.9.2).
+      make_stream(40);
+      base       = 32'hA500_0006;
+      other_base = 32'h0000_4000;
+      fresh(base);
+      open(other_base, 5);
+      send(base, 100, stream.size() - 100, 0);
+      step(12);
+      send(base, 0, 100, 0);
+      for (int unsigned n = 0; n < 120; n++) begin
+        send_short(5, other_base + 32'(3 * n), 9);
+      end
+      if (rcv_nxt() != base + 32'(stream.size())) begin
+        fail($sformatf("run not ended under the runts, RCV.NXT %0d of %0d bytes",
+                       rcv_nxt() - base, stream.size()));
+      end
+      step(100);
+      expect_all(base, "runt flood");
+      end_test();
+    end
+
+    if (want("rx_pair_drain_reset_end")) begin
+      logic [31:0] base;
+      int unsigned kills_before;
+      int unsigned commits_before;
+      bit          ack_seen;
+      test_name = "rx_pair_drain_reset_end";
+      errors    = 0;
+      // A reset of the draining session in e + 1, e + 2 or e + 3 of its run
+      // end cancels RCV.NXT, the runs and the ACK request. The last drained
+      // segment is killed by a reset in e + 1 or e + 2 (up to 2 cycles
+      // before its last transfer is on the stream) and commits after a
+      // reset in e + 3 (sections 4.9.3 and 4.9.4).
+      make_stream(60);
+      for (int unsigned k = 1; k <= 3; k++) begin
+        base = 32'hA300_0000 + 32'(k * 32'h0100_0000);
+        fresh(base);
+        send(base, 200, 400, 0);
+        step(12);
+        send(base, 0, 200, 0);
+        kills_before   = drained_kills;
+        commits_before = drained_runs;
+        wait_last_sel(400);
+        repeat (k - 1) step(1);
+        session_tcprx_reset_valid   = 1'b1;
+        session_tcprx_reset_session = GY_SESS_W'(SESSION);
+        ack_seen                    = 1'b0;
+        for (int unsigned c = 0; c < 40; c++) begin
+          step(1);
+          ack_seen |= tcprx_txsched_ack_req[SESSION];
+        end
+        if (rcv_nxt() != 0) fail($sformatf("reset in e + %0d: RCV.NXT moved by the end", k));
+        if (runs_held() != 0) fail($sformatf("reset in e + %0d: runs held again", k));
+        if (blocks_used() != 0) fail($sformatf("reset in e + %0d: blocks held", k));
+        if (ack_seen) fail($sformatf("reset in e + %0d: ACK requested", k));
+        if (k < 3) begin
+          if (drained_kills != kills_before + 1 || drained_runs != commits_before) begin
+            fail($sformatf("reset in e + %0d: %0d kills, %0d commits of the last segment", k,
+                           drained_kills - kills_before, drained_runs - commits_before));
+          end
+        end else begin
+          if (drained_kills != kills_before || drained_runs != commits_before + 1) begin
+            fail($sformatf("reset in e + 3: %0d kills, %0d commits of the last segment",
+                           drained_kills - kills_before, drained_runs - commits_before));
+          end
+        end
+      end
+      end_test();
+    end
+
+    if (want("rx_pair_drain_ack")) begin
+      logic [31:0] base;
+      logic [31:0] mid;
+      logic [31:0] want_len;
+      bit          early_ack;
+      bit          end_ack;
+      int unsigned waited;
+      int unsigned segments;
+      test_name = "rx_pair_drain_ack";
+      errors    = 0;
+      // A first run of 2,300 bytes drains as two runs even with no other
+      // session ready. The first ends with the transfer that brings it to
+      // 1,460 bytes (section 4.9.2), and its end asks for an immediate ACK
+      // (section 4.6). From lane 3 the run is 1,461 bytes in 183 transfers.
+      // A frame of the session that starts at the end of its first run
+      // arrives during it, is stored with no ACK of its own and cuts the run
+      // into two drained segments. From lane 5 the run is 1,467 bytes in 184
+      // transfers, with no frame during it, and its 183rd transfer ends the
+      // first drained segment.
+      make_stream(210);
+      for (int unsigned variant = 0; variant < 2; variant++) begin
+        base     = 32'hA400_0003 + 32'(variant * 32'h0100_0002);
+        want_len = (variant == 0) ? 32'd1461 : 32'd1467;
+        fresh(base);
+        send(base, 200, 1200, 0);
+        step(12);
+        send(base, 1400, 1100, 0);
+        step(12);
+        if (runs_held() != 1) fail($sformatf("%0d runs held, want 1", runs_held()));
+        segments = drained_runs;
+        send(base, 0, 200, 0);
+        step(8);
+        if (!u_tcprx.drain_busy[SESSION]) fail("drain not under way");
+        early_ack = 1'b0;
+        end_ack   = 1'b0;
+        if (variant == 0) begin
+          send(base, 2500, stream.size() - 2500, 0);
+          if (!u_tcprx.g_lane[0].u_lane.hdr_q.drain_busy) fail("frame not seen as draining");
+        end
+        // The immediate ACK event of the session is watched, because the
+        // stored frames before the drain have already raised its request.
+        waited = 0;
+        while (rcv_nxt() == base + 32'd200 && waited < 800) begin
+          if (u_tcprx.u_ack.g_session[SESSION].hit_now) begin
+            if (u_tcprx.ooo_end[0].valid) end_ack = 1'b1;
+            else early_ack = 1'b1;
+          end
+          step(1);
+          waited++;
+        end
+        mid = rcv_nxt() - base - 32'd200;
+        if (early_ack) fail("ACK requested before the first run end");
+        if (mid != want_len) fail($sformatf("first run of %0d bytes, want %0d", mid, want_len));
+        if (!end_ack) fail("no immediate ACK with the run end");
+        // the last commit is on the stream in the cycle after RCV.NXT moved
+        step(3);
+        if (drained_runs - segments != 2) begin
+          fail($sformatf("first run in %0d drained segments, want 2", drained_runs - segments));
+        end
+        step(800);
+        if (variant == 1) begin
+          send(base, 2500, stream.size() - 2500, 0);
+          step(20);
+        end
+        expect_all(base, $sformatf("two runs from lane %0d", (variant == 0) ? 3 : 5));
       end
       end_test();
     end
