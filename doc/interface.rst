@@ -893,9 +893,12 @@ SESSION_IN_VSEQ, so every venue message reaches the decoded stream and the
 order table once. A transfer whose lanes are all dropped this way is still
 delivered, with TKEEP zero. Session messages between duplicates are
 delivered as usual. A message is judged at its first byte from its length
-field, because no session type has the length of a sequenced type. When a
-segment ends one byte into a message while duplicates remain, its length is
-not yet known and the message is dropped from the stream in the same way. If
+field, because no session type has the length of a sequenced type. The length
+can still be unknown when the message's first byte is the last byte of its
+transfer, at the end of a segment or in a drained segment whose next
+transfer does not follow in the next cycle (section 4.9.2). While
+duplicates remain, such a message is dropped from the stream in the same
+way. If
 it proves to be a session message it still makes its record and takes
 nothing from the count. The count of duplicates still to drop is carried in the
 deframer state, written back only by a committed segment and cleared with

@@ -160,10 +160,10 @@ module gy_frame_pre
   end
 
   // ---- Look-ahead for a length split across beats ---------------------------
-  // The beats of a segment arrive in consecutive cycles, so the second length
-  // byte of a message that starts in lane hi of the staged beat is in lane 0
-  // of the input beat. At the end of a segment it is not yet known, and the
-  // message is taken as sequenced.
+  // The second length byte of a message that starts in lane hi of the staged
+  // beat is in lane 0 of the next beat. When that beat is not on the input in
+  // the next cycle (segment end, or a gap in a drained segment) the message is
+  // taken as sequenced.
 
   logic ahead_valid;
 

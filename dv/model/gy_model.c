@@ -632,6 +632,8 @@ static int df_replay_byte(sess_t *ss, gym_df_t *d, uint32_t off, uint8_t *end_ty
   if (d->err) return 0;
   if (d->hdr == 0) {
     d->dup = 0;
+    d->maybe = 0;
+    d->maybe_drop = 0;
     if (d->dup_left > 0 && off + 2 < ss->stream_len) {
       type = ss->stream[off + 2];
       length = (ss->stream[off] << 8) | ss->stream[off + 1];
@@ -639,6 +641,8 @@ static int df_replay_byte(sess_t *ss, gym_df_t *d, uint32_t off, uint8_t *end_ty
       if (gym_msg_sequenced(type) && total == length + 2) {
         d->dup = 1;
         d->dup_left--;
+      } else {
+        d->maybe = 1;
       }
     }
     d->first_kept = !d->dup;
@@ -766,6 +770,17 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
     was_err = s->df_spec.err;
     flags = was_err ? 0 : df_replay_byte(s, &s->df_spec, (uint32_t)off, &type);
     if (flags & GYM_DF_ERR) g->err_model = 1;
+    // A session message among duplicates whose first length byte ends its
+    // transfer may be dropped before its type is known (section 5). The
+    // deframer's choice at that byte holds for the whole message.
+    if (!was_err && s->df_spec.maybe && (flags & GYM_DF_START)) {
+      if (!kept && lane != 7 && !t->last)
+        NOTE("session %d stream offset %lld lane %d: session message among duplicates dropped "
+             "although its length was known", g->session, (long long)off, lane);
+      s->df_spec.maybe_drop = !kept;
+      s->df_spec.first_kept = kept;
+    }
+    if (!was_err && s->df_spec.maybe && s->df_spec.maybe_drop) flags |= GYM_DF_DROP;
     want = !was_err && !(flags & (GYM_DF_DROP | GYM_DF_ERR));
     if (!g->bad && kept != want)
       NOTE("session %d stream offset %lld lane %d: TKEEP %d, model %d%s", g->session,
@@ -786,7 +801,7 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
     }
     if (flags & GYM_DF_END) {
       if (*n_end < 8) types[(*n_end)++] = (flags & GYM_DF_DROP) ? 0 : type;
-      if (flags & GYM_DF_DROP) g->dups++;
+      if ((flags & GYM_DF_DROP) && !s->df_spec.maybe) g->dups++;
       else if (type != GYM_MSG_HEARTBEAT) rec_push(s, &s->df_spec);
     }
     s->pending++;

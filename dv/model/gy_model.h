@@ -99,6 +99,8 @@ typedef struct {
   int      dup_left;    // replayed duplicates still to drop
   int      dup;         // the current message is a duplicate
   int      first_kept;  // the current message's first byte was delivered
+  int      maybe;       // a session message among duplicates, judged before its type
+  int      maybe_drop;  // the deframer dropped that message from the stream
   int      cut_due;     // the next delivered segment carries cut
 } gym_df_t;
 

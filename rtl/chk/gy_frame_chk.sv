@@ -113,10 +113,6 @@ module gy_frame_chk
   a_in_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) tcprx_frame_beat.valid |-> frame_init_done);
 
-  // The duplicate test of a length split across beats looks one beat ahead
-  a_in_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pre_q.valid && !pre_q.last) |-> (tcprx_frame_beat.valid && !tcprx_frame_beat.first));
 `endif
 
   // ---- Segment order and state access ----------------------------------------
