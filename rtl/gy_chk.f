@@ -10,6 +10,7 @@ rtl/chk/gy_rxparse_chk.sv
 rtl/chk/gy_session_chk.sv
 rtl/chk/gy_tcprx_chk.sv
 rtl/chk/gy_tcprx_ooo_chk.sv
+rtl/chk/gy_tcprx_ooo_merge_chk.sv
 rtl/chk/gy_time_chk.sv
 rtl/chk/gy_txsched_chk.sv
 rtl/chk/gy_txsched_report_chk.sv

@@ -47,6 +47,11 @@ rtl/gy_tcprx.sv
 rtl/gy_tcprx_ack.sv
 rtl/gy_tcprx_lane.sv
 rtl/gy_tcprx_ooo.sv
+rtl/gy_tcprx_ooo_tags.sv
+rtl/gy_tcprx_ooo_runs.sv
+rtl/gy_tcprx_ooo_row.sv
+rtl/gy_tcprx_ooo_merge.sv
+rtl/gy_tcprx_ooo_release.sv
 rtl/gy_tcprx_ooo_wr.sv
 rtl/gy_tcprx_ooo_drain.sv
 rtl/gy_time.sv

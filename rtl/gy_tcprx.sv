@@ -201,6 +201,7 @@ module gy_tcprx
       .rst_n         (rst_n),
       .ooo_beat      (ooo_beat),
       .ooo_seg       (ooo_seg),
+      .lane_evt      (evt),
       .lane_quiet    (lane_quiet),
       .lane_hdr_pulse(lane_hdr_pulse),
       .lane_room_app (lane_room_app),

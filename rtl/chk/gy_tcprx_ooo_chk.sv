@@ -34,7 +34,11 @@ module gy_tcprx_ooo_chk
     input logic             [   PORTS-1:0]        merge_we,
     input gy_sess_t         [   PORTS-1:0]        merge_session,
     input logic             [   PORTS-1:0]        rd_grant,
-    input logic             [   PORTS-1:0]        rmw_grant
+    input logic             [   PORTS-1:0]        rmw_grant,
+    input logic             [SESSIONS-1:0]        ready_q,
+    input logic             [   PORTS-1:0][SESSIONS-1:0] port_ready,
+    input logic             [   PORTS-1:0][SESSIONS-1:0] drain_pick,
+    input gy_sess_t         [   PORTS-1:0]        last_q
 );
 
   localparam int unsigned Runs = GY_OOO_RUNS;
@@ -217,6 +221,61 @@ module gy_tcprx_ooo_chk
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     $countones({rd_grant, rmw_grant}) <= 1);
+
+  // ---- Drain readiness -------------------------------------------------------
+  // The ready flags are kept by checks after each change of the runs or of
+  // RCV.NXT. They must equal the compare of every first run with RCV.NXT one
+  // cycle earlier, cleared in the cycle after a write of the runs.
+
+  logic [SESSIONS-1:0] ready_want_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_want_q <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        gy_seq_t ahead;
+        ahead = runs_q[s][0].seq - rcv_nxt[s];
+        ready_want_q[s] <= runs_q[s][0].valid && (ahead[GY_SEQ_W-1] || (ahead == '0))
+                        && !run_written[s];
+      end
+    end
+  end
+
+  a_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_q == ready_want_q);
+
+  // ---- Drain order -----------------------------------------------------------
+  // The engine of a port is offered exactly one ready session of the port
+  // whenever it has one, and no ready session lies between the session of
+  // the last run end and the one offered.
+
+  function automatic bit skipped(input logic [SESSIONS-1:0] ready, input logic [SESSIONS-1:0] pick,
+                                 input gy_sess_t last);
+    int unsigned chosen;
+    chosen = 0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      if (pick[s]) chosen = s;
+    end
+    for (int k = 1; k < SESSIONS; k++) begin
+      int unsigned s;
+      s = (int'(last) + k) % SESSIONS;
+      if (s == chosen) return 0;
+      if (ready[s]) return 1;
+    end
+    return 0;
+  endfunction
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_order
+    a_pick_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(drain_pick[p]) && ((port_ready[p] != '0) == (drain_pick[p] != '0))
+      && ((drain_pick[p] & ~port_ready[p]) == '0));
+
+    a_pick_rotation :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (drain_pick[p] != '0) |-> !skipped(port_ready[p], drain_pick[p], last_q[p]));
+  end
 
 endmodule
 

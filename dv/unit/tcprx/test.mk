@@ -13,8 +13,11 @@ TCPRX_SEED    ?= 5
 TCPRX_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
                  rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
                  rtl/gy_ram_1r1w.sv rtl/gy_ram_1r1w_chk.sv rtl/gy_tcprx_ooo_wr.sv \
-                 rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo.sv \
+                 rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo_tags.sv rtl/gy_tcprx_ooo_row.sv \
+                 rtl/gy_tcprx_ooo_runs.sv rtl/gy_tcprx_ooo_merge.sv rtl/gy_tcprx_ooo_release.sv \
+                 rtl/gy_tcprx_ooo.sv \
                  rtl/gy_tcprx.sv rtl/chk/gy_tcprx_chk.sv rtl/chk/gy_tcprx_ooo_chk.sv \
+                 rtl/chk/gy_tcprx_ooo_merge_chk.sv \
                  dv/unit/tcprx/tb_gy_tcprx.sv
 TCPRX_VLT     := dv/unit/tcprx/tb_tcprx.vlt
 
@@ -42,8 +45,11 @@ PAIR_SIM     := $(PAIR_DIR)/tb_gy_rx_pair
 PAIR_SEED    ?= 3
 PAIR_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
                 rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
-                rtl/gy_tcprx_ooo_wr.sv rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo.sv \
+                rtl/gy_tcprx_ooo_wr.sv rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo_tags.sv \
+                rtl/gy_tcprx_ooo_row.sv rtl/gy_tcprx_ooo_runs.sv rtl/gy_tcprx_ooo_merge.sv \
+                rtl/gy_tcprx_ooo_release.sv rtl/gy_tcprx_ooo.sv \
                 rtl/gy_tcprx.sv rtl/chk/gy_tcprx_chk.sv rtl/chk/gy_tcprx_ooo_chk.sv \
+                rtl/chk/gy_tcprx_ooo_merge_chk.sv \
                 rtl/gy_frame_pkg.sv rtl/gy_ram_1r1w.sv \
                 rtl/gy_ram_1r1w_chk.sv rtl/gy_fifo.sv rtl/gy_fifo_chk.sv rtl/gy_frame_pre.sv \
                 rtl/gy_frame_chain.sv rtl/gy_frame_rec.sv rtl/gy_frame.sv rtl/chk/gy_frame_chk.sv \
