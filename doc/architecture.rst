@@ -425,11 +425,29 @@ of a window is found by comparing all tags in parallel, and a free block is
 taken by a priority encoder over the valid bits, lowest first for port 0 and
 highest first for port 1. No search walks a RAM.
 
-Each session holds at most four runs of contiguous bytes in flops, as
-sequence and end, in order and with a gap between neighbours. Because bytes
-sit at their sequence position, merging runs needs no data movement: a new
-range and every run it overlaps or touches become one run, so overlap alone
-never uses a descriptor.
+Each session holds at most four runs of contiguous bytes, as sequence and
+end, in order and with a gap between neighbours. Because bytes sit at their
+sequence position, merging runs needs no data movement: a new range and every
+run it overlaps or touches become one run, so overlap alone never uses a
+descriptor.
+
+The store is split into the submodules below, which synthesis keeps apart.
+
+.. table:: Store submodules
+
+   ===================== ========= =================================================
+   Module                Instances Function
+   ===================== ========= =================================================
+   gy_tcprx_ooo_wr       per port  Word assembly and four-entry write queue
+   gy_tcprx_ooo_tags     one       Block tags, word and drain lookups, free search
+   gy_tcprx_ooo_merge    per port  Merge pipeline, read-port schedule, first-run
+                                   checks and drain-end decision
+   gy_tcprx_ooo_runs     one       Held-run table, its read ports and row writes
+   gy_tcprx_ooo_row      per       Runs, ready flag and port of one session
+                         session
+   gy_tcprx_ooo_release  one       Release requests and the three-stage check
+   gy_tcprx_ooo_drain    per port  Drain engine
+   ===================== ========= =================================================
 
 3.7.1 Write path
 ''''''''''''''''
@@ -497,19 +515,24 @@ one cycle after S3, three cycles after the lane's own count of that frame.
 
 Sessions whose runs or pending blocks changed set a bit in a request vector.
 One session a cycle goes through a three-stage check that releases every
-block of the session that is neither pending nor inside one of its runs. A
+block of the session that is neither pending nor inside one of its runs. F1
+reads the session's run windows through the release read port of the run
+table, F2 forms their spans and F3 compares every block tag with them. A
 check whose runs were rewritten in its first two stages is dropped, and the
-writer has already asked again. A session reset clears the runs at once,
-so the check releases all of the session's blocks that no frame in flight
-holds pending.
+writer has already asked again. A session reset clears the runs at once, so
+the check releases all of the session's blocks that no frame in flight holds
+pending.
 
 3.7.4 Drain
 '''''''''''
 
-Each port has a drain engine (gy_tcprx_ooo_drain). A registered vector marks
-the sessions whose first run starts at or below RCV.NXT. A three-stage
-candidate pipeline picks the lowest such session of the port, takes its
-run length (at most 1,460 bytes) and the records that length can make. The
+Each port has a drain engine (gy_tcprx_ooo_drain). A registered ready flag
+per session marks the sessions whose first run starts at or below RCV.NXT
+(section 3.7.5). A rotating priority picks one ready session of the port,
+the first after the session whose run ended last on the port, and offers
+the engine that session alone. The engine's three-stage candidate pipeline
+registers it, takes its run length (at most 1,460 bytes) and the records
+that length can make. The
 run starts when the port has been quiet for 6 cycles after its last
 verdict, the port's write queue and read-modify-write are empty and the
 deframer has room. The quiet time covers the merge of the port's last
@@ -529,21 +552,24 @@ before that update sees the session as draining, and the lane takes its
 frame into the store, because the drain may already have delivered bytes
 above the RCV.NXT it read.
 
-The end's session and new RCV.NXT are registered one cycle before the end
-is applied. In that cycle the run registers form the session's new runs and
-register them. The end then writes from these flops, which keeps the
-first-run compare out of the cycle of the write. No merge of the session can
-fall in the cycle before the
-end. A merge follows its verdict by 3 cycles, a run starts at least 6 cycles
-after the port's last verdict, and a frame whose header stops a run has its
-verdict after that header. A session reset in that cycle cancels the end.
-The bound checker asserts that the session is not written in that cycle
-unless the end is cancelled.
+The end's session and new RCV.NXT are set one cycle before the end is
+applied. In that cycle the port's read port of the run table reads the
+session, and the merge module registers whether the end drops the first run
+(it ends at or below the new RCV.NXT) or only moves its start up to the new
+RCV.NXT. The row then applies that decision to its own runs when the end is
+valid, so the end needs no copy of the runs and no 260-bit write bus. No
+merge of the session can fall in the cycle before the end. A merge follows
+its verdict by 3 cycles, a run starts at least 6 cycles after the port's
+last verdict, and a frame whose header stops a run has its verdict after
+that header. A session reset in that cycle cancels the end. The bound
+checker asserts that the session is not written in that cycle unless the
+end is cancelled.
 
-A merge and a drain end of one port have separate writes into the run
-registers. The same timing keeps them in different cycles, but if they met
-on two sessions both writes would land. On one session the merge would
-overwrite the end, and the bound checker asserts that this never happens.
+A merge and a drain end of one port write the run table through separate
+inputs of the rows. The same timing keeps them in different cycles, but if
+they met on two sessions both writes would land. On one session the merge
+would overwrite the end, and the bound checker asserts that this never
+happens.
 
 Delivered-segment commits of drained runs are spaced by timing as well.
 A drained run commits no earlier than 7 cycles after it starts, because its
@@ -560,6 +586,49 @@ lands at the end of cycle t + 5 or t + 6, and the first drained beat reaches
 the deframer in t + 14 at the earliest. A drained run's write-back lands two
 cycles after its close, and the next first beat of the same session, drained
 or live, comes at least three cycles after that close.
+
+3.7.5 Held-run table
+''''''''''''''''''''
+
+The run table (gy_tcprx_ooo_runs) holds one row (gy_tcprx_ooo_row) per
+session of 260 bits in flops: four runs of a valid bit, a sequence and an
+end. Every read port of a whole row is a 260-bit multiplexer over all
+sessions, and every write source a multiplexer in every row, so the ports
+are kept few and narrow. The lanes still read the runs of a header's
+session straight from the rows, because that read falls in the header
+cycle.
+
+.. table:: Ports of the run table
+
+   ===================== ======== ==================================================
+   Port                  Per      Users
+   ===================== ======== ==================================================
+   Merge write           port     S3 of the merge, the whole row
+   Drain end             port     Drop of the first run or a new first-run start
+   Session reset         one      Clears the valid bits of the row
+   Session read          port     S1 of every verdict, the check after a merge,
+                                  the drain end one cycle early
+   Release read          one      F1 of the release check
+   ===================== ======== ==================================================
+
+The three users of a port's session read come in different cycles. S1 reads
+one cycle after a verdict of the port, the check after a merge one cycle
+after S3, and the drain end one cycle before the end. Verdicts of one port
+are at least a minimum frame apart, a drain end after a header comes before
+that frame's verdict, and a discarded run starts only after 6 quiet cycles,
+so none of them meet. A checker bound to the merge module asserts it.
+
+The ready flag of a row is not a compare of every first run with RCV.NXT in
+every cycle. It is cleared in the cycle after each write of the row, and it
+is set from a check of that one session in the cycle after each change of
+the row or of its RCV.NXT. RCV.NXT changes only by a verdict of the port,
+which S1 reads in the next cycle, by a drain end and by a session reset. A
+merge is followed by a check through the session read port, a drain end by
+the outcome registered with its decision (the new first run against the new
+RCV.NXT) and a reset needs none, because the row is then empty. The flags
+therefore equal, in every cycle, the compare of each first run with RCV.NXT
+one cycle earlier, cleared after a write, and the bound checker asserts
+that equality for every session.
 
 4 Transmit path
 ===============
