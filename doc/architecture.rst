@@ -516,8 +516,9 @@ one cycle after S3, three cycles after the lane's own count of that frame.
 Sessions whose runs or pending blocks changed set a bit in a request vector.
 One session a cycle goes through a three-stage check that releases every
 block of the session that is neither pending nor inside one of its runs. F1
-reads the session's run windows through the release read port of the run
-table, F2 forms their spans and F3 compares every block tag with them. A
+reads the session's first and last run windows through the release read
+port of the run table, F2 holds them and F3 compares every block tag with
+them. A
 check whose runs were rewritten in its first two stages is dropped, and the
 writer has already asked again. A session reset clears the runs at once, so
 the check releases all of the session's blocks that no frame in flight holds

@@ -41,7 +41,7 @@ module gy_tcprx_ooo_release
   // Requests
   // ============================================================================
   // Sessions whose runs or pending blocks changed ask for a release. One
-  // session per cycle is checked: F1 takes its run windows, F2 their spans,
+  // session per cycle is checked: F1 takes its run windows, F2 holds them,
   // F3 frees every block of the session that is neither pending nor inside a
   // run. A check whose runs were rewritten during F1 or F2 is dropped, and
   // the writer has asked again.
@@ -102,12 +102,12 @@ module gy_tcprx_ooo_release
   logic        [SessW-1:0] f2_session_q;
   logic        [ Runs-1:0] f2_run_q;
   gy_ooo_win_t [ Runs-1:0] f2_first_q;
-  gy_ooo_win_t [ Runs-1:0] f2_span_q;
+  gy_ooo_win_t [ Runs-1:0] f2_last_q;
   logic                    f3_valid_q;
   logic        [SessW-1:0] f3_session_q;
   logic        [ Runs-1:0] f3_run_q;
   gy_ooo_win_t [ Runs-1:0] f3_first_q;
-  gy_ooo_win_t [ Runs-1:0] f3_span_q;
+  gy_ooo_win_t [ Runs-1:0] f3_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,26 +134,34 @@ module gy_tcprx_ooo_release
       f2_session_q <= f1_session_q;
       f2_run_q     <= f1_run_q;
       f2_first_q   <= f1_first_q;
-      for (int i = 0; i < Runs; i++) begin
-        f2_span_q[i] <= f1_last_q[i] - f1_first_q[i];
-      end
+      f2_last_q    <= f1_last_q;
     end
     if (f2_valid_q) begin
       f3_session_q <= f2_session_q;
       f3_run_q     <= f2_run_q;
       f3_first_q   <= f2_first_q;
-      f3_span_q    <= f2_span_q;
+      f3_last_q    <= f2_last_q;
     end
   end
 
   // ---- F3 ----------------------------------------------------------------------
+  // A window lies in a run when it is neither below the run's first window
+  // nor above its last, each taken from the sign of a 24-bit difference. This
+  // equals the modulo-2^24 interval test because a run spans fewer than 2^23
+  // windows, and it needs two carry chains instead of a subtract and a
+  // compare.
 
   always_comb begin
     for (int b = 0; b < BLOCKS; b++) begin
       logic covered;
       covered = 1'b0;
       for (int i = 0; i < Runs; i++) begin
-        covered = covered || (f3_run_q[i] && ((tag_win[b] - f3_first_q[i]) <= f3_span_q[i]));
+        gy_ooo_win_t above_first;
+        gy_ooo_win_t below_last;
+        above_first = tag_win[b] - f3_first_q[i];
+        below_last = f3_last_q[i] - tag_win[b];
+        covered = covered || (f3_run_q[i] && !above_first[GY_OOO_WIN_W-1]
+                              && !below_last[GY_OOO_WIN_W-1]);
       end
       release_now[b] = f3_valid_q && tag_valid[b] && !tag_pend[b]
                     && (tag_session[b] == GY_SESS_W'(f3_session_q)) && !covered;

@@ -90,14 +90,38 @@ module gy_tcprx_ooo_row
   assign written = reset_hit || merge_any || end_any;
 
   // ---- Registers -------------------------------------------------------------
-  // A session reset clears the valid bits alone, because no reader looks at
-  // the sequence numbers of a run that is not valid.
+  // Only the valid bits are reset, and a session reset clears them alone,
+  // because no reader looks at the sequence numbers of a run that is not
+  // valid.
+
+  logic [Runs-1:0] valid_q;
+  gy_seq_t [Runs-1:0] seq_q;
+  gy_seq_t [Runs-1:0] fin_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      runs_q <= '0;
+      valid_q <= '0;
     end else if (written) begin
-      runs_q <= runs_next;
+      for (int i = 0; i < Runs; i++) begin
+        valid_q[i] <= runs_next[i].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (written) begin
+      for (int i = 0; i < Runs; i++) begin
+        seq_q[i] <= runs_next[i].seq;
+        fin_q[i] <= runs_next[i].fin;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Runs; i++) begin
+      runs_q[i].valid = valid_q[i];
+      runs_q[i].seq   = seq_q[i];
+      runs_q[i].fin   = fin_q[i];
     end
   end
 

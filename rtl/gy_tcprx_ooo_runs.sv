@@ -108,14 +108,40 @@ module gy_tcprx_ooo_runs
   // ============================================================================
   // Read ports
   // ============================================================================
+  // Each port is an AND-OR over the rows with a decoded select rather than
+  // a binary multiplexer tree, which maps to far fewer cells at this width
+
+  function automatic gy_ooo_runs_t read_runs(input logic [SESSIONS-1:0] sel,
+                                             input gy_ooo_runs_t [SESSIONS-1:0] rows);
+    gy_ooo_runs_t value;
+    value = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      value = value | (rows[s] & {$bits(gy_ooo_runs_t) {sel[s]}});
+    end
+    return value;
+  endfunction
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      rd_runs[p]    = runs[SessW'(rd_session[p])];
-      rd_rcv_nxt[p] = rcv_nxt[SessW'(rd_session[p])];
+      logic [SESSIONS-1:0] sel;
+      sel = '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        sel[s] = (rd_session[p] == GY_SESS_W'(s));
+      end
+      rd_runs[p]    = read_runs(sel, runs);
+      rd_rcv_nxt[p] = '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        rd_rcv_nxt[p] = rd_rcv_nxt[p] | (rcv_nxt[s] & {GY_SEQ_W{sel[s]}});
+      end
     end
   end
 
-  assign rel_runs = runs[rel_session];
+  always_comb begin
+    logic [SESSIONS-1:0] sel;
+    for (int s = 0; s < SESSIONS; s++) begin
+      sel[s] = (rel_session == SessW'(s));
+    end
+    rel_runs = read_runs(sel, runs);
+  end
 
 endmodule

@@ -59,17 +59,19 @@ module gy_tcprx_ooo_tags
   logic        [BLOCKS-1:0]            pend_q;
   logic        [BLOCKS-1:0][PortW-1:0] pend_port_q;
 
+  // At most one valid block holds a window, which the bound checker
+  // asserts, so the match vector is encoded by OR without a priority chain
   function automatic logic [BlockW:0] lookup(
       input gy_sess_t session, input gy_ooo_win_t win, input logic [BLOCKS-1:0] valid,
       input gy_sess_t [BLOCKS-1:0] tsess, input gy_ooo_win_t [BLOCKS-1:0] twin);
-    logic [BlockW:0] hit;
-    hit = '0;
-    for (int b = BLOCKS - 1; b >= 0; b--) begin
-      if (valid[b] && (tsess[b] == session) && (twin[b] == win)) begin
-        hit = {1'b1, BlockW'(b)};
-      end
+    logic [BLOCKS-1:0] match;
+    logic [BlockW-1:0] block;
+    block = '0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      match[b] = valid[b] && (tsess[b] == session) && (twin[b] == win);
+      block    = block | (BlockW'(b) & {BlockW{match[b]}});
     end
-    return hit;
+    return {match != '0, block};
   endfunction
 
   // ============================================================================
