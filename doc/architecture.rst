@@ -615,9 +615,22 @@ cycle.
 The three users of a port's session read come in different cycles. S1 reads
 one cycle after a verdict of the port, the check after a merge one cycle
 after S3, and the drain end one cycle before the end. Verdicts of one port
-are at least a minimum frame apart, a drain end after a header comes before
-that frame's verdict, and a discarded run starts only after 6 quiet cycles,
-so none of them meet. A checker bound to the merge module asserts it.
+are at least a minimum frame apart. A run stopped by a header reads in the
+cycle after that header, and the frame's own S1 comes at least one cycle
+later, because its verdict follows its header. A discarded run starts only
+after 6 quiet cycles. None of them meet, therefore, and a checker bound to
+the merge module asserts it. Each read port is an AND-OR over the rows with
+a decoded select, which maps to about half the cells of a binary
+multiplexer tree of the same 292 bits (the runs and RCV.NXT).
+
+A row has three write inputs. A merge writes the whole row from its port's
+bus, and a drain end drops the first run or moves its start, so a merge and
+a drain end of one port can land in one cycle on two sessions. The two
+ports' merges can meet in one cycle as well, and a fixed-priority single
+write port would move one of them a cycle later and with it the release
+request of section 4.9.1 of the specification. A session reset clears the
+valid bits alone, and only the valid bits have a reset, because no reader
+looks at the sequence numbers of a run that is not valid.
 
 The ready flag of a row is not a compare of every first run with RCV.NXT in
 every cycle. It is cleared in the cycle after each write of the row, and it
@@ -630,6 +643,13 @@ RCV.NXT) and a reset needs none, because the row is then empty. The flags
 therefore equal, in every cycle, the compare of each first run with RCV.NXT
 one cycle earlier, cleared after a write, and the bound checker asserts
 that equality for every session.
+
+The release check keeps a read port of its own. Requests wait in a vector
+and are served lowest session first, so a check can come many cycles after
+the write that asked for it, and it must see the runs as they then stand.
+Its compare tests every block window against the first and last window of
+each run by the signs of two 24-bit differences, which equals the
+modulo-2^24 interval test because a run spans fewer than 2^23 windows.
 
 4 Transmit path
 ===============

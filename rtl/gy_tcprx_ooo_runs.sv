@@ -109,7 +109,7 @@ module gy_tcprx_ooo_runs
   // Read ports
   // ============================================================================
   // Each port is an AND-OR over the rows with a decoded select rather than
-  // a binary multiplexer tree, which maps to far fewer cells at this width
+  // a binary multiplexer tree, which maps to about half the cells
 
   function automatic gy_ooo_runs_t read_runs(input logic [SESSIONS-1:0] sel,
                                              input gy_ooo_runs_t [SESSIONS-1:0] rows);
