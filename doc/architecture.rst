@@ -515,14 +515,14 @@ one cycle after S3, three cycles after the lane's own count of that frame.
 
 Sessions whose runs or pending blocks changed set a bit in a request vector.
 One session a cycle goes through a three-stage check that releases every
-block of the session that is neither pending nor inside one of its runs. F1
-reads the session's first and last run windows through the release read
-port of the run table, F2 holds them and F3 compares every block tag with
-them. A
-check whose runs were rewritten in its first two stages is dropped, and the
-writer has already asked again. A session reset clears the runs at once, so
-the check releases all of the session's blocks that no frame in flight holds
-pending.
+block of the session that is neither pending nor inside one of its runs. A
+check is dropped when the runs of its session are written in the cycle it
+is taken or in the two cycles after, and the writer has then asked again.
+A surviving check therefore sees the same runs in all three stages, so F1
+and F2 carry only the session, F2 reads the first and last window of each
+run through the release read port of the run table, and F3 compares every
+block tag with them. A session reset clears the runs at once, so the check
+releases all of the session's blocks that no frame in flight holds pending.
 
 3.7.4 Drain
 '''''''''''

@@ -41,10 +41,10 @@ module gy_tcprx_ooo_release
   // Requests
   // ============================================================================
   // Sessions whose runs or pending blocks changed ask for a release. One
-  // session per cycle is checked: F1 takes its run windows, F2 holds them,
-  // F3 frees every block of the session that is neither pending nor inside a
-  // run. A check whose runs were rewritten during F1 or F2 is dropped, and
-  // the writer has asked again.
+  // session per cycle is checked in three stages, and F3 frees every block
+  // of the session that is neither pending nor inside a run. A check whose
+  // runs were rewritten during F1 or F2 is dropped, and the writer has asked
+  // again.
 
   logic [SESSIONS-1:0] free_req_q;
   logic [   SessW-1:0] f_pick;
@@ -87,22 +87,17 @@ module gy_tcprx_ooo_release
     end
   end
 
-  assign rel_session = f_pick;
-
   // ============================================================================
   // Check pipeline
   // ============================================================================
+  // The run windows are read in F2. A check that survives to F3 saw no write
+  // of the runs in X, X + 1 or X + 2, so the runs read in X + 2 are those of
+  // X, and F1 and F2 carry the session alone.
 
   logic                    f1_valid_q;
   logic        [SessW-1:0] f1_session_q;
-  logic        [ Runs-1:0] f1_run_q;
-  gy_ooo_win_t [ Runs-1:0] f1_first_q;
-  gy_ooo_win_t [ Runs-1:0] f1_last_q;
   logic                    f2_valid_q;
   logic        [SessW-1:0] f2_session_q;
-  logic        [ Runs-1:0] f2_run_q;
-  gy_ooo_win_t [ Runs-1:0] f2_first_q;
-  gy_ooo_win_t [ Runs-1:0] f2_last_q;
   logic                    f3_valid_q;
   logic        [SessW-1:0] f3_session_q;
   logic        [ Runs-1:0] f3_run_q;
@@ -121,26 +116,22 @@ module gy_tcprx_ooo_release
     end
   end
 
+  assign rel_session = f2_session_q;
+
   always_ff @(posedge clk) begin
     if (f_any) begin
       f1_session_q <= f_pick;
-      for (int i = 0; i < Runs; i++) begin
-        f1_run_q[i]   <= rel_runs[i].valid;
-        f1_first_q[i] <= rel_runs[i].seq[GY_SEQ_W-1:GY_SEQ_W-GY_OOO_WIN_W];
-        f1_last_q[i]  <= GY_OOO_WIN_W'((rel_runs[i].fin - GY_SEQ_W'(1)) >> 8);
-      end
     end
     if (f1_valid_q) begin
       f2_session_q <= f1_session_q;
-      f2_run_q     <= f1_run_q;
-      f2_first_q   <= f1_first_q;
-      f2_last_q    <= f1_last_q;
     end
     if (f2_valid_q) begin
       f3_session_q <= f2_session_q;
-      f3_run_q     <= f2_run_q;
-      f3_first_q   <= f2_first_q;
-      f3_last_q    <= f2_last_q;
+      for (int i = 0; i < Runs; i++) begin
+        f3_run_q[i]   <= rel_runs[i].valid;
+        f3_first_q[i] <= rel_runs[i].seq[GY_SEQ_W-1:GY_SEQ_W-GY_OOO_WIN_W];
+        f3_last_q[i]  <= GY_OOO_WIN_W'((rel_runs[i].fin - GY_SEQ_W'(1)) >> 8);
+      end
     end
   end
 
