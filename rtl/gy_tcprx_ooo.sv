@@ -255,7 +255,7 @@ module gy_tcprx_ooo
   gy_sess_t     [   PORTS-1:0]            merge_session;
   gy_ooo_runs_t [   PORTS-1:0]            merge_runs;
   logic         [   PORTS-1:0]            merge_done;
-  logic         [   PORTS-1:0]            end_pop;
+  logic         [   PORTS-1:0]            end_drop;
   logic         [   PORTS-1:0]            check_valid;
   gy_sess_t     [   PORTS-1:0]            check_session;
   logic         [   PORTS-1:0]            check_ready;
@@ -310,7 +310,7 @@ module gy_tcprx_ooo
         .merge_session    (merge_session[p]),
         .merge_runs       (merge_runs[p]),
         .merge_done       (merge_done[p]),
-        .end_pop          (end_pop[p]),
+        .end_drop         (end_drop[p]),
         .check_valid      (check_valid[p]),
         .check_session    (check_session[p]),
         .check_ready      (check_ready[p]),
@@ -333,7 +333,8 @@ module gy_tcprx_ooo
       .merge_session    (merge_session),
       .merge_runs       (merge_runs),
       .drain_end        (drain_end),
-      .end_pop          (end_pop),
+      .end_next         (drain_end_next),
+      .end_drop         (end_drop),
       .reset_valid      (reset_valid),
       .reset_session    (reset_session),
       .check_valid      (check_valid),

@@ -32,7 +32,7 @@ module gy_tcprx_ooo_merge
     output gy_sess_t     merge_session,
     output gy_ooo_runs_t merge_runs,
     output logic         merge_done,
-    output logic         end_pop,
+    output logic         end_drop,
     output logic         check_valid,
     output gy_sess_t     check_session,
     output logic         check_ready,
@@ -89,13 +89,12 @@ module gy_tcprx_ooo_merge
   // Drain end
   // ============================================================================
   // The end drops the first run when the run ends at or below the new
-  // RCV.NXT. Its check uses the run that then comes first.
+  // RCV.NXT, which the run table registers per row for the next cycle. Its
+  // check uses the run that then comes first.
 
   gy_seq_t end_left;
   gy_seq_t end_second;
-  logic    end_drop;
   logic    end_ready_q;
-  logic    end_drop_q;
 
   assign end_left   = rd_runs[0].fin - drain_end.rcv_nxt;
   assign end_second = rd_runs[1].seq - drain_end.rcv_nxt;
@@ -103,16 +102,12 @@ module gy_tcprx_ooo_merge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_drop_q  <= 1'b0;
       end_ready_q <= 1'b0;
     end else if (end_next) begin
-      end_drop_q <= end_drop;
       end_ready_q <= end_drop ? rd_runs[1].valid && (end_second[GY_SEQ_W-1] || (end_second == '0))
                               : rd_runs[0].valid;
     end
   end
-
-  assign end_pop = end_drop_q;
 
   // A reset of the session in the cycle of the end wins over it
   always_ff @(posedge clk or negedge rst_n) begin

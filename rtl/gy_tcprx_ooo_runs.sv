@@ -19,7 +19,8 @@ module gy_tcprx_ooo_runs
     input gy_sess_t     [PORTS-1:0] merge_session,
     input gy_ooo_runs_t [PORTS-1:0] merge_runs,
     input gy_ooo_end_t  [PORTS-1:0] drain_end,
-    input logic         [PORTS-1:0] end_pop,
+    input logic         [PORTS-1:0] end_next,
+    input logic         [PORTS-1:0] end_drop,
     input logic                     reset_valid,
     input gy_sess_t                 reset_session,
 
@@ -85,6 +86,21 @@ module gy_tcprx_ooo_runs
 
     assign reset_hit = reset_valid && (reset_session == GY_SESS_W'(s));
 
+    // The drop decision is registered in every row one cycle before the end
+    // rather than once for all rows, because one flop would drive the write
+    // select of all sessions
+    logic [PORTS-1:0] end_pop_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_pop_q <= '0;
+      end else begin
+        for (int p = 0; p < PORTS; p++) begin
+          end_pop_q[p] <= end_next[p] && end_drop[p] && (drain_end[p].session == GY_SESS_W'(s));
+        end
+      end
+    end
+
     gy_tcprx_ooo_row #(
         .PORTS(PORTS)
     ) u_row (
@@ -93,7 +109,7 @@ module gy_tcprx_ooo_runs
         .merge_hit  (merge_hit),
         .merge_runs (merge_runs),
         .end_hit    (end_hit),
-        .end_pop    (end_pop),
+        .end_pop    (end_pop_q),
         .end_rcv_nxt(end_rcv_nxt),
         .reset_hit  (reset_hit),
         .check_hit  (check_hit),
