@@ -555,10 +555,12 @@ above the RCV.NXT it read.
 
 The end's session and new RCV.NXT are set one cycle before the end is
 applied. In that cycle the port's read port of the run table reads the
-session, and the merge module registers whether the end drops the first run
+session, and the merge module decides whether the end drops the first run
 (it ends at or below the new RCV.NXT) or only moves its start up to the new
-RCV.NXT. The row then applies that decision to its own runs when the end is
-valid, so the end needs no copy of the runs and no 260-bit write bus. No
+RCV.NXT. The decision is registered in every row, so that no single flop
+drives the write select of all sessions, and the row applies it to its own
+runs when the end is valid. The end therefore needs no copy of the runs and
+no 260-bit write bus. No
 merge of the session can fall in the cycle before the end. A merge follows
 its verdict by 3 cycles, a run starts at least 6 cycles after the port's
 last verdict, and a frame whose header stops a run has its verdict after
