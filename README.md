@@ -239,7 +239,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Order events of the large random store test | At seeds 1 and 5 UNKNOWN_ID events of one client ID on two sessions come in another order than the model's, and the change that caused it in this release has not been traced. |
 | ACK after an RST close | An ACK of the venue's FIN that waits behind an order can leave after a venue RST has closed the session, with ACK number 0, where the specification (section 5.5) drops it (NR-21, `top_small_close_wait_rst`). |
 | Partial acknowledgement at a stopped drain | A drained run stopped by a live header ends inside a stored segment, and its immediate ACK is flagged by tshark as a partial acknowledgement (`top_small_rx_ooo_random` at seeds 1 and 4). |
-| Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, and the lowest ready session goes first, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). |
+| Drain scheduling | A drain waits for 6 quiet cycles after the port's last verdict and stops at the next header, so short frames at line rate can hold a ready run off with no stated bound (specification section 4.9.2). Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`) but no directed test drives. |
 | Replay marks | A venue that replays from below the requested sequence delivers those messages twice, and a message half delivered at a close is replayed whole with no mark (NR-09). |
 | Store model | The reference model of the random store tests still moves its RCV.NXT up to the stream when the design frees a block later; the release timing is now stated (section 4.9.1) but the model does not follow it yet. |
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
@@ -257,6 +257,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
-| Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
+| Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo alone at the large size maps in 15 minutes to 276,114 cells, with a worst setup slack of -17.3 ps on a path from its input `ooo_beat`, given 768 ps of input delay, through the block tag lookup (`make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64 OOO_BYTES 16384"`). gy_tcprx at the small size is 76,055 cells (`make pnr-synth-gy_tcprx`), past the 40,000 cells up to which a unit is laid out. |
 | Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size, and only gy_time and gy_mac are laid out at both corners. |
 | Gate level | The reset check runs on five unit netlists, and no top-level test has run on a netlist. |
