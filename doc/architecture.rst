@@ -599,7 +599,8 @@ end. Every read port of a whole row is a 260-bit multiplexer over all
 sessions, and every write source a multiplexer in every row, so the ports
 are kept few and narrow. The lanes still read the runs of a header's
 session straight from the rows, because that read falls in the header
-cycle.
+cycle, and each drain engine reads the first run's end of its candidate
+the same way. The ports of the table are listed below.
 
 .. table:: Ports of the run table
 
@@ -611,7 +612,7 @@ cycle.
    Session reset         one      Clears the valid bits of the row
    Session read          port     S1 of every verdict, the check after a merge,
                                   the drain end one cycle early
-   Release read          one      F1 of the release check
+   Release read          one      F2 of the release check
    ===================== ======== ==================================================
 
 The three users of a port's session read come in different cycles. S1 reads
