@@ -585,16 +585,18 @@ cycle in which all of the following hold:
 A run ends at the end of the held run, after 1,460 bytes, or when a
 frame's header is parsed on the port, whichever comes first.
 
-Ready sessions of a port are served in rotation. A run is given to the first
-session that was ready 3 cycles before its start cycle, searching in
-increasing session number from the session after the one whose run ended
-last on the port, and from session SESSIONS - 1 on to session 0. A run ends
-for this rule in the cycle in which RCV.NXT moves to its end, and a
-discarded first run and a run stopped by a header both count. A run stopped
-before its first transfer or by a session reset does not. After the hardware
-reset the search starts at session 0. For example, when sessions 2, 5 and 7
-of a port stay ready and the last run on the port was one of session 5,
-session 7 is served next, then session 2 and then session 5.
+Ready sessions of a port are served in rotation. The session of a run is
+chosen 2 cycles before the run's start cycle, among the sessions that were
+ready one cycle earlier and whose runs were not written in that cycle. The
+first such session is taken, searching in increasing session number from
+the session after the one whose run ended last on the port before the
+choice, and from session SESSIONS - 1 on to session 0. A run ends for this
+rule in the cycle in which RCV.NXT moves to its end, and a discarded first
+run and a run stopped by a header both count. A run stopped before its
+first transfer or by a session reset does not. After the hardware reset
+the search starts at session 0. For example, when sessions 2, 5 and 7 of a
+port stay ready and the last run on the port was one of session 5, session
+7 is served next, then session 2 and then session 5.
 
 The drain delivers one transfer per cycle. A transfer holds the bytes of one
 8-byte group of sequence space (equal SEQ[31:3]) in lane SEQ mod 8, with
