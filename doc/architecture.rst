@@ -473,11 +473,29 @@ of a window is found by comparing all tags in parallel, and a free block is
 taken by a priority encoder over the valid bits, lowest first for port 0 and
 highest first for port 1. No search walks a RAM.
 
-Each session holds at most four runs of contiguous bytes in flops, as
-sequence and end, in order and with a gap between neighbours. Because bytes
-sit at their sequence position, merging runs needs no data movement: a new
-range and every run it overlaps or touches become one run, so overlap alone
-never uses a descriptor.
+Each session holds at most four runs of contiguous bytes, as sequence and
+end, in order and with a gap between neighbours. Because bytes sit at their
+sequence position, merging runs needs no data movement: a new range and every
+run it overlaps or touches become one run, so overlap alone never uses a
+descriptor.
+
+The store is split into the submodules below, which synthesis keeps apart.
+
+.. table:: Store submodules
+
+   ===================== ========= =================================================
+   Module                Instances Function
+   ===================== ========= =================================================
+   gy_tcprx_ooo_wr       per port  Word assembly and four-entry write queue
+   gy_tcprx_ooo_tags     one       Block tags, word and drain lookups, free search
+   gy_tcprx_ooo_merge    per port  Merge pipeline, read-port schedule, first-run
+                                   checks and drain-end decision
+   gy_tcprx_ooo_runs     one       Held-run table, its read ports and row writes
+   gy_tcprx_ooo_row      per       Runs, ready flag and port of one session
+                         session
+   gy_tcprx_ooo_release  one       Release requests and the three-stage check
+   gy_tcprx_ooo_drain    per port  Drain engine
+   ===================== ========= =================================================
 
 3.7.1 Write path
 ''''''''''''''''
@@ -546,28 +564,34 @@ one cycle after S3, three cycles after the lane's own count of that frame.
 Sessions whose runs or pending blocks changed set a bit in a request vector.
 One session a cycle goes through a three-stage check that releases every
 block of the session that is neither pending nor inside one of its runs. A
-check whose runs were rewritten in its first two stages is dropped, and the
-writer has already asked again. A session reset clears the runs at once,
-so the check releases all of the session's blocks that no frame in flight
-holds pending.
+check is dropped when the runs of its session are written in the cycle it
+is taken or in the two cycles after, and the writer has then asked again.
+A surviving check therefore sees the same runs in all three stages, so F1
+and F2 carry only the session, F2 reads the first and last window of each
+run through the release read port of the run table, and F3 compares every
+block tag with them. A session reset clears the runs at once, so the check
+releases all of the session's blocks that no frame in flight holds pending.
 
 3.7.4 Drain
 '''''''''''
 
-Each port has a drain engine (gy_tcprx_ooo_drain). A registered vector marks
-the sessions whose first run starts at or below RCV.NXT. A three-stage
-candidate pipeline picks the next such session of the port in rotation,
-takes its run length and the records that a drained segment of that length
-can make (at most 1,464 bytes). A run starts in a quiet cycle of the port,
-which the lane reports when no header is parsed, no frame holds the port and
-the last verdict is at least 3 cycles old (GY_OOO_QUIET of 3). The port's
-write queue and read-modify-write must also be empty and the deframer must
-have room. The candidate reads RCV.NXT two cycles before the start, and a
-live commit at verdict V has loaded RCV.NXT by V + 1, so the candidate of a
-start in V + 3 already sees it. A merge of the same verdict lands in V + 3
-and can only lengthen the first run, which the next run then delivers. The
-session counts as draining from the cycle after the start, so a frame of it
-whose header follows the start is stored, not delivered.
+Each port has a drain engine (gy_tcprx_ooo_drain). A registered ready flag
+per session marks the sessions whose first run starts at or below RCV.NXT
+(section 3.7.5). A rotating priority picks one ready session of the port,
+the first after the session whose run ended last on the port, and offers
+the engine that session alone. The engine's three-stage candidate pipeline
+registers it, takes its run length and the records that a drained segment
+of that length can make (at most 1,464 bytes). A run starts in a quiet
+cycle of the port, which the lane reports when no header is parsed, no
+frame holds the port and the last verdict is at least 3 cycles old
+(GY_OOO_QUIET of 3). The port's write queue and read-modify-write must also
+be empty and the deframer must have room. The candidate reads RCV.NXT two
+cycles before the start, and a live commit at verdict V has loaded RCV.NXT
+by V + 1, so the candidate of a start in V + 3 already sees it. A merge of
+the same verdict lands in V + 3 and can only lengthen the first run, which
+the next run then delivers. The session counts as draining from the cycle
+after the start, so a frame of it whose header follows the start is stored,
+not delivered.
 
 A run keeps the engine until it ends. Between live frames it is cut into
 drained segments, each a segment of its own for the deframer. The lane
@@ -617,23 +641,31 @@ bit. A frame of the draining session that the lane stores and that starts
 at or below the end of the first run asks for no ACK of its own, so the
 venue sees one advancing ACK per run instead of a duplicate ACK per frame.
 
-The end's session and new RCV.NXT are registered one cycle before the end
-is applied. In that cycle the run registers form the session's new runs and
-register them. The end then writes from these flops, which keeps the
-first-run compare out of the cycle of the write. The last transfer is
-selected in a quiet cycle e, so the runs are formed in e + 2 or later, after
-the merge of any verdict up to e - 3 has written them. The next verdict on
-the port comes at least 3 cycles after the next header, which is at e + 1
-or later, so its merge reads the runs after the end has written them. A
-session reset of the end's session in e + 1, e + 2 or e + 3 cancels the
-end: the engine clears the pending end in the first two cycles and masks
-its valid in the third. A discard is decided in a quiet start cycle d,
-forms its runs in d + 1 and writes them in d + 2, so the merge of any
-verdict up to d - 3 is in them, and the next merge of the port is at
+The end's session and new RCV.NXT are set one cycle before the end is
+applied. In that cycle the port's read port of the run table reads the
+session, and the merge module decides whether the end drops the first run
+(it ends at or below the new RCV.NXT) or only moves its start up to the new
+RCV.NXT. The decision is registered in every row, so that no single flop
+drives the write select of all sessions, and the row applies it to its own
+runs when the end is valid. The end therefore needs no copy of the runs and
+no 260-bit write bus. The last transfer is selected in a quiet cycle e, so
+the merge of any verdict up to e - 3 has written the runs before the end
+reads them. The next verdict on the port comes at least 3 cycles after the
+next header, which is at e + 1 or later, so no merge of the session falls
+in the cycle before the end. A session reset of the end's session in
+e + 1, e + 2 or e + 3 cancels the end: the engine clears the pending end in
+the first two cycles and masks its valid in the third. A discard is decided
+in a quiet start cycle d and written in d + 2, so the merge of any verdict
+up to d - 3 is in the runs it reads, and the next merge of the port is at
 d + 7 or later. The bound checker asserts that a merge and an end or
-discard never write one session in the same cycle or read the runs that the
-other is about to write, and that no end writes a session reset since
-e + 1.
+discard never write one session in the same cycle, and that no end writes
+a session reset since e + 1.
+
+A merge and a drain end of one port write the run table through separate
+inputs of the rows. The timing above keeps them in different cycles, but if
+they met on two sessions both writes would land. On one session the merge
+would overwrite the end, and the bound checker asserts that this never
+happens.
 
 The deframer sees one segment at a time, live or drained, and the timing
 below keeps its hazards closed. The table follows one minimum frame of
@@ -689,6 +721,70 @@ store RAM arithmetic of section 3.7.1 still holds. The store write of a
 frame of the draining session proceeds while the run waits, and the run
 only reads bytes that were held at its start, which the write path never
 changes.
+
+3.7.5 Held-run table
+''''''''''''''''''''
+
+The run table (gy_tcprx_ooo_runs) holds one row (gy_tcprx_ooo_row) per
+session of 260 bits in flops: four runs of a valid bit, a sequence and an
+end. Every read port of a whole row is a 260-bit multiplexer over all
+sessions, and every write source a multiplexer in every row, so the ports
+are kept few and narrow. The lanes still read the runs of a header's
+session straight from the rows, because that read falls in the header
+cycle, and each drain engine reads the first run's end of its candidate
+the same way. The ports of the table are listed below.
+
+.. table:: Ports of the run table
+
+   ===================== ======== ==================================================
+   Port                  Per      Users
+   ===================== ======== ==================================================
+   Merge write           port     S3 of the merge, the whole row
+   Drain end             port     Drop of the first run or a new first-run start
+   Session reset         one      Clears the valid bits of the row
+   Session read          port     S1 of every verdict, the check after a merge,
+                                  the drain end one cycle early
+   Release read          one      F2 of the release check
+   ===================== ======== ==================================================
+
+The three users of a port's session read come in different cycles. S1 reads
+one cycle after a verdict of the port, the check after a merge one cycle
+after S3, and the drain end one cycle before the end. Verdicts of one port
+are at least a minimum frame apart. A run stopped by a header reads in the
+cycle after that header, and the frame's own S1 comes at least one cycle
+later, because its verdict follows its header. A discarded run starts only
+after 6 quiet cycles. None of them meet, therefore, and a checker bound to
+the merge module asserts it. Each read port is an AND-OR over the rows with
+a decoded select, which maps to about half the cells of a binary
+multiplexer tree of the same 292 bits (the runs and RCV.NXT).
+
+A row has three write inputs. A merge writes the whole row from its port's
+bus, and a drain end drops the first run or moves its start, so a merge and
+a drain end of one port can land in one cycle on two sessions. The two
+ports' merges can meet in one cycle as well, and a fixed-priority single
+write port would move one of them a cycle later and with it the release
+request of section 4.9.1 of the specification. A session reset clears the
+valid bits alone, and only the valid bits have a reset, because no reader
+looks at the sequence numbers of a run that is not valid.
+
+The ready flag of a row is not a compare of every first run with RCV.NXT in
+every cycle. It is cleared in the cycle after each write of the row, and it
+is set from a check of that one session in the cycle after each change of
+the row or of its RCV.NXT. RCV.NXT changes only by a verdict of the port,
+which S1 reads in the next cycle, by a drain end and by a session reset. A
+merge is followed by a check through the session read port, a drain end by
+the outcome registered with its decision (the new first run against the new
+RCV.NXT) and a reset needs none, because the row is then empty. The flags
+therefore equal, in every cycle, the compare of each first run with RCV.NXT
+one cycle earlier, cleared after a write, and the bound checker asserts
+that equality for every session.
+
+The release check keeps a read port of its own. Requests wait in a vector
+and are served lowest session first, so a check can come many cycles after
+the write that asked for it, and it must see the runs as they then stand.
+Its compare tests every block window against the first and last window of
+each run by the signs of two 24-bit differences, which equals the
+modulo-2^24 interval test because a run spans fewer than 2^23 windows.
 
 4 Transmit path
 ===============

@@ -629,10 +629,21 @@ follows the port's last verdict by at least 3 cycles), so the discard never
 removes bytes that a merge has added. The next merge of the port comes at
 least 7 cycles after the discard and reads the runs that it wrote.
 
-Among the ready sessions of the port, the one that follows the session of
-the port's previous drained run or discarded first run in session order goes
-first, wrapping from the highest session to session 0. The candidate is
-formed over 4 cycles, so a run starts no earlier than 4 cycles after its
+Ready sessions of a port are served in rotation. The session of a run is
+chosen 2 cycles before the run's start cycle, among the sessions that were
+ready one cycle earlier and whose runs were not written in that cycle. The
+first such session is taken, searching in increasing session number from
+the session after the one whose run ended last on the port before the
+choice, and from session SESSIONS - 1 on to session 0. A run ends for this
+rule in the cycle in which RCV.NXT moves to its end, and a discarded first
+run counts. A run stopped before its
+first transfer or by a session reset does not. After the hardware reset
+the search starts at session 0. For example, when sessions 2, 5 and 7 of a
+port stay ready and the last run on the port was one of session 5, session
+7 is served next, then session 2 and then session 5.
+
+The candidate is
+formed over 4 cycles from readiness, so a run starts no earlier than 4 cycles after its
 session becomes ready. When a verdict in cycle ``t + 3`` makes a session
 ready and the port stays idle, the run starts in ``t + 8`` and its first
 transfer is on ``dec_tdata`` in ``t + 15``.

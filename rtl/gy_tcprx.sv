@@ -208,6 +208,7 @@ module gy_tcprx
       .ooo_beat      (ooo_beat),
       .ooo_seg       (ooo_seg),
       .lane_free     (lane_free),
+      .lane_evt      (evt),
       .lane_quiet    (lane_quiet),
       .lane_hdr_pulse(lane_hdr_pulse),
       .lane_room_app (lane_room_app),

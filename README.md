@@ -237,7 +237,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Item | Reason |
 |---|---|
 | Failing tests | `top_small_rx_ooo_random` in CI and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
-| Drain order | The lowest ready session of a port goes first, where the specification (section 4.9.2) takes them in rotation, so a low session that is ready again and again can hold a higher one off. |
+| Drain order | Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`) but no directed test drives. |
 | Replay at a segment end | A message whose first length byte ends a segment while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer no replay, which the unit testbench covers. |
 | Store model | The reference model of the random store tests still moves its RCV.NXT up to the stream when the design frees a block later; the release timing is now stated (section 4.9.1) but the model does not follow it yet. |
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
@@ -254,6 +254,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
-| Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
+| Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo alone at the large size maps in 15 minutes to 276,114 cells, with a worst setup slack of -17.3 ps on a path from its input `ooo_beat`, given 768 ps of input delay, through the block tag lookup (`make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64 OOO_BYTES 16384"`). gy_tcprx at the small size is 76,055 cells (`make pnr-synth-gy_tcprx`), past the 40,000 cells up to which a unit is laid out. |
 | Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size, and only gy_time and gy_mac are laid out at both corners. |
 | Gate level | The reset check runs on five unit netlists, and no top-level test has run on a netlist. |
