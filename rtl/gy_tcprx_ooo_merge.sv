@@ -96,6 +96,10 @@ module gy_tcprx_ooo_merge
   gy_seq_t end_second;
   logic    end_ready_q;
 
+  // The end's ACK request goes to the ACK unit only
+  logic unused_end_ack;
+  assign unused_end_ack = drain_end.ack;
+
   assign end_left   = rd_runs[0].fin - drain_end.rcv_nxt;
   assign end_second = rd_runs[1].seq - drain_end.rcv_nxt;
   assign end_drop   = end_left[GY_SEQ_W-1] || (end_left == '0);
