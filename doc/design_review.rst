@@ -635,3 +635,64 @@ e + 3, and the transfer is on ``dec_tdata`` in e + 4.
      - ``a_merge_end_apart`` and ``a_end_runs_current``, which see
        discards as ends, in every test with the store. No directed test
        builds the timing of the failing case
+
+The findings below came from tests and tracing after the fourth review,
+not from a review of the documents.
+
+.. list-table:: Findings from tests
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - NR-29
+     - minor
+     - One unknown client ID comes in a CANCEL_ACK on session 3 (port 1)
+       and on session 2 (port 0). Port 1 commits first, but its record has
+       11 records ahead of it in the application FIFO, both records reach
+       the two queues of bank 1 in one cycle, and the bank's round robin
+       reports port 0's event first. The reference model required commit
+       order across ports, which the banked table cannot give without
+       stalling.
+     - Model and document fault. Section 3.5 states that events of one ID
+       keep their record order on each receiving port and come in either
+       order between ports. The model matches an event by ID and session.
+     - ``top_large_rx_ooo_random`` (seeds 1 to 5 passed on the tree of the
+       fix), ``model_orders``
+   * - NR-30
+     - minor
+     - The venue of session 1 reports a fill for an order that session 0
+       sent, and session 1 arms a cancel of it. The engine matched records
+       and originals within the session while the model matched any
+       session, and the specification said neither.
+     - Specified in section 3.1. Client order IDs are unique over the
+       table, and every other match is made within one session. The model
+       follows it.
+     - ``top_small_order_other_session``
+   * - NR-31
+     - serious
+     - The deframer's duplicate test of a length split across two beats
+       looked one beat ahead and assumed the beats of a segment arrive in
+       consecutive cycles. A drained segment of the drain in free cycles
+       can pause between transfers, and the consecutive-beat assertion
+       stopped ``top_small_rx_ooo_random`` and the replay tests.
+     - The look-ahead already took a message as sequenced when the next
+       beat was not on the input. Section 5 now allows a session message
+       among duplicates to be dropped from the stream at any transfer end,
+       and the assertion was removed. The model accepts either outcome at
+       such a byte only.
+     - ``top_small_replay_split``, ``top_small_replay_random``,
+       ``top_small_rx_ooo_drain_kill``
+   * - NR-32
+     - minor
+     - The held-run table of the out-of-order store was restructured into
+       row, merge, release and tag modules with a ready bit per session and
+       a rotating drain pick. This architecture change has not had a design
+       review of its own.
+     - None yet. The bound checker compares the ready bit with the old
+       compare in every cycle (``a_ready_exact``) and checks the pick
+       (``a_pick_one``, ``a_pick_rotation``).
+     - The store tests of the unit and top level

@@ -110,10 +110,14 @@ than the earlier -O0 build. Design evaluation takes 75 to 94 % of a run.
 - Automatic reconnect after an RST, a retry or keepalive limit, a silence
   timeout or a venue FIN, with a configured first wait doubling to a
   maximum, a new ISS and replay from the next expected inbound sequence.
+  Replayed messages below that sequence are dropped from the stream and the
+  order table, and a message cut by a close is marked (`cut`) on the next
+  segment of its session.
 - Keepalive, FIN-WAIT-2, TIME-WAIT and reconnect waits set per session by
   register. MSS and window scale come from header template word 10 alone.
 - Venue session layer: login with the next expected inbound sequence, login
-  accept with the venue's expected sequence and the lost-order sweep,
+  accept with the venue's expected and next sequences and the lost-order
+  sweep,
   heartbeats, silence timeout and logout.
 - Order-request port with arm checks in fixed cycles, a send-limit check
   that counts the session's own recent commits and frames in flight, late
@@ -127,7 +131,8 @@ than the earlier -O0 build. Design evaluation takes 75 to 94 % of a run.
 - Shared out-of-order store of 256-byte blocks with up to four held runs per
   session. Overlaps with held runs and RCV.NXT are trimmed, touching runs
   merge, killed frames leave no trace, and held runs drain through the
-  deframer at one transfer per cycle when RCV.NXT reaches them.
+  deframer in the cycles that live frames leave free, sessions in rotation,
+  at 5 transfers in every 10 cycles or more under minimum-size frames.
 - Per-session 4 KiB retransmit rings. Retransmissions are re-segmented to
   the largest payload of a 256-byte frame, 198 bytes untagged and 194
   tagged.
@@ -238,7 +243,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 |---|---|
 | Failing tests | `top_small_rx_ooo_random` in CI and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
 | Drain order | Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`) but no directed test drives. |
-| Replay at a segment end | A message whose first length byte ends a segment while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer no replay, which the unit testbench covers. |
+| Replay at a transfer end | A message whose first length byte ends a transfer while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer no replay, which the unit testbench covers. |
 | Store model | The reference model of the random store tests still moves its RCV.NXT up to the stream when the design frees a block later; the release timing is now stated (section 4.9.1) but the model does not follow it yet. |
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
 | Two-port store race | Frames of unequal length racing for the last free block are not modelled or tested. |
