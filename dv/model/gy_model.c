@@ -30,8 +30,6 @@ static void put_be(uint8_t *p, uint64_t v, int n) {
 
 // ---- State --------------------------------------------------------------------------
 
-static void rx_clear_all(void);
-
 enum { OT_FREE = 0, OT_RESERVED, OT_LIVE };
 enum { KIND_NEW = 0, KIND_CANCEL, KIND_REPLACE };
 
@@ -492,7 +490,7 @@ void gym_init(int small) {
   m.ot_cap = m.orders;
   m.ot = calloc(m.ot_cap, sizeof(ot_entry_t));
   m.tick_step = GYM_TICK_STEP_RESET;
-  rx_clear_all();
+  gym_rx_init(m.small);
   for (i = 0; i < GYM_SESSIONS; i++) m.s[i].out_vseq = 1;
 }
 
@@ -524,7 +522,7 @@ void gym_reset(void) {
   memset(m.off_ns, 0, sizeof(m.off_ns));
   memset(m.off_frac, 0, sizeof(m.off_frac));
   m.tick_step = GYM_TICK_STEP_RESET;
-  rx_clear_all();
+  gym_rx_init(m.small);
 }
 
 int gym_sessions(void) { return m.sessions; }
@@ -951,232 +949,6 @@ void gym_tcp_state(int si, uint32_t *una, uint32_t *nxt, uint32_t *limit) {
   *limit = s->snd_una + (wnd < GYM_RING_LIMIT ? wnd : GYM_RING_LIMIT);
 }
 
-// ---- Receive acceptance and out-of-order store ---------------------------------------
-
-// Stream offsets count from the venue's first data byte. A run is a maximal
-// range of held offsets, and a block holds one 256-byte window of sequence
-// space of one session.
-#define RX_RUNS       4
-#define RX_BLOCK_BITS 8
-
-typedef struct {
-  int      open;
-  uint32_t base;
-  int      wscale;
-  uint32_t nxt;
-  uint32_t run_start[RX_RUNS + 1];
-  uint32_t run_end[RX_RUNS + 1];
-  int      runs;
-  uint32_t drops;
-  uint32_t csum_err;
-  uint32_t stored;
-  uint32_t drain_due;
-  int      fin;
-} rx_sess_t;
-
-static rx_sess_t rx[GYM_SESSIONS];
-
-static void rx_sync(int s);
-
-static void rx_clear_all(void) { memset(rx, 0, sizeof(rx)); }
-
-static int rx_block_count(void) { return m.small ? 16 : 64; }
-
-static uint32_t rx_window_of(const rx_sess_t *r, uint32_t off) {
-  return (r->base + off) >> RX_BLOCK_BITS;
-}
-
-// Windows holding a byte of [a, b) or of a held run, without repeats
-static int rx_windows(const rx_sess_t *r, uint32_t a, uint32_t b, uint32_t *list, int n) {
-  int i, k;
-  uint32_t w, last;
-  uint32_t starts[RX_RUNS + 2], ends[RX_RUNS + 2];
-  int count = 0;
-  for (i = 0; i < r->runs; i++) {
-    starts[count] = r->run_start[i];
-    ends[count++] = r->run_end[i];
-  }
-  if (b > a) {
-    starts[count] = a;
-    ends[count++] = b;
-  }
-  for (i = 0; i < count; i++) {
-    last = rx_window_of(r, ends[i] - 1);
-    for (w = rx_window_of(r, starts[i]);; w = (w + 1) & 0xFFFFFFu) {
-      for (k = 0; k < n && list[k] != w; k++) {
-      }
-      if (k == n && n < 4096) list[n++] = w;
-      if (w == last) break;
-    }
-  }
-  return n;
-}
-
-static int rx_blocks_of(const rx_sess_t *r) {
-  static uint32_t list[4096];
-  return rx_windows(r, 0, 0, list, 0);
-}
-
-int gym_rx_blocks_used(void) {
-  int s, n = 0;
-  for (s = 0; s < m.sessions; s++) {
-    rx_sync(s);
-    if (rx[s].open) n += rx_blocks_of(&rx[s]);
-  }
-  return n;
-}
-
-void gym_rx_open(int s, uint32_t base, int wscale) {
-  uint32_t drops = rx[s].drops, csum = rx[s].csum_err, stored = rx[s].stored;
-  uint32_t due = rx[s].drain_due;
-  memset(&rx[s], 0, sizeof(rx[s]));
-  rx[s].open = 1;
-  rx[s].base = base;
-  rx[s].wscale = wscale;
-  rx[s].drops = drops;
-  rx[s].csum_err = csum;
-  rx[s].stored = stored;
-  rx[s].drain_due = due;
-}
-
-static uint32_t rx_held_bytes(const rx_sess_t *r) {
-  uint32_t h = 0;
-  int i;
-  for (i = 0; i < r->runs; i++) h += r->run_end[i] - r->run_start[i];
-  return h;
-}
-
-// Runs that start at or below RCV.NXT are drained, or discarded when they
-// end at or below it.
-static void rx_drain(rx_sess_t *r) {
-  while (r->runs && r->run_start[0] <= r->nxt) {
-    if (r->run_end[0] > r->nxt) {
-      r->drain_due += r->run_end[0] - r->nxt;
-      r->nxt = r->run_end[0];
-    }
-    memmove(r->run_start, r->run_start + 1, sizeof(uint32_t) * (r->runs - 1));
-    memmove(r->run_end, r->run_end + 1, sizeof(uint32_t) * (r->runs - 1));
-    r->runs--;
-  }
-}
-
-// The engine frees a block up to SESSIONS + 8 cycles after the model does,
-// so near a drain end the two can differ on whether a segment found a block.
-// Bytes committed on the stream past the model's RCV.NXT are taken as
-// delivered, and the held runs follow them as a drain would.
-static uint32_t rx_syncs;
-
-static void rx_sync(int s) {
-  rx_sess_t *r = &rx[s];
-  uint32_t done = m.s[s].committed;
-  if (!r->open || !seq_gt(done, r->nxt) || done - r->nxt > (1u << 20)) return;
-  r->nxt = done;
-  rx_drain(r);
-  rx_syncs++;
-}
-
-uint32_t gym_rx_syncs(void) { return rx_syncs; }
-
-static int rx_store(rx_sess_t *r, uint32_t a, uint32_t b) {
-  uint32_t with[4096];
-  int i, have, need;
-  rx_sess_t merged;
-
-  // Blocks for the new bytes, counted over every session. Frames that end
-  // in one cycle arrive port 0 first, so port 0 takes the last free block
-  // when both ports started their segments together.
-  have = rx_blocks_of(r);
-  need = rx_windows(r, a, b, with, 0) - have;
-  if (gym_rx_blocks_used() + need > rx_block_count()) return GYM_RX_DROP_NO_BLOCK;
-
-  for (i = 0; i < r->runs; i++)
-    if (r->run_start[i] <= a && b <= r->run_end[i]) return GYM_RX_DROP_HELD;
-
-  // merge with every run that overlaps or touches the range
-  merged = *r;
-  merged.runs = 0;
-  for (i = 0; i <= r->runs; i++) {
-    if (i < r->runs && r->run_end[i] < a) {
-      merged.run_start[merged.runs] = r->run_start[i];
-      merged.run_end[merged.runs++] = r->run_end[i];
-      continue;
-    }
-    break;
-  }
-  for (; i < r->runs && r->run_start[i] <= b; i++) {
-    if (r->run_start[i] < a) a = r->run_start[i];
-    if (r->run_end[i] > b) b = r->run_end[i];
-  }
-  merged.run_start[merged.runs] = a;
-  merged.run_end[merged.runs++] = b;
-  if (merged.runs > RX_RUNS) return GYM_RX_DROP_RUNS;
-  for (; i < r->runs; i++) {
-    if (merged.runs == RX_RUNS) return GYM_RX_DROP_RUNS;
-    merged.run_start[merged.runs] = r->run_start[i];
-    merged.run_end[merged.runs++] = r->run_end[i];
-  }
-  *r = merged;
-  return GYM_RX_STORED;
-}
-
-int gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_bad) {
-  rx_sess_t *r = &rx[s];
-  uint32_t end = off + len;
-  uint32_t window;
-  int out;
-  rx_sync(s);
-  if (!mac_fault && csum_bad) r->csum_err++;
-  if (!r->open || len == 0) return GYM_RX_NONE;
-  if (mac_fault || csum_bad) return GYM_RX_KILLED;
-  window = 0xFFFFu << r->wscale;
-  if (!seq_gt(end, r->nxt)) {
-    out = GYM_RX_DROP_DUPLICATE;
-  } else if (!seq_gt(off, r->nxt)) {
-    r->nxt = end;
-    rx_drain(r);
-    return GYM_RX_DELIVERED;
-  } else if (off - r->nxt >= window) {
-    out = GYM_RX_DROP_WINDOW;
-  } else {
-    out = rx_store(r, off, end);
-    if (out == GYM_RX_STORED) {
-      r->stored++;
-      return out;
-    }
-  }
-  r->drops++;
-  return out;
-}
-
-uint32_t gym_rx_csum_errors(int s) { return rx[s].csum_err; }
-uint32_t gym_rx_drops(int s) { return rx[s].drops; }
-uint32_t gym_rx_stored(int s) { return rx[s].stored; }
-uint32_t gym_rx_drain_due(int s) { return rx[s].drain_due; }
-int gym_rx_runs(int s) {
-  rx_sync(s);
-  return rx[s].runs;
-}
-
-uint32_t gym_rx_held(int s) {
-  rx_sync(s);
-  return rx_held_bytes(&rx[s]);
-}
-uint32_t gym_rx_nxt(int s) { return rx[s].nxt; }
-
-// A FIN that ends at RCV.NXT moves it one past the venue's last data byte
-void gym_rx_fin(int s, uint32_t end_seq) {
-  if (rx[s].open && end_seq == rx[s].base + rx[s].nxt) rx[s].fin = 1;
-}
-
-uint32_t gym_rx_seq_nxt(int s) { return rx[s].base + rx[s].nxt + (uint32_t)rx[s].fin; }
-
-// Window field of the engine's ACKs. Held bytes take no room in the window
-// (Interface Specification, section 4.6).
-uint32_t gym_rx_window(int s) {
-  (void)s;
-  return 0xFFFFu;
-}
-
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------
 
 // The engine's view of an ACK lags its arrival by the receive pipeline, so
@@ -1537,11 +1309,10 @@ void gym_tx_reset(void) {
 // before its SYN, so a test sends no RST to a session that a timer closed.
 int gym_rst_accept(int si, uint32_t seq, int has_ack, uint32_t ack) {
   tx_t *t = &tx[si];
-  rx_sess_t *r = &rx[si];
   int accepted;
   if (!t->open) accepted = 0;
   else if (!t->established) accepted = has_ack && ack == t->una + 1;
-  else accepted = r->open && seq - gym_rx_seq_nxt(si) < (0xFFFFu << r->wscale);
+  else accepted = gym_rx_is_open(si) && seq - gym_rx_seq_nxt(si) < (0xFFFFu << gym_rx_wscale(si));
   rst_counts[si][accepted]++;
   if (accepted) t->open = 0;
   return accepted;

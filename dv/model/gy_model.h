@@ -204,7 +204,8 @@ const uint8_t *gym_seq_log_msg(int s, int k, int *len);
 
 // ---- Receive acceptance and out-of-order store ---------------------------------------
 
-// Outcome of a venue segment at its verdict
+// Outcome of a venue segment at its verdict. EITHER stands where the
+// specification allows more than one outcome and the model keeps both.
 enum {
   GYM_RX_NONE = 0,
   GYM_RX_KILLED,
@@ -214,11 +215,32 @@ enum {
   GYM_RX_DROP_WINDOW,
   GYM_RX_DROP_NO_BLOCK,
   GYM_RX_DROP_HELD,
-  GYM_RX_DROP_RUNS
+  GYM_RX_DROP_RUNS,
+  GYM_RX_DROP_ROOM,
+  GYM_RX_EITHER
 };
 
+void     gym_rx_init(int small);
 void     gym_rx_open(int s, uint32_t base, int wscale);
+void     gym_rx_port(int s, int port);
+void     gym_rx_reset(int s, uint64_t cycle);
+int      gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t off,
+                      uint32_t len, int delivered, int no_payload, char *err);
+void     gym_rx_bytes(uint64_t id, uint64_t cycle, uint32_t lo, uint32_t hi);
+int      gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t len,
+                        int delivered, int mac_fault, int csum_bad);
+void     gym_rx_drain_start(int s, uint64_t cycle);
+int      gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char *err);
 int      gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_bad);
+
+void     gym_rx_accept_open(int s, uint32_t base, int wscale);
+void     gym_rx_accept_seg(int s, uint32_t off, uint32_t len);
+void     gym_rx_accept_drained(int s, uint32_t end);
+void     gym_rx_fin(int s, uint32_t end_seq);
+uint32_t gym_rx_seq_nxt(int s);
+int      gym_rx_is_open(int s);
+int      gym_rx_wscale(int s);
+
 uint32_t gym_rx_csum_errors(int s);
 uint32_t gym_rx_drops(int s);
 uint32_t gym_rx_stored(int s);
@@ -228,9 +250,11 @@ int      gym_rx_runs(int s);
 uint32_t gym_rx_window(int s);
 int      gym_rx_blocks_used(void);
 uint32_t gym_rx_nxt(int s);
-uint32_t gym_rx_syncs(void);
-void     gym_rx_fin(int s, uint32_t end_seq);
-uint32_t gym_rx_seq_nxt(int s);
+void     gym_rx_advance(uint64_t cycle);
+int      gym_rx_outcomes(void);
+int      gym_rx_outcomes_peak(void);
+int      gym_rx_splits(void);
+int      gym_rx_overflow(void);
 
 // ---- RST from the venue -------------------------------------------------------------
 

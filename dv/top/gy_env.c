@@ -69,7 +69,33 @@ typedef struct {
   uint32_t right;
   uint32_t seq;
   int      tcp_flags;
+  int      bad_ip;
+  uint64_t first_cycle;
 } frame_meta_t;
+
+// Store model events, replayed in cycle order once every observation they
+// need (the live delivery of a frame, the end of a drained run) is in
+typedef enum { EV_BEGIN = 0, EV_BYTES, EV_OTHER } ev_rank_t;
+typedef enum {
+  EV_K_BEGIN = 0, EV_K_BYTES, EV_K_VERDICT, EV_K_DRAIN_START, EV_K_DRAIN_END, EV_K_OPEN,
+  EV_K_RESET
+} ev_kind_t;
+
+typedef struct {
+  uint64_t stamp;
+  int      rank;
+  uint64_t order;
+  int      kind;
+  int      session;
+  uint64_t id;
+  uint32_t a;
+  uint32_t b;
+  int      flag;
+} store_ev_t;
+
+// Longest frame (1,522 bytes, 191 cycles) and its mark 8 cycles after the
+// terminate, with room to spare
+#define STORE_LAG 256
 
 // First bytes the engine sent at each sequence number of a session, for
 // the check of every later retransmission
@@ -196,6 +222,14 @@ static struct {
   uint64_t     seg_start_at[GYM_SESSIONS];
 
   sent_t      *sent[GYM_SESSIONS];
+
+  store_ev_t  *ev;
+  int          ev_count;
+  int          ev_cap;
+  uint64_t     ev_order;
+  uint64_t    *verdict_due;
+  int          verdict_count;
+  int          verdict_cap;
 } env;
 
 // ---- Errors -----------------------------------------------------------------------
@@ -248,6 +282,106 @@ static frame_meta_t *meta(uint64_t id) {
   return &env.frames[id];
 }
 
+// ---- Store model events --------------------------------------------------------------
+
+static void ev_push(uint64_t stamp, int rank, int kind, int session, uint64_t id, uint32_t a,
+                    uint32_t b, int flag) {
+  store_ev_t e;
+  int i;
+  if (env.ev_count == env.ev_cap) {
+    env.ev_cap = env.ev_cap ? env.ev_cap * 2 : 1024;
+    env.ev = realloc(env.ev, sizeof(store_ev_t) * (size_t)env.ev_cap);
+  }
+  e.stamp = stamp;
+  e.rank = rank;
+  e.order = env.ev_order++;
+  e.kind = kind;
+  e.session = session;
+  e.id = id;
+  e.a = a;
+  e.b = b;
+  e.flag = flag;
+  for (i = env.ev_count; i > 0; i--) {
+    store_ev_t *q = &env.ev[i - 1];
+    if (q->stamp < stamp || (q->stamp == stamp && q->rank <= rank)) break;
+  }
+  memmove(env.ev + i + 1, env.ev + i, sizeof(store_ev_t) * (size_t)(env.ev_count - i));
+  env.ev[i] = e;
+  env.ev_count++;
+}
+
+static void ev_run(const store_ev_t *e) {
+  char err[GYM_ERR_LEN];
+  frame_meta_t *fm;
+  int outcome;
+  switch (e->kind) {
+    case EV_K_OPEN:
+      gym_rx_port(e->session, e->flag);
+      gym_rx_open(e->session, e->a, (int)e->b);
+      break;
+    case EV_K_RESET:
+      gym_rx_reset(e->session, e->stamp);
+      break;
+    case EV_K_BEGIN:
+      fm = meta(e->id);
+      if (gym_rx_begin(fm->session, e->id, fm->start_cycle, fm->first_cycle, fm->stream_off,
+                       (uint32_t)fm->pay_len, fm->seg_delivered, fm->bad_ip, err))
+        gy_env_error(err);
+      break;
+    case EV_K_BYTES:
+      gym_rx_bytes(e->id, e->stamp, e->a, e->b);
+      break;
+    case EV_K_VERDICT:
+      fm = meta(e->id);
+      outcome = gym_rx_verdict(e->id, fm->session, e->stamp, fm->stream_off,
+                               (uint32_t)fm->pay_len, fm->seg_delivered, fm->mac_fault,
+                               fm->csum_bad);
+      // GY_RX_TRACE in the environment lists every segment as the model takes it
+      if (env.rx_trace)
+        printf("RXSEG port %d start %llu lane %d term %llu session %d offset %u length %d "
+               "model_rcv_nxt %u outcome %d runs %d held %u blocks %d outcomes %d\n",
+               fm->port, (unsigned long long)fm->start_cycle, fm->start_lane,
+               (unsigned long long)fm->term_cycle, fm->session, fm->stream_off, fm->pay_len,
+               gym_rx_nxt(fm->session), outcome, gym_rx_runs(fm->session),
+               gym_rx_held(fm->session), gym_rx_blocks_used(), gym_rx_outcomes());
+      break;
+    case EV_K_DRAIN_START:
+      gym_rx_drain_start(e->session, e->stamp);
+      break;
+    case EV_K_DRAIN_END:
+      if (gym_rx_drain_end(e->session, e->a, e->b, e->stamp, e->flag, err)) gy_env_error(err);
+      break;
+    default:
+      break;
+  }
+}
+
+// Frames whose live delivery is known become BEGIN and VERDICT events, and
+// events old enough are replayed. A flush replays all.
+static void ev_step(uint64_t cycle, int flush) {
+  int i, k = 0;
+  for (i = 0; i < env.verdict_count; i++) {
+    frame_meta_t *fm = meta(env.verdict_due[i]);
+    if (!flush && cycle < fm->term_cycle + 9) {
+      env.verdict_due[k++] = env.verdict_due[i];
+      continue;
+    }
+    ev_push(fm->first_cycle ? fm->first_cycle : fm->term_cycle, EV_BEGIN, EV_K_BEGIN,
+            fm->session, env.verdict_due[i], 0, 0, 0);
+    ev_push(fm->term_cycle + 3, EV_OTHER, EV_K_VERDICT, fm->session, env.verdict_due[i], 0, 0, 0);
+  }
+  env.verdict_count = k;
+  for (k = 0; k < env.ev_count && (flush || env.ev[k].stamp + STORE_LAG <= cycle); k++)
+    ev_run(&env.ev[k]);
+  if (cycle > STORE_LAG) gym_rx_advance(flush ? cycle : cycle - STORE_LAG);
+  if (k) {
+    memmove(env.ev, env.ev + k, sizeof(store_ev_t) * (size_t)(env.ev_count - k));
+    env.ev_count -= k;
+  }
+}
+
+void gy_env_store_flush(void) { ev_step(env.cycle, 1); }
+
 static int session_of(int port, const gy_parsed_t *p, int from_engine) {
   int i;
   for (i = 0; i < GYP_SESSIONS; i++) {
@@ -268,7 +402,10 @@ static int session_of(int port, const gy_parsed_t *p, int from_engine) {
 static void hook_conn_open(int s) {
   gyp_sess_t *p = gyp_sess(s);
   gym_conn_open(s);
-  gym_rx_open(s, p->cfg.iss + 1, p->cfg.eng_wscale);
+  gym_rx_accept_open(s, p->cfg.iss + 1, p->cfg.eng_wscale);
+  ev_push(env.cycle, EV_OTHER, EV_K_RESET, s, 0, 0, 0, 0);
+  ev_push(env.cycle, EV_OTHER, EV_K_OPEN, s, 0, p->cfg.iss + 1, (uint32_t)p->cfg.eng_wscale,
+          p->cfg.port);
 }
 
 static void hook_venue_append(int s, const uint8_t *b, int n) { gym_venue_append(s, b, n); }
@@ -449,6 +586,8 @@ void gy_env_reset(sv_long cycle, int asserted) {
   gyp_reset();
   gypcs_reset();
   memset(env.seg, 0, sizeof(env.seg));
+  env.ev_count = 0;
+  env.verdict_count = 0;
   env.host_tx_head = env.host_tx_tail = env.host_tx_pos = 0;
   env.host_tx_valid = 0;
   env.host_wire_count = 0;
@@ -467,6 +606,7 @@ void gy_env_tick(sv_long cycle) {
   env.cycle = (uint64_t)cycle;
   gyp_tick((uint64_t)cycle);
   if (env.in_reset) return;
+  ev_step((uint64_t)cycle, 0);
   for (s = 0; s < gym_sessions(); s++)
     if (gym_tx_tick(s, (uint64_t)cycle, err)) gy_env_error(err);
 }
@@ -503,6 +643,7 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     fm->corrupt = f->bad_fcs || f->bad_tcp_csum || f->err_char || f->bad_ip_csum;
     fm->mac_fault = f->bad_fcs || f->err_char;
     fm->csum_bad = f->bad_tcp_csum || f->bad_ip_csum;
+    fm->bad_ip = f->bad_ip_csum;
     fm->has_ack = f->has_ack;
     fm->ack = f->ack;
     fm->right = f->right;
@@ -536,6 +677,30 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
       env.pcap_rx_bad[port] = f->bad_tcp_csum || f->bad_ip_csum || f->session < 0;
     }
   }
+  // payload bytes of the beat, per frame, for the store's block takes
+  {
+    int lane, k;
+    for (lane = 0; lane < 8; lane++) {
+      uint64_t id = b->lane_id[lane];
+      int idx = b->lane_idx[lane], lo = 1 << 30, hi = -1;
+      if (!id || idx < 0) continue;
+      for (k = 0; k < lane; k++)
+        if (b->lane_id[k] == id && b->lane_idx[k] >= 0) break;
+      if (k < lane) continue;
+      fm = meta(id);
+      if (!fm->valid || fm->session < 0 || fm->discard) continue;
+      for (k = lane; k < 8; k++) {
+        int x = b->lane_idx[k] - fm->pay_off;
+        if (b->lane_id[k] != id || b->lane_idx[k] < 0 || x < 0 || x >= fm->pay_len) continue;
+        if (x < lo) lo = x;
+        if (x > hi) hi = x;
+      }
+      if (hi < 0) continue;
+      if (!fm->first_cycle) fm->first_cycle = (uint64_t)cycle;
+      ev_push((uint64_t)cycle, EV_BYTES, EV_K_BYTES, fm->session, id, fm->stream_off + (uint32_t)lo,
+              fm->stream_off + (uint32_t)hi + 1, 0);
+    }
+  }
   if (b->term_lane >= 0) {
     int taken;
     fm = meta(b->term_id);
@@ -553,16 +718,12 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
       gym_tcp_peer_ack(fm->session, fm->ack, fm->right);
     if (fm->valid && fm->session >= 0 && !fm->discard &&
         fm->conn == gyp_sess(fm->session)->conns) {
-      uint32_t nxt = gym_rx_nxt(fm->session);
-      int outcome = gym_rx_segment(fm->session, fm->stream_off, (uint32_t)fm->pay_len,
-                                   fm->mac_fault, fm->csum_bad);
-      // GY_RX_TRACE in the environment lists every segment as the model takes it
-      if (env.rx_trace)
-        printf("RXSEG port %d start %llu lane %d term %llu session %d offset %u length %d "
-               "model_rcv_nxt %u outcome %d runs %d held %u blocks %d\n",
-               port, (unsigned long long)fm->start_cycle, fm->start_lane,
-               (unsigned long long)cycle, fm->session, fm->stream_off, fm->pay_len, nxt, outcome,
-               gym_rx_runs(fm->session), gym_rx_held(fm->session), gym_rx_blocks_used());
+      if (!fm->corrupt) gym_rx_accept_seg(fm->session, fm->stream_off, (uint32_t)fm->pay_len);
+      if (env.verdict_count == env.verdict_cap) {
+        env.verdict_cap = env.verdict_cap ? env.verdict_cap * 2 : 64;
+        env.verdict_due = realloc(env.verdict_due, sizeof(uint64_t) * (size_t)env.verdict_cap);
+      }
+      env.verdict_due[env.verdict_count++] = b->term_id;
     }
     if (taken && (fm->tcp_flags & GY_TCP_FIN))
       gym_rx_fin(fm->session, fm->seq + (uint32_t)fm->pay_len);
@@ -697,6 +858,9 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     if (drained) {
       env.drained_runs++;
       drain_start_check(port, (uint64_t)cycle, session);
+      // under way from the cycle after its first selection, 4 cycles before
+      // the first transfer
+      ev_push((uint64_t)cycle - 3, EV_OTHER, EV_K_DRAIN_START, session, 0, 0, 0, 0);
     }
   }
   if (g->open && drained != g->drained)
@@ -738,6 +902,7 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
                  "xgmii_rx in that lane", port, session, off, lane);
       } else {
         frame_meta_t *fm = meta(id);
+        fm->seg_delivered = 1;
         if (lat < env.lat_min) env.lat_min = lat;
         if (lat > env.lat_max) env.lat_max = lat;
         env.lat_bytes++;
@@ -771,7 +936,15 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     for (lane = 0; lane < 8; lane++) ends += (msg_end >> lane) & 1;
     if (ends == 3) env.three_ends++;
   }
-  if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
+  {
+    uint32_t before = gym_committed(session);
+    if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
+    if (drained && last) {
+      ev_push((uint64_t)cycle, EV_OTHER, EV_K_DRAIN_END, session, 0, before,
+              gym_committed(session), kill || !commit);
+      if (commit) gym_rx_accept_drained(session, gym_committed(session));
+    }
+  }
 
   if (last) {
     if (!g->drained && g->frame_id) {
@@ -1487,6 +1660,7 @@ int gy_env_finish(const char *allow, int check_streams) {
   int s, port, min_gap, count;
   double mean_gap;
   char buf[2048];
+  ev_step(env.cycle, 1);
   if (env.pcap) {
     for (port = 0; port < GYPCS_PORTS; port++) pcap_rx_flush(port);
     fclose(env.pcap);
@@ -1522,8 +1696,11 @@ int gy_env_finish(const char *allow, int check_streams) {
            env.kill_count);
   if (env.drained_bytes)
     printf("MEASURE %s drained_bytes=%d\n", env.test, env.drained_bytes);
-  if (gym_rx_syncs())
-    printf("MEASURE %s rx_model_syncs_to_stream=%u\n", env.test, gym_rx_syncs());
+  if (gym_rx_overflow())
+    env_errf("the store model kept more outcomes than it can, so some were left undecided");
+  if (gym_rx_outcomes_peak() > 1 || gym_rx_splits())
+    printf("MEASURE %s store_model outcomes_kept_peak=%d outcomes_at_end=%d splits=%d\n",
+           env.test, gym_rx_outcomes_peak(), gym_rx_outcomes(), gym_rx_splits());
   for (s = 0; s < gym_sessions(); s++)
     if (gym_tx_query(s, GYM_TX_RETRANSMITS) || gyp_sess(s)->tx_dropped)
       printf("MEASURE %s session%d tx_new_segments=%lld retransmits=%lld timeouts=%lld "

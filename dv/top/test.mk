@@ -11,7 +11,7 @@ TOP_SEED      ?= 1
 TOP_TIME      ?= 3000
 TOP_INC       := $(abspath dv/model) $(abspath dv/peer) $(abspath dv/pcs)
 TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
-TOP_MODEL_C   := dv/model/gy_model.c
+TOP_MODEL_C   := dv/model/gy_model.c dv/model/gy_store.c
 TOP_PEER_C    := dv/peer/gy_net.c dv/peer/gy_peer.c dv/pcs/gy_pcs.c
 TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/gy_pcs.h \
                  $(wildcard dv/top/gy_env_*.def)
@@ -112,6 +112,8 @@ $(TOP_LIB): $(TOP_ENV_C) $(TOP_HEADERS)
 	  || echo "FAIL: dv/top environment build, see $(TOP_DIR)/lib.log"
 
 # A failed build leaves no simulator, so every test of that build fails.
+# The old executable is removed first, because Verilator's own make does not
+# relink it when only the environment library changed.
 # Every testbench task carries the no_inline_task metacomment, so each test
 # and helper is a C++ coroutine of its own and the split output compiles in
 # parallel. Non-inlined tasks read module variables, which Verilator reports
@@ -124,7 +126,7 @@ TOP_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno
                  --output-split-cfuncs 5000 --build-jobs 2
 $(TOP_SIMS): $(TOP_DIR)/sim_%: $(TOP_LIB) $(TOP_SV) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_DIR)/pcap
-	@rm -f $@
+	@rm -f $@ $(TOP_DIR)/obj_$*/Vtb_top
 	@$(VERILATOR) $(TOP_VFLAGS) $(COV_FLAGS) $(TOP_COV_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  --top-module tb_top -GSMALL=$(small_$*) -Idv/top -Mdir $(TOP_DIR)/obj_$* \

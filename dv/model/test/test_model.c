@@ -503,6 +503,7 @@ static void test_rst(void) {
   gym_tx_seg(0, 1000, iss, 0, 1, 0, 0, err);
   gym_tx_ack(0, 1100, iss + 1, iss + 1 + 65535, 0, 1, 0, 0, 1460);
   gym_rx_open(0, base, 3);
+  gym_rx_accept_open(0, base, 3);
   CHECK(!gym_rst_accept(0, base + wnd, 1, 0), "RST at the window's end accepted");
   CHECK(!gym_rst_accept(0, base - 1, 0, 0), "RST below RCV.NXT accepted");
   CHECK(gym_rst_accept(0, base + wnd - 1, 0, 0), "RST at the window's last byte ignored");
@@ -512,6 +513,7 @@ static void test_rst(void) {
   gym_tx_seg(0, 2000, iss, 0, 1, 0, 0, err);
   gym_tx_ack(0, 2100, iss + 1, iss + 1 + 65535, 0, 1, 0, 0, 1460);
   gym_rx_open(0, base, 3);
+  gym_rx_accept_open(0, base, 3);
   CHECK(gym_rx_segment(0, 0, 300, 0, 0) == GYM_RX_DELIVERED, "data before the FIN");
   gym_rx_fin(0, base + 300);
   CHECK(gym_rx_seq_nxt(0) == base + 301, "RCV.NXT %08x after the FIN", gym_rx_seq_nxt(0));

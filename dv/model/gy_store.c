@@ -1,0 +1,762 @@
+// =============================================================================
+// gy_store.c : Receive acceptance and out-of-order store model
+// =============================================================================
+
+#include "gy_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define ERR(...) (snprintf(err, GYM_ERR_LEN, __VA_ARGS__), 1)
+
+static int seq_gt(uint32_t a, uint32_t b) { return (int32_t)(a - b) > 0; }
+
+// ---- Layout -----------------------------------------------------------------------
+
+// Stream offsets count from the venue's first data byte. A run is a maximal
+// range of held offsets, and a block holds one 256-byte window of sequence
+// space of one session.
+#define RX_RUNS       4
+#define RX_BLOCK_BITS 8
+#define RX_BLOCKS_MAX 64
+#define RX_FRAMES     8
+#define RX_HIST       16
+#define RX_NEVER      0xFFFFFFFFFFFFFFFFull
+#define RX_OUTCOMES   256
+
+// The specification does not state the cycle in which a stored byte takes
+// its block. The model places it between the byte's cycle on xgmii_rx and
+// the 5 cycles of the receive latency, so a release due within that span
+// may or may not have come first.
+#define RX_TAKE_SPAN  5
+
+// A release request in cycle E frees from E + 5 at the earliest and by
+// E + SESSIONS + 8 (Interface Specification, section 4.9.1).
+#define RX_FREE_FIRST 5
+#define RX_FREE_SLACK 8
+
+typedef struct {
+  int      used;
+  int      session;
+  uint32_t window;
+  int      frame;     // in-flight frame slot that wrote it, or -1
+  int      hold;      // failed frame slot + 1 that may have taken it instead
+  int      pad;
+  uint64_t free_lo;   // release range, free_lo 0 when none is due
+  uint64_t free_hi;
+} blk_t;
+
+typedef struct {
+  uint32_t start[RX_RUNS + 1];
+  uint32_t end[RX_RUNS + 1];
+  int      count;
+} runs_t;
+
+// One outcome of the store that the specification allows
+typedef struct {
+  blk_t    blk[RX_BLOCKS_MAX];
+  runs_t   runs[GYM_SESSIONS];
+  uint8_t  failed[RX_FRAMES];
+  uint32_t drops[GYM_SESSIONS];
+  uint32_t stored[GYM_SESSIONS];
+} branch_t;
+
+typedef struct {
+  int      used;
+  uint64_t id;
+  int      session;
+  int      store;      // taken into the store at its header
+  uint32_t off;
+  uint32_t end;
+  uint32_t from;       // first new byte: max(SEG.SEQ, RCV.NXT at the header)
+} frame_t;
+
+typedef struct {
+  int      open;
+  uint32_t base;
+  int      wscale;
+  uint32_t nxt;
+  uint64_t hist_at[RX_HIST];
+  uint32_t hist_before[RX_HIST];
+  int      hist_used[RX_HIST];
+  int      hist_head;
+  uint64_t drain_from[RX_HIST];
+  uint64_t drain_to[RX_HIST];
+  int      drain_head;
+  uint32_t csum_err;
+  uint32_t drained;
+  int      port;
+} store_sess_t;
+
+// RCV.NXT of RST and FIN acceptance, kept in real time
+typedef struct {
+  int      open;
+  uint32_t base;
+  int      wscale;
+  uint32_t nxt;
+  int      fin;
+} accept_t;
+
+static struct {
+  int      small;
+  int      sessions;
+  int      blocks;
+  store_sess_t s[GYM_SESSIONS];
+  accept_t acc[GYM_SESSIONS];
+  frame_t  f[RX_FRAMES];
+  branch_t *br;
+  int      count;
+  int      cap;
+  int      peak;
+  int      ambiguous;
+  int      overflow;
+  uint64_t now;
+  uint64_t clock;      // synthetic cycle of gym_rx_segment
+} st;
+
+// ---- Branch set -----------------------------------------------------------------------
+
+// The source can lie in the set itself, so it is copied before the set grows
+static branch_t *br_add(const branch_t *from) {
+  static branch_t copy;
+  copy = *from;
+  if (st.count == st.cap) {
+    st.cap = st.cap ? st.cap * 2 : 8;
+    st.br = realloc(st.br, sizeof(branch_t) * (size_t)st.cap);
+  }
+  st.br[st.count] = copy;
+  if (++st.count > st.peak) st.peak = st.count;
+  return &st.br[st.count - 1];
+}
+
+static void br_remove(int i) {
+  st.br[i] = st.br[st.count - 1];
+  st.count--;
+}
+
+// Which physical block a window holds is not visible, so blocks are kept
+// sorted and outcomes that differ only in the order compare equal.
+static int blk_cmp(const void *pa, const void *pb) {
+  const blk_t *a = pa, *b = pb;
+  if (a->used != b->used) return a->used ? -1 : 1;
+  if (a->session != b->session) return a->session < b->session ? -1 : 1;
+  if (a->window != b->window) return a->window < b->window ? -1 : 1;
+  if (a->frame != b->frame) return a->frame < b->frame ? -1 : 1;
+  if (a->hold != b->hold) return a->hold < b->hold ? -1 : 1;
+  if (a->free_lo != b->free_lo) return a->free_lo < b->free_lo ? -1 : 1;
+  if (a->free_hi != b->free_hi) return a->free_hi < b->free_hi ? -1 : 1;
+  return 0;
+}
+
+// Outcomes that differ only in their counters are merged, keeping the
+// lower count, so the set stays small.
+static void br_merge(void) {
+  int i, j, s;
+  for (i = 0; i < st.count; i++) qsort(st.br[i].blk, RX_BLOCKS_MAX, sizeof(blk_t), blk_cmp);
+  for (i = 0; i < st.count; i++)
+    for (j = st.count - 1; j > i; j--) {
+      branch_t *a = &st.br[i], *b = &st.br[j];
+      if (memcmp(a->blk, b->blk, sizeof(a->blk)) || memcmp(a->runs, b->runs, sizeof(a->runs)) ||
+          memcmp(a->failed, b->failed, sizeof(a->failed)))
+        continue;
+      for (s = 0; s < GYM_SESSIONS; s++) {
+        if (b->drops[s] < a->drops[s]) a->drops[s] = b->drops[s];
+        if (b->stored[s] < a->stored[s]) a->stored[s] = b->stored[s];
+      }
+      br_remove(j);
+    }
+}
+
+// ---- Init -----------------------------------------------------------------------------
+
+void gym_rx_init(int small) {
+  branch_t empty;
+  free(st.br);
+  memset(&st, 0, sizeof(st));
+  st.small = small;
+  st.sessions = small ? 8 : 64;
+  st.blocks = small ? 16 : 64;
+  memset(&empty, 0, sizeof(empty));
+  br_add(&empty);
+  st.peak = 1;
+}
+
+// ---- Helpers --------------------------------------------------------------------------
+
+static uint32_t window_of(int s, uint32_t off) { return (st.s[s].base + off) >> RX_BLOCK_BITS; }
+
+static int window_in_runs(int s, const runs_t *r, uint32_t w) {
+  int i;
+  for (i = 0; i < r->count; i++) {
+    uint32_t w0 = window_of(s, r->start[i]), w1 = window_of(s, r->end[i] - 1);
+    if (seq_gt(r->end[i], r->start[i]) && ((w - w0) & 0xFFFFFFu) <= ((w1 - w0) & 0xFFFFFFu))
+      return 1;
+  }
+  return 0;
+}
+
+// Bytes below an offset leave the runs
+static void trim_below(runs_t *r, uint32_t e) {
+  while (r->count && !seq_gt(r->end[0], e)) {
+    memmove(r->start, r->start + 1, sizeof(uint32_t) * RX_RUNS);
+    memmove(r->end, r->end + 1, sizeof(uint32_t) * RX_RUNS);
+    r->count--;
+  }
+  if (r->count && seq_gt(e, r->start[0])) r->start[0] = e;
+}
+
+static void nxt_move(int s, uint32_t nxt, uint64_t cycle) {
+  store_sess_t *x = &st.s[s];
+  if (!seq_gt(nxt, x->nxt)) return;
+  x->hist_head = (x->hist_head + 1) % RX_HIST;
+  x->hist_at[x->hist_head] = cycle;
+  x->hist_before[x->hist_head] = x->nxt;
+  x->hist_used[x->hist_head] = 1;
+  x->nxt = nxt;
+}
+
+// RCV.NXT as it stood in a cycle, from the recent moves
+static uint32_t nxt_in(int s, uint64_t cycle) {
+  store_sess_t *x = &st.s[s];
+  uint32_t v = x->nxt;
+  int k, i;
+  for (k = 0; k < RX_HIST; k++) {
+    i = (x->hist_head - k + RX_HIST) % RX_HIST;
+    if (!x->hist_used[i] || x->hist_at[i] <= cycle) break;
+    v = x->hist_before[i];
+  }
+  return v;
+}
+
+static int drain_during(int s, uint64_t lo, uint64_t hi) {
+  store_sess_t *x = &st.s[s];
+  int k;
+  for (k = 0; k < RX_HIST; k++)
+    if (x->drain_to[k] && x->drain_from[k] <= hi && x->drain_to[k] >= lo) return 1;
+  return 0;
+}
+
+// Every release that is certain by the cycle has happened
+static void releases_due(branch_t *b, uint64_t cycle) {
+  int i;
+  for (i = 0; i < st.blocks; i++)
+    if (b->blk[i].used && b->blk[i].free_lo && b->blk[i].free_hi < cycle)
+      memset(&b->blk[i], 0, sizeof(blk_t));
+}
+
+// A request for a check of session s in cycle E: blocks outside its runs
+// and written by no frame still to merge are freed in the stated range.
+static void release_request(branch_t *b, int s, uint64_t e) {
+  int i;
+  for (i = 0; i < st.blocks; i++) {
+    blk_t *k = &b->blk[i];
+    if (!k->used || k->session != s || k->frame >= 0) continue;
+    if (window_in_runs(s, &b->runs[s], k->window)) {
+      k->free_lo = 0;
+      continue;
+    }
+    if (k->free_lo && k->free_hi != RX_NEVER) continue;
+    k->free_lo = e + RX_FREE_FIRST;
+    k->free_hi = e + (uint64_t)st.sessions + RX_FREE_SLACK;
+  }
+}
+
+// Runs that end at or below RCV.NXT are discarded by the drain at a time
+// that the specification does not bound, so their blocks are free from the
+// earliest release on but never certainly until the next drained run of the
+// session ends.
+static void discard_below(branch_t *b, int s, uint64_t cycle) {
+  runs_t *r = &b->runs[s];
+  int i;
+  while (r->count && !seq_gt(r->end[0], st.s[s].nxt)) {
+    memmove(r->start, r->start + 1, sizeof(uint32_t) * RX_RUNS);
+    memmove(r->end, r->end + 1, sizeof(uint32_t) * RX_RUNS);
+    r->count--;
+  }
+  for (i = 0; i < st.blocks; i++) {
+    blk_t *k = &b->blk[i];
+    if (!k->used || k->session != s || k->frame >= 0 || k->free_lo) continue;
+    if (window_in_runs(s, r, k->window)) continue;
+    k->free_lo = cycle + RX_FREE_FIRST;
+    k->free_hi = RX_NEVER;
+  }
+}
+
+// ---- Sessions -------------------------------------------------------------------------
+
+void gym_rx_open(int s, uint32_t base, int wscale) {
+  store_sess_t *x = &st.s[s];
+  uint32_t csum = x->csum_err, drained = x->drained;
+  int port = x->port;
+  memset(x, 0, sizeof(*x));
+  x->port = port;
+  x->open = 1;
+  x->base = base;
+  x->wscale = wscale;
+  x->csum_err = csum;
+  x->drained = drained;
+}
+
+void gym_rx_port(int s, int port) { st.s[s].port = port; }
+
+void gym_rx_accept_open(int s, uint32_t base, int wscale) {
+  accept_t *a = &st.acc[s];
+  memset(a, 0, sizeof(*a));
+  a->open = 1;
+  a->base = base;
+  a->wscale = wscale;
+}
+
+// The connection before ended in a session reset, which discards its runs
+// and frees its blocks within the bound.
+void gym_rx_reset(int s, uint64_t cycle) {
+  int i, j;
+  for (i = 0; i < RX_FRAMES; i++)
+    if (st.f[i].used && st.f[i].session == s) st.f[i].used = 0;
+  for (j = 0; j < st.count; j++) {
+    branch_t *b = &st.br[j];
+    b->runs[s].count = 0;
+    for (i = 0; i < st.blocks; i++) {
+      blk_t *k = &b->blk[i];
+      if (!k->used || k->session != s) continue;
+      k->frame = -1;
+      if (!k->free_lo || k->free_hi == RX_NEVER) {
+        k->free_lo = cycle + RX_FREE_FIRST;
+        k->free_hi = cycle + (uint64_t)st.sessions + RX_FREE_SLACK;
+      }
+    }
+  }
+}
+
+// ---- Frames ---------------------------------------------------------------------------
+
+static int frame_slot(uint64_t id) {
+  int i;
+  for (i = 0; i < RX_FRAMES; i++)
+    if (st.f[i].used && st.f[i].id == id) return i;
+  return -1;
+}
+
+// The header decides whether the segment is delivered or taken into the
+// store. The specification does not place the header on xgmii_rx, so the
+// model allows it anywhere from the start character to the cycle after the
+// first payload byte, and checks the observed choice against RCV.NXT and the
+// drain state over that span.
+int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t off,
+                 uint32_t len, int delivered, int no_payload, char *err) {
+  store_sess_t *x = &st.s[s];
+  frame_t *f;
+  uint32_t end = off + len, lo_nxt, hi_nxt;
+  int i, slot = -1, draining, store;
+
+  if (!x->open || len == 0 || no_payload) return 0;
+  lo_nxt = nxt_in(s, start);
+  hi_nxt = nxt_in(s, first + 1);
+  draining = drain_during(s, start, first + 1);
+  if (delivered) {
+    if (seq_gt(off, hi_nxt))
+      return ERR("session %d: segment at stream offset %u delivered live above RCV.NXT %u", s,
+                 off, hi_nxt);
+    return 0;
+  }
+  if (!seq_gt(end, hi_nxt)) return 0;
+  if (off - lo_nxt >= (0xFFFFu << x->wscale) && off - hi_nxt >= (0xFFFFu << x->wscale)) return 0;
+  store = seq_gt(off, lo_nxt) || draining;
+  if (!store) return 0;
+  for (i = 0; i < RX_FRAMES; i++)
+    if (!st.f[i].used) {
+      slot = i;
+      break;
+    }
+  if (slot < 0) return ERR("store model: more than %d frames in flight", RX_FRAMES);
+  f = &st.f[slot];
+  memset(f, 0, sizeof(*f));
+  f->used = 1;
+  f->id = id;
+  f->session = s;
+  f->store = 1;
+  f->off = off;
+  f->end = end;
+  f->from = seq_gt(off, lo_nxt) ? off : lo_nxt;
+  for (i = 0; i < st.count; i++) st.br[i].failed[slot] = 0;
+  return 0;
+}
+
+// Takes a block for one window of a frame in every outcome, and splits an
+// outcome in two where a release may or may not have come first.
+static void take_window(int slot, int s, uint32_t w, uint64_t cycle) {
+  int n = st.count, j, i;
+  for (j = 0; j < n; j++) {
+    branch_t *b = &st.br[j];
+    int own = -1, free_blk = -1, cand = -1;
+    for (i = 0; i < st.blocks; i++) {
+      blk_t *k = &b->blk[i];
+      if (!k->used) {
+        if (free_blk < 0) free_blk = i;
+        continue;
+      }
+      if (k->session == s && k->window == w) own = i;
+      else if (k->free_lo && k->free_lo <= cycle + RX_TAKE_SPAN &&
+               (cand < 0 || k->free_lo < b->blk[cand].free_lo))
+        cand = i;
+    }
+    // A block of the session waiting for its release is written again and
+    // kept, which takes the same count as a release and a new take.
+    if (own >= 0) {
+      blk_t *k = &b->blk[own];
+      k->free_lo = 0;
+      k->free_hi = 0;
+      k->frame = slot;
+      continue;
+    }
+    if (free_blk >= 0) {
+      blk_t *k = &b->blk[free_blk];
+      k->used = 1;
+      k->session = s;
+      k->window = w;
+      k->frame = slot;
+      k->free_lo = k->free_hi = 0;
+      continue;
+    }
+    // A frame that already failed changes no outcome of its own by a later
+    // take. Instead of a split, the earliest release it could have taken
+    // stays possible until the frame's own blocks are released.
+    if (b->failed[slot]) {
+      if (cand >= 0 && !b->blk[cand].hold) {
+        b->blk[cand].hold = slot + 1;
+        b->blk[cand].free_hi = RX_NEVER;
+      }
+      continue;
+    }
+    if (cand >= 0) {
+      branch_t *c = br_add(b);
+      blk_t *k = &c->blk[cand];
+      b = &st.br[j];
+      memset(k, 0, sizeof(*k));
+      k->used = 1;
+      k->session = s;
+      k->window = w;
+      k->frame = slot;
+      st.ambiguous++;
+    }
+    b->failed[slot] = 1;
+  }
+}
+
+// Payload bytes [lo, hi) of a frame on xgmii_rx in a cycle
+void gym_rx_bytes(uint64_t id, uint64_t cycle, uint32_t lo, uint32_t hi) {
+  int slot = frame_slot(id), j;
+  frame_t *f;
+  uint32_t w, w_last;
+  if (slot < 0) return;
+  f = &st.f[slot];
+  if (seq_gt(f->from, lo)) lo = f->from;
+  if (!seq_gt(hi, lo)) return;
+  for (j = 0; j < st.count; j++) releases_due(&st.br[j], cycle);
+  w_last = window_of(f->session, hi - 1);
+  for (w = window_of(f->session, lo);; w = (w + 1) & 0xFFFFFFu) {
+    take_window(slot, f->session, w, cycle);
+    if (w == w_last) break;
+  }
+  br_merge();
+  // beyond the limit the outcome is undecided, which fails the test
+  if (st.count > RX_OUTCOMES) {
+    st.overflow = 1;
+    st.count = RX_OUTCOMES;
+  }
+}
+
+// Merge of a stored range into the runs of one outcome
+static int merge(branch_t *b, int s, uint32_t a, uint32_t e) {
+  runs_t *r = &b->runs[s], out;
+  int i;
+  if (!seq_gt(e, a)) return GYM_RX_DROP_HELD;
+  for (i = 0; i < r->count; i++)
+    if (!seq_gt(r->start[i], a) && !seq_gt(e, r->end[i])) return GYM_RX_DROP_HELD;
+  memset(&out, 0, sizeof(out));
+  for (i = 0; i < r->count && seq_gt(a, r->end[i]); i++) {
+    out.start[out.count] = r->start[i];
+    out.end[out.count++] = r->end[i];
+  }
+  for (; i < r->count && !seq_gt(r->start[i], e); i++) {
+    if (seq_gt(a, r->start[i])) a = r->start[i];
+    if (seq_gt(r->end[i], e)) e = r->end[i];
+  }
+  out.start[out.count] = a;
+  out.end[out.count++] = e;
+  if (out.count > RX_RUNS) return GYM_RX_DROP_RUNS;
+  for (; i < r->count; i++) {
+    if (out.count == RX_RUNS) return GYM_RX_DROP_RUNS;
+    out.start[out.count] = r->start[i];
+    out.end[out.count++] = r->end[i];
+  }
+  *r = out;
+  return GYM_RX_STORED;
+}
+
+// Verdict of a frame in cycle t + 3, merged in t + 6. Returns the outcome
+// when every allowed outcome agrees, otherwise GYM_RX_EITHER.
+int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t len,
+                   int delivered, int mac_fault, int csum_bad) {
+  int slot = frame_slot(id), j, i, out = -1, o;
+  uint32_t end = off + len, window;
+  store_sess_t *x = &st.s[s];
+
+  if (!mac_fault && csum_bad) x->csum_err++;
+  if (!x->open || len == 0) return GYM_RX_NONE;
+  for (j = 0; j < st.count; j++) releases_due(&st.br[j], verdict);
+  if (slot < 0) {
+    if (mac_fault || csum_bad) return GYM_RX_KILLED;
+    window = 0xFFFFu << x->wscale;
+    if (delivered) {
+      nxt_move(s, end, verdict);
+      for (j = 0; j < st.count; j++) discard_below(&st.br[j], s, verdict);
+      br_merge();
+      return GYM_RX_DELIVERED;
+    }
+    if (!seq_gt(end, x->nxt)) o = GYM_RX_DROP_DUPLICATE;
+    else if (off - x->nxt >= window) o = GYM_RX_DROP_WINDOW;
+    else o = GYM_RX_DROP_ROOM;
+    for (j = 0; j < st.count; j++) st.br[j].drops[s]++;
+    return o;
+  }
+
+  for (j = 0; j < st.count; j++) {
+    branch_t *b = &st.br[j];
+    if (mac_fault || csum_bad) {
+      o = GYM_RX_KILLED;
+    } else if (b->failed[slot]) {
+      o = GYM_RX_DROP_NO_BLOCK;
+    } else {
+      uint32_t a = seq_gt(off, x->nxt) ? off : x->nxt;
+      o = merge(b, s, a, end);
+    }
+    if (o == GYM_RX_STORED) b->stored[s]++;
+    else if (o != GYM_RX_KILLED) b->drops[s]++;
+    for (i = 0; i < st.blocks; i++) {
+      blk_t *k = &b->blk[i];
+      if (k->used && k->frame == slot) k->frame = -1;
+      if (k->used && k->hold == slot + 1) {
+        k->hold = 0;
+        k->free_hi = verdict + 3 + (uint64_t)st.sessions + RX_FREE_SLACK;
+      }
+    }
+    b->failed[slot] = 0;
+    release_request(b, s, verdict + 3);
+    if (out < 0) out = o;
+    else if (out != o) out = GYM_RX_EITHER;
+  }
+  st.f[slot].used = 0;
+  br_merge();
+  return out;
+}
+
+// ---- Drain ----------------------------------------------------------------------------
+
+// Ready sessions of a port are served lowest number first, so a discard
+// pending in a session at or below this one came before this run started,
+// 4 cycles before the first selection.
+static void discards_before(int s, uint64_t start) {
+  int j, i;
+  for (j = 0; j < st.count; j++)
+    for (i = 0; i < st.blocks; i++) {
+      blk_t *k = &st.br[j].blk[i];
+      if (!k->used || k->free_hi != RX_NEVER || k->hold || k->session > s ||
+          st.s[k->session].port != st.s[s].port || k->free_lo > start)
+        continue;
+      k->free_hi = start + (uint64_t)st.sessions + RX_FREE_SLACK;
+    }
+}
+
+void gym_rx_drain_start(int s, uint64_t cycle) {
+  store_sess_t *x = &st.s[s];
+  discards_before(s, cycle - 4);
+  x->drain_head = (x->drain_head + 1) % RX_HIST;
+  x->drain_from[x->drain_head] = cycle;
+  x->drain_to[x->drain_head] = RX_NEVER;
+}
+
+// A drained run of bytes [a, b) whose last transfer is on dec_tdata in
+// cycle d. Only outcomes that held those bytes as the head of the first run
+// stay.
+int gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char *err) {
+  store_sess_t *x = &st.s[s];
+  int j, i, kept = 0, fault = 0;
+  x->drain_to[x->drain_head] = d - 1;
+  if (killed || !seq_gt(e, a)) return 0;
+  for (j = 0; j < st.count; j++) {
+    releases_due(&st.br[j], d);
+    discard_below(&st.br[j], s, d);
+  }
+  if (a != x->nxt)
+    fault = ERR("session %d: drained run starts at stream offset %u, RCV.NXT %u", s, a, x->nxt);
+  else if (e - a > 1460)
+    fault = ERR("session %d: drained run of %u bytes", s, e - a);
+  for (j = 0; j < st.count; j++) {
+    runs_t *r = &st.br[j].runs[s];
+    if (r->count && !seq_gt(r->start[0], a) && !seq_gt(e, r->end[0])) kept++;
+  }
+  if (!kept && !fault)
+    fault = ERR("session %d: drained run of stream offsets %u to %u, which no allowed outcome "
+                "of the store holds (first run %u to %u of %d)", s, a, e,
+                st.br[0].runs[s].count ? st.br[0].runs[s].start[0] : 0,
+                st.br[0].runs[s].count ? st.br[0].runs[s].end[0] : 0, st.br[0].runs[s].count);
+  // outcomes that did not hold the run are gone, unless none did
+  for (j = st.count - 1; j >= 0 && kept; j--) {
+    runs_t *r = &st.br[j].runs[s];
+    if (!r->count || seq_gt(r->start[0], a) || seq_gt(e, r->end[0])) br_remove(j);
+  }
+  nxt_move(s, e, d);
+  x->drained += e - a;
+  for (j = 0; j < st.count; j++) {
+    branch_t *b = &st.br[j];
+    trim_below(&b->runs[s], e);
+    // a discard came before this run
+    for (i = 0; i < st.blocks; i++)
+      if (b->blk[i].used && b->blk[i].session == s && b->blk[i].free_hi == RX_NEVER)
+        b->blk[i].free_hi = d + (uint64_t)st.sessions + RX_FREE_SLACK;
+    release_request(b, s, d - 1);
+  }
+  br_merge();
+  return fault;
+}
+
+// ---- Acceptance RCV.NXT ---------------------------------------------------------------
+
+// RST and FIN acceptance read RCV.NXT in real time: a delivered segment
+// moves it at its verdict and a drained run at its last transfer, which the
+// store model checks against the runs it allows.
+void gym_rx_accept_seg(int s, uint32_t off, uint32_t len) {
+  accept_t *x = &st.acc[s];
+  if (x->open && !seq_gt(off, x->nxt) && seq_gt(off + len, x->nxt)) x->nxt = off + len;
+}
+
+void gym_rx_accept_drained(int s, uint32_t end) {
+  accept_t *x = &st.acc[s];
+  if (x->open && seq_gt(end, x->nxt)) x->nxt = end;
+}
+
+// A FIN that ends at RCV.NXT moves it one past the venue's last data byte
+void gym_rx_fin(int s, uint32_t end_seq) {
+  accept_t *x = &st.acc[s];
+  if (x->open && end_seq == x->base + x->nxt) x->fin = 1;
+}
+
+uint32_t gym_rx_seq_nxt(int s) { return st.acc[s].base + st.acc[s].nxt + (uint32_t)st.acc[s].fin; }
+int gym_rx_is_open(int s) { return st.acc[s].open; }
+int gym_rx_wscale(int s) { return st.acc[s].wscale; }
+
+// ---- One segment at a time ------------------------------------------------------------
+
+// A segment on an idle port, long after the one before: the header sees the
+// last drain finished, and a ready session drains at once.
+int gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_bad) {
+  char err[GYM_ERR_LEN];
+  store_sess_t *x = &st.s[s];
+  uint64_t id = ++st.clock;
+  int delivered, out, j;
+  st.clock += 10000;
+  delivered = x->open && !csum_bad && len && !seq_gt(off, x->nxt) && seq_gt(off + len, x->nxt);
+  if (!st.acc[s].open) gym_rx_accept_open(s, x->base, x->wscale);
+  gym_rx_begin(s, id, st.clock, st.clock + 8, off, len, delivered, 0, err);
+  gym_rx_bytes(id, st.clock + 8, off, off + len);
+  out = gym_rx_verdict(id, s, st.clock + 200, off, len, delivered, mac_fault, csum_bad);
+  if (!mac_fault && !csum_bad) gym_rx_accept_seg(s, off, len);
+  st.clock += 400;
+  for (j = 0; j < 8; j++) {
+    runs_t *r = &st.br[0].runs[s];
+    uint32_t e;
+    discard_below(&st.br[0], s, st.clock);
+    if (!r->count || seq_gt(r->start[0], x->nxt)) break;
+    e = r->end[0] - x->nxt > 1460 ? x->nxt + 1460 : r->end[0];
+    gym_rx_drain_start(s, st.clock);
+    st.clock += 200;
+    gym_rx_drain_end(s, x->nxt, e, st.clock, 0, err);
+    gym_rx_accept_drained(s, e);
+    st.clock += 400;
+  }
+  for (j = 0; j < st.count; j++) releases_due(&st.br[j], st.clock);
+  return out;
+}
+
+// ---- Queries --------------------------------------------------------------------------
+
+// Counters are the lowest over the allowed outcomes
+uint32_t gym_rx_drops(int s) {
+  uint32_t v = st.br[0].drops[s];
+  int j;
+  for (j = 1; j < st.count; j++)
+    if (st.br[j].drops[s] < v) v = st.br[j].drops[s];
+  return v;
+}
+
+uint32_t gym_rx_stored(int s) {
+  uint32_t v = st.br[0].stored[s];
+  int j;
+  for (j = 1; j < st.count; j++)
+    if (st.br[j].stored[s] < v) v = st.br[j].stored[s];
+  return v;
+}
+
+uint32_t gym_rx_csum_errors(int s) { return st.s[s].csum_err; }
+
+// Bytes drained so far and bytes of a first run that is ready now
+uint32_t gym_rx_drain_due(int s) {
+  runs_t *r = &st.br[0].runs[s];
+  uint32_t due = st.s[s].drained;
+  if (r->count && !seq_gt(r->start[0], st.s[s].nxt) && seq_gt(r->end[0], st.s[s].nxt))
+    due += r->end[0] - st.s[s].nxt;
+  return due;
+}
+
+// Held bytes and runs are the most over the allowed outcomes
+uint32_t gym_rx_held(int s) {
+  uint32_t most = 0, h;
+  int j, i;
+  for (j = 0; j < st.count; j++) {
+    runs_t *r = &st.br[j].runs[s];
+    for (h = 0, i = 0; i < r->count; i++)
+      if (seq_gt(r->end[i], st.s[s].nxt))
+        h += r->end[i] - (seq_gt(r->start[i], st.s[s].nxt) ? r->start[i] : st.s[s].nxt);
+    if (h > most) most = h;
+  }
+  return most;
+}
+
+int gym_rx_runs(int s) {
+  int most = 0, j;
+  for (j = 0; j < st.count; j++)
+    if (st.br[j].runs[s].count > most) most = st.br[j].runs[s].count;
+  return most;
+}
+
+int gym_rx_blocks_used(void) {
+  int most = 0, j, i, n;
+  for (j = 0; j < st.count; j++) {
+    for (n = 0, i = 0; i < st.blocks; i++) n += st.br[j].blk[i].used;
+    if (n > most) most = n;
+  }
+  return most;
+}
+
+uint32_t gym_rx_nxt(int s) { return st.s[s].nxt; }
+
+// Releases certain by a cycle, so that the block count of an idle store is
+// current
+void gym_rx_advance(uint64_t cycle) {
+  int j;
+  for (j = 0; j < st.count; j++) releases_due(&st.br[j], cycle);
+  br_merge();
+}
+int gym_rx_outcomes(void) { return st.count; }
+int gym_rx_outcomes_peak(void) { return st.peak; }
+int gym_rx_splits(void) { return st.ambiguous; }
+int gym_rx_overflow(void) { return st.overflow; }
+
+// Window field of the engine's ACKs. Held bytes take no room in the window
+// (Interface Specification, section 4.6).
+uint32_t gym_rx_window(int s) {
+  (void)s;
+  return 0xFFFFu;
+}
