@@ -420,3 +420,99 @@ The lines that are not covered are mostly the keepalive, silence,
 reconnect and venue logout paths of gy_session and the shadow register
 readback of gy_csr, which the regression tests outside CI (``timer_regs``,
 ``reconnect`` and others) reach. The unit tests are not merged.
+
+3 Out-of-order store model
+==========================
+
+3.1 Outcomes kept by the model
+------------------------------
+
+The reference model decides the outcome of every segment taken into the
+out-of-order store from the Interface Specification (section 4.9) alone. It
+never reads the design's RCV.NXT or its runs. RCV.NXT moves in the model at
+the verdict of a segment delivered live and at the end of a drained run, as
+the specification states, and every drained run is checked against the runs
+that the model holds before RCV.NXT moves.
+
+Where the specification gives a range instead of a cycle, the model keeps
+every outcome that the range allows. A block that a release check frees is
+free at the earliest 5 cycles and at the latest SESSIONS + 8 cycles after the
+request (section 4.9.1). When a new byte needs a block while no block is
+certainly free and a release is inside its range, the model splits its state
+in two, one in which the release came first and the byte takes the block, and
+one in which the byte finds no block and its segment is dropped. Both are
+carried forward and checked against every later observation. A drained run
+removes every outcome that did not hold its bytes as the head of the
+session's first run, and an error is reported only when no outcome holds
+them. Outcomes that differ only in their drop counters are merged, keeping
+the lower count, and blocks are compared as a set, because the physical
+block that holds a window is not visible at the ports.
+
+The outcomes kept are the exact set the specification allows, with the
+simplifications listed in the table below. More than 256 outcomes at once
+leave the result undecided, which fails the test. The model reports the
+largest set and the number of splits in a ``MEASURE ... store_model`` line.
+
+.. table:: Points the specification leaves open and the model's choice
+
+   ================================== ==========================================
+   Point                              Model
+   ================================== ==========================================
+   Cycle in which a stored byte       Between its cycle on ``xgmii_rx`` and 5
+   takes its block                    cycles later, so a release due in that span
+                                      may come first or not. Two ports are
+                                      ordered by the cycle on ``xgmii_rx``, which
+                                      both pipelines keep, with port 0 first
+   Cycle in which the header is       Any cycle from the start character to the
+   parsed                             cycle after the first payload byte. RCV.NXT
+                                      and the drain state over that span decide
+                                      whether delivery or the store was allowed
+   Discard of a first run that ends   No upper bound. Its blocks may be free from
+   at or below RCV.NXT                5 cycles after RCV.NXT passed the run, and
+                                      are certainly free SESSIONS + 8 cycles
+                                      after a drained run of the session or of a
+                                      higher-numbered session of its port starts
+   Later takes of a frame that has    Not split. The earliest release it could
+   found no block                     have taken stays possible until its own
+                                      blocks are released
+   ================================== ==========================================
+
+A segment that starts at or below RCV.NXT and delivers nothing, with no drain
+of its session under way, is taken as refused for record room (section 4.3)
+and counted as a drop. The outcome of every segment is replayed 256 cycles
+after it arrived, once its live delivery and the drained runs around it have
+been seen, so model queries lag the ports by that time. RST and FIN
+acceptance read RCV.NXT in real time from the same two events.
+
+3.2 Store and drain tests
+-------------------------
+
+The table below lists the tests written for the store race and for drain
+progress, with the figure each checks.
+
+.. table:: Store race and drain progress tests
+
+   =================== ======== ====================================================
+   Test                Build    Check
+   =================== ======== ====================================================
+   ``store_race``      large    Both ports need the last free block with frames of
+                                300 and 60 bytes that start in one cycle, in both
+                                orders, and port 0 gets it. Then port 0 needs its
+                                block 200 bytes into a held window and port 1 gets
+                                it. Drop counters, the immediate ACKs and the
+                                drained bytes of both sessions are checked
+   ``drain_line_rate`` both     First wait and drain rate (section 4.9.2, Drain
+                                progress under minimum-size frames) under
+                                back-to-back 64-byte frames of other sessions at
+                                the 5-byte gap on every port
+   ``drain_many``      both     Ready runs of 6 (small) or 10 (large) sessions of
+                                port 0 under the same load. Each wait is at most
+                                the first wait plus one run ahead per run that
+                                began in it, no wait exceeds the longest wait, and
+                                runs follow the session order from the last one
+                                served
+   =================== ======== ====================================================
+
+The drain figures are those of the drain specification, sections 4.9.2 and
+5.3, which the RTL does not yet implement, so both drain tests are listed in
+``dv/known_issues.txt`` with their measured figures.

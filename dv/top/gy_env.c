@@ -220,6 +220,7 @@ static struct {
   int          dec_segments;
   int          rx_trace;
   uint64_t     seg_start_at[GYM_SESSIONS];
+  uint64_t     seg_term_at[GYM_SESSIONS];
 
   sent_t      *sent[GYM_SESSIONS];
 
@@ -706,6 +707,7 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
     fm = meta(b->term_id);
     fm->term_cycle = (uint64_t)cycle;
     fm->terminated = 1;
+    if (fm->valid && fm->session >= 0) env.seg_term_at[fm->session] = (uint64_t)cycle;
     if (env.pcap_rx_id[port] == b->term_id) pcap_rx_flush(port);
     taken = fm->valid && fm->session >= 0 && !fm->corrupt && !fm->discard;
     // An RST that the model does not accept is ignored whole, its ACK and
@@ -1425,6 +1427,7 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_RX_STORED: return gym_rx_stored(s);
     case MODEL_DRAINED_RUNS: return env.drained_runs;
     case MODEL_RX_DRAIN_DUE: return gym_rx_drain_due(s);
+    case MODEL_SEG_TERM_AT: return (sv_long)env.seg_term_at[s];
     case MODEL_TX_CWND:
     case MODEL_TX_SSTHRESH:
     case MODEL_TX_SRTT_US:

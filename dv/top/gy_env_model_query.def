@@ -34,6 +34,7 @@ MODEL_RX_BLOCKS         = 45,
 MODEL_RX_STORED         = 46,
 MODEL_DRAINED_RUNS      = 47,
 MODEL_RX_DRAIN_DUE      = 48,
+MODEL_SEG_TERM_AT       = 49,   // terminate cycle of the session's last received frame
 MODEL_TX_CWND           = 60,
 MODEL_TX_SSTHRESH       = 61,
 MODEL_TX_SRTT_US        = 62,

@@ -927,6 +927,7 @@ module tb_top;
   `include "tb_tests_closure.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_plan.svh"
+  `include "tb_tests_store.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -972,11 +973,13 @@ module tb_top;
     gy_env_no_drain(int'(!(test_name == "rx_kill" || test_name == "rx_impair" ||
                            test_name == "rx_reorder" || test_name.substr(0, 5) == "rx_ooo" ||
                            test_name == "reset_traffic" || test_name == "session_cmds" ||
-                           test_name == "tx_loss_random" || test_name == "tx_rto_chain")));
+                           test_name == "tx_loss_random" || test_name == "tx_rto_chain" ||
+                           test_name == "store_race" || test_name.substr(0, 5) == "drain_")));
     begin
       bit found;
       run_closure_test(test_name, found);
       if (!found) run_plan_test(test_name, found);
+      if (!found) run_store_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");

@@ -60,6 +60,9 @@ TOP_SMALL     += sweep_time
 TOP_LARGE     += sweep_time
 TOP_SV        += dv/top/tb_tests_plan.svh
 TOP_SMALL     += set_full abort_session fin_ack_close close_wait_rst
+TOP_SV        += dv/top/tb_tests_store.svh
+TOP_SMALL     += drain_line_rate drain_many
+TOP_LARGE     += store_race drain_line_rate drain_many
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------

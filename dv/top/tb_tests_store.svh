@@ -1,0 +1,367 @@
+// =============================================================================
+// tb_tests_store.svh : Store race and drain progress tests
+// =============================================================================
+
+  // ---- Race for the last free block ------------------------------------------------------
+
+  // Bytes held in one window by a segment stored just above a hole, so that
+  // a later segment of the session starts inside a window it already has
+  localparam int RACE_HEAD = 200;
+
+  // One race. Sessions 2 and 3 hold every block but one, and sessions 0 and
+  // 1, one on each port, send a segment each starting in the same cycle on
+  // lane 0. With head set, session 0 already holds the window where its
+  // segment starts, so it needs its new block RACE_HEAD bytes into its
+  // window (7 transfers later) and port 1 takes the block first. Otherwise
+  // both need it at their first byte, in one cycle, and port 0 gets it.
+  task automatic store_race_case(input int len0, input int len1, input bit head,
+                                 input int winner);
+    /*verilator no_inline_task*/
+    localparam int STORE_BLOCKS = 64;
+    int     hole[4], hole_len[4], race[2], held[4], len[2], head_len;
+    longint drops[2], stored[2], acks[2], start[2];
+    string  what = $sformatf("race of %0d and %0d bytes%s", len0, len1,
+                             head ? " with session 0 inside its window" : "");
+    len[0] = len0;
+    len[1] = len1;
+    head_len = head ? RACE_HEAD : 0;
+
+    // every block but one held
+    held[2] = STORE_BLOCKS / 2 - 1 - (head ? 1 : 0);
+    held[3] = STORE_BLOCKS / 2;
+    for (int s = 2; s < 4; s++) rx_hold_blocks(s, held[s], hole[s], hole_len[s]);
+    for (int s = 0; s < 2; s++) rx_hole_to_block(s, hole[s], hole_len[s]);
+    if (head) rx_new(0, RACE_HEAD);
+    if (gy_env_model_query(0, MODEL_RX_BLOCKS) != STORE_BLOCKS - 1)
+      fail($sformatf("%s: the model holds %0d blocks before the race, %0d intended", what,
+                     gy_env_model_query(0, MODEL_RX_BLOCKS), STORE_BLOCKS - 1));
+
+    // both segments start together on lane 0
+    for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 12, 12, 0);
+    wait_cycles(100);
+    for (int s = 0; s < 2; s++) begin
+      race[s] = rx_next_off(s);
+      drops[s] = gy_env_model_query(s, MODEL_RX_DROPS);
+      stored[s] = gy_env_model_query(s, MODEL_RX_STORED);
+      acks[s] = gy_env_peer_query(s, PEER_ENG_ACKS);
+    end
+    for (int s = 0; s < 2; s++)
+      if (gy_env_peer_segment(s, len[s], SEG_GOOD) != len[s])
+        fail($sformatf("%s: session %0d could not send its segment", what, s));
+    wait_cycles(RX_SETTLE);
+    for (int s = 0; s < 2; s++) start[s] = gy_env_peer_query(s, PEER_SEG_START_AT);
+    $display("MEASURE %s race len0=%0d len1=%0d head=%0d start0=%0d start1=%0d", run_name, len0,
+             len1, head, start[0], start[1]);
+    if (start[0] != start[1]) fail($sformatf("%s: the segments did not start together", what));
+
+    // outcome: the model against the intended winner, the design by its
+    // drop counters, and an immediate ACK of the old RCV.NXT for both
+    for (int s = 0; s < 2; s++) begin
+      longint want_stored = s == winner ? 1 : 0;
+      if (gy_env_model_query(s, MODEL_RX_STORED) - stored[s] != want_stored ||
+          gy_env_model_query(s, MODEL_RX_DROPS) - drops[s] != 1 - want_stored)
+        fail($sformatf("%s: the model does not %s session %0d's segment", what,
+                       want_stored ? "store" : "drop", s));
+      rx_expect_dup_ack(s, acks[s], what);
+      if (32'(gy_env_peer_query(s, PEER_SND_UNA)) !=
+          rx_viss[s] + 32'd1 + 32'(gy_env_model_query(s, MODEL_COMMITTED)))
+        fail($sformatf("%s: session %0d acknowledged %h, RCV.NXT %h", what, s,
+                       32'(gy_env_peer_query(s, PEER_SND_UNA)),
+                       rx_viss[s] + 32'd1 + 32'(gy_env_model_query(s, MODEL_COMMITTED))));
+      rx_check_counters(s, what);
+    end
+    for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 5, 16, 500);
+
+    // the fillers drain and the loser's retransmission is held
+    for (int s = 2; s < 4; s++) rx_fill(s, hole[s], hole_len[s], 256 * held[s], 5 * RX_SETTLE);
+    rx_again_dup(1 - winner, race[1 - winner], len[1 - winner]);
+    rx_check_counters(1 - winner, {what, ", retransmission"});
+    for (int s = 0; s < 2; s++) rx_fill(s, hole[s], hole_len[s], len[s] + (s == 0 ? head_len : 0));
+    for (int s = 0; s < 4; s++) rx_check_counters(s, {what, ", after the drains"});
+  endtask
+
+  // Races with frames of unequal length, each port with the longer one, and
+  // a race that port 1 wins because port 0 needs its block later
+  task automatic t_store_race();
+    /*verilator no_inline_task*/
+    if (PORTS < 2) begin
+      fail("the store race needs two ports");
+      finish_test("");
+    end
+    max_cycles = 4_000_000;
+    reset_and_wait();
+    for (int s = 0; s < 4; s++) rx_open(s, s % 2, 32'h7000_00FF + 32'(s) * 32'h0100_0000);
+    for (int s = 0; s < 4; s++) rx_manual(s, s < 2 ? 8 : 60);
+    store_race_case(300, 60, 1'b0, 0);
+    store_race_case(60, 300, 1'b0, 0);
+    store_race_case(300, 60, 1'b1, 1);
+    for (int s = 0; s < 4; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    for (int s = 0; s < 4; s++) rx_finish(s);
+    finish_test(RX_ALLOW);
+  endtask
+
+  // ---- Drain under minimum-size frames -------------------------------------------------------
+
+  // Figures of the Interface Specification, section 4.9.2, table Drain
+  // progress under minimum-size frames
+  localparam int DRAIN_RATE_TRANSFERS = 5;
+  localparam int DRAIN_FIRST_WAIT     = 25;
+  localparam int DRAIN_RUN_AHEAD      = 397;
+  localparam int DRAIN_LONGEST_WAIT   = PORTS == 1 ? 2804 : 25036;
+
+  // Two heartbeats fill a 64-byte frame (6 payload bytes)
+  localparam int LOAD_PAYLOAD = 6;
+
+  // Back-to-back 64-byte frames of one session at the 5-byte gap, started
+  // on lane 0. Each frame is handed to the port only when at most one other
+  // waits, so that frames of other sessions are not queued behind the load.
+  int     drain_load_left[2];
+  longint drain_load_end[2];
+
+  task automatic drain_load(input int s, input int frames);
+    /*verilator no_inline_task*/
+    int p = session_port[s];
+    gy_env_peer(p, PEER_SET_RX_GAP, 5, 5, 0);
+    for (int i = 0; i < frames * LOAD_PAYLOAD / 3; i++)
+      gy_env_peer(s, PEER_SEND_HEARTBEAT, 0, 0, 0);
+    drain_load_left[p] = frames;
+    while (drain_load_left[p] > 0) begin
+      @(posedge clk);
+      if (gy_env_peer_query(s, PEER_QUEUED) < 2) begin
+        if (gy_env_peer_segment(s, LOAD_PAYLOAD, SEG_GOOD) != LOAD_PAYLOAD)
+          fail($sformatf("session %0d: the venue could not send a minimum frame", s));
+        drain_load_left[p]--;
+      end
+    end
+    drain_load_end[p] = cycle;
+  endtask
+
+  // A held run of a session above a lost hole, the hole's length returned
+  task automatic drain_hold_run(input int s, input int run_len, output int hole,
+                                output int hole_len);
+    /*verilator no_inline_task*/
+    hole = rx_next_off(s);
+    hole_len = 64;
+    rx_new(s, hole_len, SEG_BAD_FCS, 1'b0);
+    rx_new(s, run_len);
+  endtask
+
+  // Drained transfers of port 0 per session: first and last transfer and
+  // the count, and the order in which the runs began
+  longint drain_first[64], drain_last[64], drain_count[64];
+  int     drain_order[$];
+  bit     drain_watch;
+
+  task automatic drain_monitor();
+    /*verilator no_inline_task*/
+    for (int s = 0; s < 64; s++) begin
+      drain_first[s] = -1;
+      drain_last[s] = -1;
+      drain_count[s] = 0;
+    end
+    drain_order.delete();
+    while (drain_watch) begin
+      @(posedge clk);
+      if (dec_tvalid[0] && dec_tuser[0].drained && dec_tkeep[0] != 8'h00) begin
+        int s = int'(dec_tuser[0].session);
+        if (drain_first[s] < 0) begin
+          drain_first[s] = cycle;
+          drain_order.push_back(s);
+        end
+        drain_last[s] = cycle;
+        drain_count[s]++;
+      end
+    end
+  endtask
+
+  // Least count of a session's drained transfers in any 10 cycles between
+  // its first transfer and its last one while the load lasts, the last
+  // excluded because it waits for a quiet cycle. Zero when no such 10
+  // cycles exist.
+  longint drain_at[$];
+
+  task automatic drain_rate_monitor(input int s);
+    /*verilator no_inline_task*/
+    drain_at.delete();
+    while (drain_watch) begin
+      @(posedge clk);
+      if (dec_tvalid[0] && dec_tuser[0].drained && dec_tkeep[0] != 8'h00 &&
+          int'(dec_tuser[0].session) == s)
+        drain_at.push_back(cycle);
+    end
+  endtask
+
+  function automatic int drain_least_rate(input longint limit);
+    int     least = 1 << 30;
+    longint last;
+    if (drain_at.size() < 2) return 0;
+    last = drain_at[drain_at.size() - 1];
+    if (limit < last) last = limit;
+    for (longint c = drain_at[0]; c + 9 < last; c++) begin
+      int n = 0;
+      foreach (drain_at[k]) if (drain_at[k] >= c && drain_at[k] <= c + 9) n++;
+      if (n < least) least = n;
+    end
+    return least == (1 << 30) ? 0 : least;
+  endfunction
+
+  // A ready run of one session under back-to-back minimum frames of
+  // another session on every port: the wait from ready to the first drained
+  // transfer and the least drain rate
+  task automatic t_drain_line_rate();
+    /*verilator no_inline_task*/
+    localparam int DRAIN_S = 0;
+    localparam int RUN_LEN = 1200;
+    localparam int LOAD_FRAMES = 800;
+    int     hole, hole_len, least;
+    longint ready, wait_cycles_seen, acks;
+    max_cycles = 4_000_000;
+    reset_and_wait();
+    rx_open(DRAIN_S, 0);
+    for (int p = 0; p < PORTS; p++) rx_open(1 + p, p, 32'h7100_0000 + 32'(p) * 32'h0100_0000);
+    rx_manual(DRAIN_S, 4);
+    for (int p = 0; p < PORTS; p++) rx_manual(1 + p, 0);
+    drain_hold_run(DRAIN_S, RUN_LEN, hole, hole_len);
+
+    drain_watch = 1'b1;
+    fork
+      drain_monitor();
+      drain_rate_monitor(DRAIN_S);
+    join_none
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int load_s = 1 + p;
+      fork
+        drain_load(load_s, LOAD_FRAMES);
+      join_none
+    end
+    wait_cycles(200);
+    acks = gy_env_peer_query(DRAIN_S, PEER_ENG_ACKS);
+    if (gy_env_peer_range(DRAIN_S, hole, hole_len, SEG_GOOD) != hole_len)
+      fail("the venue could not send the hole");
+    while (drain_first[DRAIN_S] < 0 && drain_load_left[0] > 0) @(posedge clk);
+    if (drain_first[DRAIN_S] < 0) begin
+      for (int n = 0; n < 20000 && drain_first[DRAIN_S] < 0; n++) @(posedge clk);
+      fail($sformatf("no drained transfer under the minimum frames, first one %0d cycles after",
+                     cycle - gy_env_model_query(1, MODEL_SEG_TERM_AT)));
+    end
+    wait_cycles(RX_SETTLE + 2 * RUN_LEN);
+    drain_watch = 1'b0;
+    wait_cycles(2);
+
+    ready = gy_env_model_query(DRAIN_S, MODEL_SEG_TERM_AT) + 3;
+    wait_cycles_seen = drain_first[DRAIN_S] - ready;
+    // the last minimum frame reaches the stream 13 cycles after its start
+    least = drain_least_rate(gy_env_model_query(1, MODEL_SEG_TERM_AT) + 5);
+    $write("MEASURE %s first_wait_cycles=%0d bound=%0d ", run_name, wait_cycles_seen,
+           DRAIN_FIRST_WAIT);
+    $display("least_transfers_per_10_cycles=%0d bound=%0d transfers=%0d run_cycles=%0d",
+             least, DRAIN_RATE_TRANSFERS, drain_count[DRAIN_S],
+             drain_last[DRAIN_S] - drain_first[DRAIN_S] + 1);
+    if (drain_first[DRAIN_S] >= 0 && wait_cycles_seen > DRAIN_FIRST_WAIT)
+      fail($sformatf("first drained transfer %0d cycles after ready, specification %0d",
+                     wait_cycles_seen, DRAIN_FIRST_WAIT));
+    if (least < DRAIN_RATE_TRANSFERS)
+      fail($sformatf("%0d drained transfers in some 10 cycles of the run under the load, %s %0d",
+                     least, "specification", DRAIN_RATE_TRANSFERS));
+    rx_expect_dup_ack(DRAIN_S, acks, "the drained run");
+    for (int s = 0; s <= PORTS; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    for (int s = 1; s <= PORTS; s++) quiesce(s, 400000);
+    rx_finish(DRAIN_S);
+    finish_test(RX_ALLOW);
+  endtask
+
+  // Ready runs of many sessions of port 0 under the same load. No session
+  // waits longer than the first wait plus one run ahead for every run that
+  // began between its ready cycle and its first transfer, nor longer than
+  // the longest wait, and the runs follow the session order from the last
+  // one served.
+  task automatic t_drain_many();
+    /*verilator no_inline_task*/
+    localparam int LOAD_FRAMES = 2000;
+    // runs of one or two blocks in the small build, up to four in the large
+    int     run_len = PORTS == 1 ? 200 : 600;
+    int     drains = PORTS == 1 ? 6 : 10;
+    int     load[2], hole[64], hole_len[64];
+    longint ready[64], longest = 0;
+    max_cycles = 8_000_000;
+    reset_and_wait();
+    load[0] = drains;
+    load[1] = drains + 1;
+    for (int s = 0; s < drains; s++) rx_open(s, 0, 32'h7000_0000 + 32'(s) * 32'h0100_0000);
+    for (int p = 0; p < PORTS; p++) rx_open(load[p], p, 32'h6000_0000 + 32'(p) * 32'h0100_0000);
+    for (int s = 0; s < drains; s++) rx_manual(s, 2);
+    for (int p = 0; p < PORTS; p++) rx_manual(load[p], 0);
+    for (int s = 0; s < drains; s++) drain_hold_run(s, run_len, hole[s], hole_len[s]);
+
+    drain_watch = 1'b1;
+    fork
+      drain_monitor();
+    join_none
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int load_s = load[p];
+      fork
+        drain_load(load_s, LOAD_FRAMES);
+      join_none
+    end
+    wait_cycles(200);
+    // the holes of every session back to back, in reverse session order
+    for (int s = drains - 1; s >= 0; s--)
+      if (gy_env_peer_range(s, hole[s], hole_len[s], SEG_GOOD) != hole_len[s])
+        fail($sformatf("session %0d: the venue could not send the hole", s));
+    while (drain_order.size() < drains && drain_load_left[0] > 0) @(posedge clk);
+    if (drain_order.size() < drains)
+      fail($sformatf("%0d of %0d runs drained while the minimum frames arrived",
+                     drain_order.size(), drains));
+    for (int n = 0; n < 400000 && drain_order.size() < drains; n++) @(posedge clk);
+    wait_cycles(RX_SETTLE);
+    drain_watch = 1'b0;
+    wait_cycles(2);
+
+    for (int s = 0; s < drains; s++) ready[s] = gy_env_model_query(s, MODEL_SEG_TERM_AT) + 3;
+    foreach (drain_order[k]) begin
+      int     s = drain_order[k];
+      int     ahead = 0;
+      longint w = drain_first[s] - ready[s];
+      for (int q = 0; q < drains; q++)
+        if (q != s && drain_first[q] >= ready[s] && drain_first[q] < drain_first[s]) ahead++;
+      if (w > longest) longest = w;
+      $write("MEASURE %s session%0d ready=%0d first=%0d ", run_name, s, ready[s],
+             drain_first[s]);
+      $display("wait_cycles=%0d runs_ahead=%0d bound=%0d", w, ahead,
+               DRAIN_FIRST_WAIT + DRAIN_RUN_AHEAD * ahead);
+      if (w > DRAIN_FIRST_WAIT + DRAIN_RUN_AHEAD * ahead)
+        fail($sformatf("session %0d waited %0d cycles with %0d runs ahead, specification %0d", s,
+                       w, ahead, DRAIN_FIRST_WAIT + DRAIN_RUN_AHEAD * ahead));
+      // rotation: no session between the last served one and this one was
+      // a candidate when this run started
+      if (k > 0) begin
+        int p = drain_order[k - 1];
+        for (int q = (p + 1) % drains; q != s; q = (q + 1) % drains)
+          if (ready[q] + 4 < drain_first[s] - 12 && drain_first[q] > drain_first[s])
+            fail($sformatf("session %0d served after %0d while %0d, which follows it, waited",
+                           s, p, q));
+      end
+    end
+    $display("MEASURE %s longest_wait_cycles=%0d bound=%0d order=%p", run_name, longest,
+             DRAIN_LONGEST_WAIT, drain_order);
+    if (longest > DRAIN_LONGEST_WAIT)
+      fail($sformatf("longest wait %0d cycles, specification %0d", longest, DRAIN_LONGEST_WAIT));
+    for (int p = 0; p < PORTS; p++) gy_env_peer(load[p], PEER_SET_SEGMENTATION, 1, 1, 1460);
+    for (int s = 0; s < drains; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    for (int p = 0; p < PORTS; p++) quiesce(load[p], 400000);
+    for (int s = 0; s < drains; s++) rx_finish(s);
+    finish_test(RX_ALLOW);
+  endtask
+
+  // ---- Dispatch ------------------------------------------------------------------------------
+
+  task automatic run_store_test(input string name, output bit found);
+    /*verilator no_inline_task*/
+    found = 1'b1;
+    case (name)
+      "store_race":      t_store_race();
+      "drain_line_rate": t_drain_line_rate();
+      "drain_many":      t_drain_many();
+      default:           found = 1'b0;
+    endcase
+  endtask
