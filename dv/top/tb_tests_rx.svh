@@ -140,6 +140,12 @@
       fail($sformatf("session %0d: model still holds %0d bytes", s,
                      gy_env_model_query(s, MODEL_RX_HELD)));
     rx_check_window(s, "at the end", exact);
+    // the venue checks the right edge of every engine ACK, and it must have
+    // seen some
+    if (gy_env_peer_query(s, PEER_ADV_CHECKED) == 0)
+      fail($sformatf("session %0d: no engine ACK had its right edge checked", s));
+    $display("MEASURE %s session%0d right_edge_checked=%0d moved_left=%0d", run_name, s,
+             gy_env_peer_query(s, PEER_ADV_CHECKED), gy_env_peer_query(s, PEER_ADV_SHRINKS));
     $display("MEASURE %s session%0d drained_bytes=%0d drained_runs=%0d drops=%0d stored=%0d",
              run_name, s, gy_env_model_query(s, MODEL_DRAINED_BYTES),
              gy_env_model_query(s, MODEL_DRAINED_RUNS), gy_env_model_query(s, MODEL_RX_DROPS),
@@ -589,7 +595,8 @@
   // port, then send a segment that needs a new block, starting in the same
   // cycle on lane 0 with equal lengths, so both ports ask for the last block
   // together. Port 0 must get it and port 1's segment is dropped, which the
-  // model decides because it takes frames ending in one cycle port 0 first.
+  // model decides because it takes blocks in the cycle of each byte, port 0
+  // first within a cycle.
   task automatic t_rx_ooo_last_block();
     /*verilator no_inline_task*/
     localparam int STORE_BLOCKS = 64;

@@ -387,6 +387,61 @@ static void test_rx_store(void) {
   CHECK(gym_rx_segment(0, 3072, 100, 0, 0) == GYM_RX_STORED, "block freed");
 }
 
+// Blocks taken in the cycle of each byte, port 0 first, and the release
+// range after a drained run. Session 2 holds 63 of the 64 blocks of the
+// large build in runs above a hole at offset 0.
+static void store_fill(void) {
+  int i;
+  gym_init(0);
+  for (i = 0; i < 3; i++) gym_rx_open(i, 0x100u * (uint32_t)(i + 1) * 0x10000u, 3);
+  for (i = 0; i < 63; i += 5)
+    CHECK(gym_rx_segment(2, 256 + 256 * (uint32_t)i, 256 * (uint32_t)(i + 5 > 63 ? 63 - i : 5),
+                         0, 0) == GYM_RX_STORED, "filler at block %d", i);
+  CHECK(gym_rx_blocks_used() == 63, "blocks %d", gym_rx_blocks_used());
+}
+
+static void test_rx_store_timing(void) {
+  uint64_t c = 1000000;
+
+  // equal start, port 1 ends first: port 0 took the block first
+  store_fill();
+  gym_rx_begin(0, 1, c, c + 8, 256, 300, 0, 0, err);
+  gym_rx_begin(1, 2, c, c + 8, 256, 60, 0, 0, err);
+  gym_rx_bytes(1, c + 8, 256, 264);
+  gym_rx_bytes(2, c + 8, 256, 264);
+  CHECK(gym_rx_verdict(2, 1, c + 20, 256, 60, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK, "port 1 kept");
+  CHECK(gym_rx_verdict(1, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_STORED, "port 0 lost");
+
+  // port 1 reaches its new window a cycle earlier
+  store_fill();
+  gym_rx_begin(0, 3, c, c + 8, 256, 300, 0, 0, err);
+  gym_rx_begin(1, 4, c, c + 8, 256, 60, 0, 0, err);
+  gym_rx_bytes(4, c + 8, 256, 264);
+  gym_rx_bytes(3, c + 9, 256, 264);
+  CHECK(gym_rx_verdict(4, 1, c + 20, 256, 60, 0, 0, 0) == GYM_RX_STORED, "port 1 lost");
+  CHECK(gym_rx_verdict(3, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK, "port 0 kept");
+
+  // a drained run of session 2 ends in cycle d: its blocks are free from
+  // d + 4 at the earliest and certainly from d + 72
+  store_fill();
+  c += 100000;
+  gym_rx_segment(2, 0, 256, 0, 0);
+  gym_rx_begin(0, 5, c, c + 8, 256, 300, 0, 0, err);
+  gym_rx_bytes(5, c + 8, 256, 600);
+  CHECK(gym_rx_verdict(5, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_STORED, "freed long ago");
+  store_fill();
+  gym_rx_accept_open(2, 0x300u * 0x10000u, 3);
+  gym_rx_begin(2, 6, c, c + 8, 0, 256, 1, 0, err);
+  gym_rx_verdict(6, 2, c + 40, 0, 256, 1, 0, 0);
+  gym_rx_drain_start(2, c + 50);
+  CHECK(!gym_rx_drain_end(2, 256, 256 + 1460, c + 250, 0, err), "drained run: %s", err);
+  gym_rx_begin(0, 7, c + 240, c + 250, 256, 300, 0, 0, err);
+  gym_rx_bytes(7, c + 250, 256, 600);
+  CHECK(gym_rx_verdict(7, 0, c + 300, 256, 300, 0, 0, 0) == GYM_RX_EITHER,
+        "a take at the release's first cycle");
+  CHECK(gym_rx_outcomes() == 2, "outcomes %d", gym_rx_outcomes());
+}
+
 // RTT sample of 195,312 cycles (499 us): SRTT 499, RTTVAR 249, RTO 1497 us
 static void test_tx(void) {
   uint32_t iss = 0xFFFFFFF0u, a = iss + 1;
@@ -555,7 +610,7 @@ int main(int argc, char **argv) {
                {"model_orders", test_orders},         {"model_tcp", test_tcp},
                {"model_rx_store", test_rx_store}, {"model_tx", test_tx},
                {"model_reconnect", test_reconnect}, {"model_karn", test_karn},
-               {"model_rst", test_rst}};
+               {"model_rst", test_rst}, {"model_rx_store_timing", test_rx_store_timing}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
