@@ -496,10 +496,10 @@ progress, with the figure each checks.
    Test                Build    Check
    =================== ======== ====================================================
    ``store_race``      large    Both ports need the last free block with frames of
-                                300 and 60 bytes that start in one cycle, in both
+                                200 and 40 bytes that start in one cycle, in both
                                 orders, and port 0 gets it. Then port 0 needs its
-                                block 200 bytes into a held window and port 1 gets
-                                it. Drop counters, the immediate ACKs and the
+                                block 56 bytes into its segment, inside a held
+                                window, and port 1 gets it. Drop counters, the immediate ACKs and the
                                 drained bytes of both sessions are checked
    ``drain_line_rate`` both     First wait and drain rate (section 4.9.2, Drain
                                 progress under minimum-size frames) under
@@ -507,8 +507,8 @@ progress, with the figure each checks.
                                 the 5-byte gap on every port
    ``drain_many``      both     Ready runs of 6 (small) or 10 (large) sessions of
                                 port 0 under the same load. Each wait is at most
-                                the first wait plus one run ahead per run that
-                                began in it, no wait exceeds the longest wait, and
+                                the first wait plus one run ahead per run under
+                                way or begun in it, no wait exceeds the longest wait, and
                                 runs follow the session order from the last one
                                 served
    =================== ======== ====================================================

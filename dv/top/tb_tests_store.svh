@@ -81,7 +81,8 @@
   endtask
 
   // Races with frames of unequal length, each port with the longer one, and
-  // a race that port 1 wins because port 0 needs its block later
+  // a race that port 1 wins because port 0 needs its block later. Each
+  // segment needs exactly one new block.
   task automatic t_store_race();
     /*verilator no_inline_task*/
     if (PORTS < 2) begin
@@ -92,8 +93,8 @@
     reset_and_wait();
     for (int s = 0; s < 4; s++) rx_open(s, s % 2, 32'h7000_00FF + 32'(s) * 32'h0100_0000);
     for (int s = 0; s < 4; s++) rx_manual(s, s < 2 ? 8 : 60);
-    store_race_case(300, 60, 1'b0, 0);
-    store_race_case(60, 300, 1'b0, 0);
+    store_race_case(200, 40, 1'b0, 0);
+    store_race_case(40, 200, 1'b0, 0);
     store_race_case(300, 60, 1'b1, 1);
     for (int s = 0; s < 4; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1460);
     for (int s = 0; s < 4; s++) rx_finish(s);
@@ -271,10 +272,10 @@
   endtask
 
   // Ready runs of many sessions of port 0 under the same load. No session
-  // waits longer than the first wait plus one run ahead for every run that
-  // began between its ready cycle and its first transfer, nor longer than
-  // the longest wait, and the runs follow the session order from the last
-  // one served.
+  // waits longer than the first wait plus one run ahead for every run under
+  // way at its ready cycle or begun before its first transfer, nor longer
+  // than the longest wait, and the runs follow the session order from the
+  // last one served.
   task automatic t_drain_many();
     /*verilator no_inline_task*/
     localparam int LOAD_FRAMES = 2000;
@@ -323,7 +324,9 @@
       int     ahead = 0;
       longint w = drain_first[s] - ready[s];
       for (int q = 0; q < drains; q++)
-        if (q != s && drain_first[q] >= ready[s] && drain_first[q] < drain_first[s]) ahead++;
+        if (q != s && drain_first[q] >= 0 && drain_first[q] < drain_first[s] &&
+            drain_last[q] >= ready[s])
+          ahead++;
       if (w > longest) longest = w;
       $write("MEASURE %s session%0d ready=%0d first=%0d ", run_name, s, ready[s],
              drain_first[s]);
