@@ -513,6 +513,48 @@ progress, with the figure each checks.
                                 served
    =================== ======== ====================================================
 
-The drain figures are those of the drain specification, sections 4.9.2 and
-5.3, which the RTL does not yet implement, so both drain tests are listed in
-``dv/known_issues.txt`` with their measured figures.
+The drain figures are those of the Interface Specification, sections 4.9.2
+and 5.3, in the revision that lets a drained run use every free cycle. The
+RTL still starts a drain only after 6 quiet cycles, so both drain tests are
+listed in ``dv/known_issues.txt`` with their measured figures.
+
+The model follows the drain of this tree, in which a drained run is one
+segment on the stream and the lowest ready session goes first. Two of its
+rules depend on that. RCV.NXT moves at the commit of every drained segment,
+and a pending discard is bounded by the start of a run of the same or a
+higher-numbered session. Both must follow the revised section 4.9.2 once the
+RTL implements it, where a run can reach the stream as several segments and
+ready sessions are served in rotation.
+
+3.3 Results
+-----------
+
+The store tests were run on seeds 1 to 5, seed 1 being the test's own run and
+seeds 2 to 5 the ``_s<seed>`` targets of ``make regress``.
+
+.. table:: Store and drain tests on this tree
+
+   ================================== ========== ================================
+   Make target                        Result     Figure or cause
+   ================================== ========== ================================
+   ``top_small_rx_ooo_*`` (9 tests)   Passed
+   ``top_small_rx_reorder``,          Passed
+   ``top_large_rx_reorder``
+   ``top_large_rx_ooo_last_block``    Passed
+   ``top_large_store_race``           Passed     Port 0 wins both one-cycle races,
+                                                 port 1 wins when port 0 needs its
+                                                 block 7 transfers later
+   ``top_small_rx_ooo_random``        Seeds 2,   Seeds 1 and 4 fail on tshark's
+                                      3, 5 pass  partial acknowledgement (listed)
+   ``top_large_rx_ooo_random``        Seeds 1 to Seeds 4 and 5 fail on an order
+                                      3 pass     event of the wrong session
+                                                 (listed)
+   ``top_small_drain_line_rate``,     Failed     First wait 7,803 cycles, no
+   ``top_large_drain_line_rate``                 drained transfer under the load
+   ``top_small_drain_many``,          Failed     Waits of 19,803 to 20,721 cycles
+   ``top_large_drain_many``                      with 0 to 9 runs ahead
+   ================================== ========== ================================
+
+In the random store tests the model split its state 34 to 291 times per run
+and kept at most 63 outcomes at once (``MEASURE ... store_model``). Every
+run ended with one outcome.

@@ -229,6 +229,14 @@ static uint32_t nxt_in(int s, uint64_t cycle) {
   return v;
 }
 
+static int drain_across(int s, uint64_t lo, uint64_t hi) {
+  store_sess_t *x = &st.s[s];
+  int k;
+  for (k = 0; k < RX_HIST; k++)
+    if (x->drain_to[k] && x->drain_from[k] <= lo && x->drain_to[k] >= hi) return 1;
+  return 0;
+}
+
 static int drain_during(int s, uint64_t lo, uint64_t hi) {
   store_sess_t *x = &st.s[s];
   int k;
@@ -358,6 +366,9 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
     if (seq_gt(off, hi_nxt))
       return ERR("session %d: segment at stream offset %u delivered live above RCV.NXT %u", s,
                  off, hi_nxt);
+    if (drain_across(s, start, first + 1))
+      return ERR("session %d: segment at stream offset %u delivered live while its drain was "
+                 "under way", s, off);
     return 0;
   }
   if (!seq_gt(end, hi_nxt)) return 0;
