@@ -505,8 +505,10 @@ progress, with the figure each checks.
                                 progress under minimum-size frames) under
                                 back-to-back 64-byte frames of other sessions at
                                 the 5-byte gap on every port
-   ``drain_many``      both     Ready runs of 6 (small) or 10 (large) sessions of
-                                port 0 under the same load. Each wait is at most
+   ``drain_many``      both     A run of the middle session drains alone first.
+                                Then ready runs of the other 5 (small) or 9
+                                (large) sessions of port 0 come under the same
+                                load. Each wait is at most
                                 the first wait plus one run ahead per run under
                                 way or begun in it, no wait exceeds the longest wait, and
                                 runs follow the session order from the last one
@@ -551,10 +553,15 @@ seeds 2 to 5 the ``_s<seed>`` targets of ``make regress``.
                                                  (listed)
    ``top_small_drain_line_rate``,     Failed     First wait 7,803 cycles, no
    ``top_large_drain_line_rate``                 drained transfer under the load
-   ``top_small_drain_many``,          Failed     Waits of 19,803 to 20,721 cycles
-   ``top_large_drain_many``                      with 0 to 9 runs ahead
+   ``top_small_drain_many``,          Failed     Waits of 19,803 to 20,619 cycles
+   ``top_large_drain_many``                      with 0 to 8 runs ahead, lowest
+                                                 session first instead of the
+                                                 rotation
    ================================== ========== ================================
 
-In the random store tests the model split its state 34 to 291 times per run
-and kept at most 63 outcomes at once (``MEASURE ... store_model``). Every
-run ended with one outcome.
+In the random store tests the model split its state 34 to 1,253 times per
+run and kept at most 216 outcomes at once, in ``top_large_rx_ooo_random_s2``
+(``MEASURE ... store_model``). Every run ended with one outcome except
+``top_large_rx_ooo_random_s3``, which ended with 24, all holding no byte.
+The limit of 256 outcomes is therefore close in the large build, and a seed
+that passes it fails as undecided.

@@ -271,7 +271,8 @@
     finish_test(RX_ALLOW);
   endtask
 
-  // Ready runs of many sessions of port 0 under the same load. No session
+  // A run of the middle session drains alone on an idle port, then ready
+  // runs of the other sessions of port 0 come under the load. No session
   // waits longer than the first wait plus one run ahead for every run under
   // way at its ready cycle or begun before its first transfer, nor longer
   // than the longest wait, and the runs follow the session order from the
@@ -282,6 +283,7 @@
     // runs of one or two blocks in the small build, up to four in the large
     int     run_len = PORTS == 1 ? 200 : 600;
     int     drains = PORTS == 1 ? 6 : 10;
+    int     first = drains / 2;
     int     load[2], hole[64], hole_len[64];
     longint ready[64], longest = 0;
     max_cycles = 8_000_000;
@@ -294,10 +296,15 @@
     for (int p = 0; p < PORTS; p++) rx_manual(load[p], 0);
     for (int s = 0; s < drains; s++) drain_hold_run(s, run_len, hole[s], hole_len[s]);
 
+    // a first run of a middle session, alone on an idle port, sets the
+    // point from which the rotation continues
     drain_watch = 1'b1;
     fork
       drain_monitor();
     join_none
+    rx_fill(first, hole[first], hole_len[first], run_len);
+    if (drain_order.size() != 1 || drain_order[0] != first)
+      fail($sformatf("session %0d did not drain alone first", first));
     for (int p = 0; p < PORTS; p++) begin
       automatic int load_s = load[p];
       fork
@@ -305,9 +312,9 @@
       join_none
     end
     wait_cycles(200);
-    // the holes of every session back to back, in reverse session order
+    // the holes of every other session back to back, in reverse session order
     for (int s = drains - 1; s >= 0; s--)
-      if (gy_env_peer_range(s, hole[s], hole_len[s], SEG_GOOD) != hole_len[s])
+      if (s != first && gy_env_peer_range(s, hole[s], hole_len[s], SEG_GOOD) != hole_len[s])
         fail($sformatf("session %0d: the venue could not send the hole", s));
     while (drain_order.size() < drains && drain_load_left[0] > 0) @(posedge clk);
     if (drain_order.size() < drains)
