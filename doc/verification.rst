@@ -539,7 +539,7 @@ seeds 2 to 5 the ``_s<seed>`` targets of ``make regress``.
    ================================== ========== ================================
    Make target                        Result     Figure or cause
    ================================== ========== ================================
-   ``top_small_rx_ooo_*`` (9 tests)   Passed
+   ``top_small_rx_ooo_*`` (8 tests)   Passed
    ``top_small_rx_reorder``,          Passed
    ``top_large_rx_reorder``
    ``top_large_rx_ooo_last_block``    Passed
