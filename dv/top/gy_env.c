@@ -347,9 +347,15 @@ static void ev_run(const store_ev_t *e) {
                gym_rx_held(fm->session), gym_rx_blocks_used(), gym_rx_outcomes());
       break;
     case EV_K_DRAIN_START:
+      if (env.rx_trace)
+        printf("RXDRAIN session %d under way from %llu\n", e->session,
+               (unsigned long long)e->stamp);
       gym_rx_drain_start(e->session, e->stamp);
       break;
     case EV_K_DRAIN_END:
+      if (env.rx_trace)
+        printf("RXDRAIN session %d offsets %u to %u last transfer %llu%s\n", e->session, e->a,
+               e->b, (unsigned long long)e->stamp, e->flag ? " killed" : "");
       if (gym_rx_drain_end(e->session, e->a, e->b, e->stamp, e->flag, err)) gy_env_error(err);
       break;
     default:
