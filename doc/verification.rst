@@ -472,6 +472,10 @@ largest set and the number of splits in a ``MEASURE ... store_model`` line.
                                       are certainly free SESSIONS + 8 cycles
                                       after a drained run of the session or of a
                                       higher-numbered session of its port starts
+   Header of a segment of a session   May meet it as a drain under way, so
+   whose discard is still due         the segment may be taken into the store,
+                                      until the session drains or delivers a
+                                      segment again
    Later takes of a frame that has    Not split. The earliest release it could
    found no block                     have taken stays possible until its own
                                       blocks are released
@@ -551,6 +555,12 @@ seeds 2 to 5 the ``_s<seed>`` targets of ``make regress``.
    ``top_large_rx_ooo_random``        Seeds 1 to Seeds 4 and 5 fail on an order
                                       3 pass     event of the wrong session
                                                  (listed)
+   ``top_small_tx_loss_random``       Seeds 2,   Seeds 1 and 5 fail: an in-order
+                                      3, 4 pass  segment of one session is taken
+                                                 into the store right after another
+                                                 session's live segment covered its
+                                                 held run (listed).
+                                                 ``top_large_tx_loss_random`` passed
    ``top_small_drain_line_rate``,     Failed     First wait 7,803 cycles, no
    ``top_large_drain_line_rate``                 drained transfer under the load
    ``top_small_drain_many``,          Failed     Waits of 19,803 to 20,619 cycles

@@ -87,6 +87,7 @@ typedef struct {
   uint32_t csum_err;
   uint32_t drained;
   int      port;
+  int      discard_due;  // a first run below RCV.NXT waits for its discard
 } store_sess_t;
 
 // RCV.NXT of RST and FIN acceptance, kept in real time
@@ -361,8 +362,13 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
   if (!x->open || len == 0 || no_payload) return 0;
   lo_nxt = nxt_in(s, start);
   hi_nxt = nxt_in(s, first + 1);
-  draining = drain_during(s, start, first + 1);
+  // The specification gives no time for the discard of a first run that
+  // ends at or below RCV.NXT, nor says whether a header meets it as a drain
+  // under way, so until the session drains or delivers again a segment of
+  // the session may be taken into the store as during a drain.
+  draining = drain_during(s, start, first + 1) || x->discard_due;
   if (delivered) {
+    x->discard_due = 0;
     if (seq_gt(off, hi_nxt))
       return ERR("session %d: segment at stream offset %u delivered live above RCV.NXT %u", s,
                  off, hi_nxt);
@@ -522,7 +528,11 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
     window = 0xFFFFu << x->wscale;
     if (delivered) {
       nxt_move(s, end, verdict);
-      for (j = 0; j < st.count; j++) discard_below(&st.br[j], s, verdict);
+      for (j = 0; j < st.count; j++) {
+        runs_t *r = &st.br[j].runs[s];
+        if (r->count && !seq_gt(r->end[0], x->nxt)) x->discard_due = 1;
+        discard_below(&st.br[j], s, verdict);
+      }
       br_merge();
       return GYM_RX_DELIVERED;
     }
@@ -582,6 +592,7 @@ static void discards_before(int s, uint64_t start) {
 
 void gym_rx_drain_start(int s, uint64_t cycle) {
   store_sess_t *x = &st.s[s];
+  x->discard_due = 0;
   discards_before(s, cycle - 4);
   x->drain_head = (x->drain_head + 1) % RX_HIST;
   x->drain_from[x->drain_head] = cycle;
