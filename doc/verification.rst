@@ -422,3 +422,173 @@ The lines that are not covered are mostly the keepalive, silence,
 reconnect and venue logout paths of gy_session and the shadow register
 readback of gy_csr, which the regression tests outside CI (``timer_regs``,
 ``reconnect`` and others) reach. The unit tests are not merged.
+
+3 Out-of-order store model
+==========================
+
+3.1 Outcomes kept by the model
+------------------------------
+
+The reference model decides the outcome of every segment taken into the
+out-of-order store from the Interface Specification (section 4.9) alone. It
+never reads the design's RCV.NXT or its runs. RCV.NXT moves in the model at
+the verdict of a segment delivered live and at the end of a drained run, as
+the specification states, and every drained run is checked against the runs
+that the model holds before RCV.NXT moves.
+
+Where the specification gives a range instead of a cycle, the model keeps
+every outcome that the range allows. A block that a release check frees is
+free at the earliest 5 cycles and at the latest SESSIONS + 8 cycles after the
+request (section 4.9.1). When a new byte needs a block while no block is
+certainly free and a release is inside its range, the model splits its state
+in two, one in which the release came first and the byte takes the block, and
+one in which the byte finds no block and its segment is dropped. Both are
+carried forward and checked against every later observation. A drained run
+removes every outcome that did not hold its bytes as the head of the
+session's first run, and an error is reported only when no outcome holds
+them. Outcomes that differ only in their drop counters are merged, keeping
+the lower count, and blocks are compared as a set, because the physical
+block that holds a window is not visible at the ports.
+
+The outcomes kept are the exact set the specification allows, with the
+simplifications listed in the table below. More than 1,024 outcomes at once
+leave the result undecided, which fails the test. The model reports the
+largest set and the number of splits in a ``MEASURE ... store_model`` line.
+
+.. table:: Points the specification leaves open and the model's choice
+
+   ================================== ==========================================
+   Point                              Model
+   ================================== ==========================================
+   Cycle in which a stored byte       Between its cycle on ``xgmii_rx`` and 5
+   takes its block                    cycles later, so a release due in that span
+                                      may come first or not. Two ports are
+                                      ordered by the cycle on ``xgmii_rx``, which
+                                      both pipelines keep, with port 0 first
+   Cycle in which the header is       Any cycle from the start character to the
+   parsed                             cycle after the first payload byte. RCV.NXT
+                                      and the drain state over that span decide
+                                      whether delivery or the store was allowed
+   Discard of a first run that ends   No upper bound. Its blocks may be free from
+   at or below RCV.NXT                5 cycles after RCV.NXT passed the run, and
+                                      are certainly free SESSIONS + 8 cycles
+                                      after a drained run of the session or of a
+                                      higher-numbered session of its port starts
+   Header of a segment of a session   May meet it as a drain under way, so
+   whose discard is still due         the segment may be taken into the store,
+                                      until the session drains or delivers a
+                                      segment again
+   Later takes of a frame that has    Not split. The earliest release it could
+   found no block                     have taken stays possible until its own
+                                      blocks are released
+   ================================== ==========================================
+
+A segment that starts at or below RCV.NXT and delivers nothing, with no drain
+of its session under way, is taken as refused for record room (section 4.3)
+and counted as a drop. The outcome of every segment is replayed 256 cycles
+after it arrived, once its live delivery and the drained runs around it have
+been seen, so model queries lag the ports by that time. RST and FIN
+acceptance read RCV.NXT in real time from the same two events.
+
+3.2 Store and drain tests
+-------------------------
+
+The table below lists the tests written for the store race and for drain
+progress, with the figure each checks.
+
+.. table:: Store race and drain progress tests
+
+   =================== ======== ====================================================
+   Test                Build    Check
+   =================== ======== ====================================================
+   ``store_race``      large    Both ports need the last free block with frames of
+                                200 and 40 bytes that start in one cycle, in both
+                                orders, and port 0 gets it. Then port 0 needs its
+                                block 56 bytes into its segment, inside a held
+                                window, and port 1 gets it. Drop counters, the immediate ACKs and the
+                                drained bytes of both sessions are checked
+   ``drain_line_rate`` both     First wait and drain rate (section 4.9.2, Drain
+                                progress under minimum-size frames) under
+                                back-to-back 64-byte frames of other sessions at
+                                the 5-byte gap on every port
+   ``drain_many``      both     A run of the middle session drains alone first.
+                                Then ready runs of the other 5 (small) or 9
+                                (large) sessions of port 0 come under the same
+                                load. Each wait is at most
+                                the first wait plus one run ahead per run under
+                                way or begun in it, no wait exceeds the longest wait, and
+                                runs follow the session order from the last one
+                                served
+   =================== ======== ====================================================
+
+The drain figures are those of the Interface Specification, section 4.9.2,
+table Drain progress under minimum-size frames. The drain rate is measured
+over every 10 cycles from the first transfer of the run to 2 cycles before
+its last, because the last transfer waits for a quiet cycle and can leave
+the 2 free cycles before it unused. The order of ``drain_many`` is checked
+against the rotation of section 4.9.2.
+
+A drained run reaches the stream as one or more drained segments. The model
+takes a drained segment of a session with no run under way as the start of a
+run, under way from 6 cycles before its first transfer, which is the latest
+start that section 4.9.2 allows. Later segments of the session continue the
+run, and each must start where the one before it ended. The run ends with
+the segment that reaches the end of the first run as it stood at the start,
+the segment that brings the run to 1,460 bytes or more, or a killed segment,
+whose end is cancelled. RCV.NXT and the runs move only at that end, and a run
+of more than 1,467 bytes is reported. Where the kept outcomes differ in the
+end of the first run, the shortest end is taken, so a run that goes on past
+it is seen as a second run from the new RCV.NXT.
+
+The model does not rely on the order in which ready sessions are served, so
+a pending discard is bounded only by the start of a run of its own session.
+RST and FIN acceptance move their RCV.NXT at the commit of every drained
+segment instead of at the end of the run. A segment is taken as delivered
+live when any of its bytes is in a live transfer, including bytes whose
+lanes the deframer cleared as replayed duplicates.
+
+3.3 Results
+-----------
+
+The store tests were run on seed 1, the test's own run, and the random tests
+also on seeds 2 to 5, the ``_s<seed>`` targets of ``make regress``. The
+model self-tests ``model_rx_store``, ``model_rx_store_timing``,
+``model_rx_store_run`` and ``model_rx_store_run_long`` passed.
+
+.. table:: Store and drain tests on this tree
+
+   ================================== ========== ================================
+   Make target                        Result     Figure or cause
+   ================================== ========== ================================
+   ``top_small_rx_ooo_*`` (8 directed Passed
+   tests)
+   ``top_small_rx_reorder``,          Passed
+   ``top_large_rx_reorder``
+   ``top_large_rx_ooo_last_block``    Passed
+   ``top_large_store_race``           Passed
+   ``top_small_drain_line_rate``,     Passed     First wait 17 cycles, at least 5
+   ``top_large_drain_line_rate``                 drained transfers in every 10
+                                                 cycles
+   ``top_small_drain_many``           Passed     Longest wait 306 cycles, order
+                                                 3, 5, 0, 1, 2, 4
+   ``top_large_drain_many``           Passed     Longest wait 1,414 cycles, order
+                                                 5, 9, 0 to 4, 6 to 8
+   ``top_small_rx_ooo_random``        Seeds 2,   Seeds 1 and 4 fail on tshark's
+                                      3, 5 pass  partial acknowledgement (listed)
+   ``top_large_rx_ooo_random``        Seeds 1 to
+                                      5 pass
+   ``top_small_tx_loss_random``       Seeds 1 to Seed 5 fails: the model stores a
+                                      4 pass     segment that the engine does not
+                                                 hold (listed, not traced)
+   ``top_small_replay_reorder``,      Failed     The duplicate count, and a
+   ``top_large_replay_reorder``                  segment delivered live above the
+                                                 model's RCV.NXT after a drained
+                                                 run (listed, not traced)
+   ================================== ========== ================================
+
+In the random store tests the model kept at most 483 outcomes at once, in
+``top_large_rx_ooo_random_s4``, with up to 1,830 splits per run
+(``MEASURE ... store_model``). Every run ended with one outcome except
+``top_large_rx_ooo_random_s2`` and ``_s3``, which ended with 2 and 64. At
+the earlier limit of 256 outcomes seeds 2 to 4 of ``top_large_rx_ooo_random``
+were left undecided, so the limit is 1,024.

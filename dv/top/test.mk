@@ -11,7 +11,7 @@ TOP_SEED      ?= 1
 TOP_TIME      ?= 3000
 TOP_INC       := $(abspath dv/model) $(abspath dv/peer) $(abspath dv/pcs)
 TOP_CFLAGS    := -O2 $(addprefix -I,$(TOP_INC))
-TOP_MODEL_C   := dv/model/gy_model.c
+TOP_MODEL_C   := dv/model/gy_model.c dv/model/gy_store.c
 TOP_PEER_C    := dv/peer/gy_net.c dv/peer/gy_peer.c dv/pcs/gy_pcs.c
 TOP_HEADERS   := dv/model/gy_model.h dv/peer/gy_net.h dv/peer/gy_peer.h dv/pcs/gy_pcs.h \
                  dv/top/gy_strategy.h $(wildcard dv/top/gy_env_*.def)
@@ -32,7 +32,7 @@ TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_po
                  config_live
 TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadlines \
                  reset_traffic seq_wrap rx_cases rx_reorder rx_line_rate
-MODEL_TESTS   += model_rx_store
+MODEL_TESTS   += model_rx_store model_rx_store_timing model_rx_store_run model_rx_store_run_long
 TOP_SMALL     += rx_ooo_random rx_ooo_full rx_ooo_fifth rx_ooo_overlap_delivered \
                  rx_ooo_overlap_held rx_ooo_wrap rx_ooo_kill rx_ooo_reset_drain rx_ooo_drain_kill
 TOP_LARGE     += rx_ooo_random
@@ -67,6 +67,9 @@ TOP_SV        += dv/top/tb_tests_replay.svh
 TOP_SMALL     += replay_early replay_gap cut_on_close cut_none cut_duplicate replay_reorder \
                  replay_split replay_random
 TOP_LARGE     += replay_early cut_on_close replay_reorder
+TOP_SV        += dv/top/tb_tests_store.svh
+TOP_SMALL     += drain_line_rate drain_many
+TOP_LARGE     += store_race drain_line_rate drain_many
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
@@ -119,6 +122,8 @@ $(TOP_LIB): $(TOP_ENV_C) $(TOP_HEADERS)
 	  || echo "FAIL: dv/top environment build, see $(TOP_DIR)/lib.log"
 
 # A failed build leaves no simulator, so every test of that build fails.
+# The old executable is removed first, because Verilator's own make does not
+# relink it when only the environment library changed.
 # Every testbench task carries the no_inline_task metacomment, so each test
 # and helper is a C++ coroutine of its own and the split output compiles in
 # parallel. Non-inlined tasks read module variables, which Verilator reports

@@ -410,6 +410,124 @@ static void test_rx_store(void) {
   CHECK(gym_rx_segment(0, 3072, 100, 0, 0) == GYM_RX_STORED, "block freed");
 }
 
+// Blocks taken in the cycle of each byte, port 0 first, and the release
+// range after a drained run. Session 2 holds 63 of the 64 blocks of the
+// large build in runs above a hole at offset 0.
+static void store_fill(void) {
+  int i;
+  gym_init(0);
+  for (i = 0; i < 3; i++) gym_rx_open(i, 0x100u * (uint32_t)(i + 1) * 0x10000u, 3);
+  for (i = 0; i < 63; i += 5)
+    CHECK(gym_rx_segment(2, 256 + 256 * (uint32_t)i, 256 * (uint32_t)(i + 5 > 63 ? 63 - i : 5),
+                         0, 0) == GYM_RX_STORED, "filler at block %d", i);
+  CHECK(gym_rx_blocks_used() == 63, "blocks %d", gym_rx_blocks_used());
+}
+
+static void test_rx_store_timing(void) {
+  uint64_t c = 1000000;
+
+  // equal start, port 1 ends first: port 0 took the block first
+  store_fill();
+  gym_rx_begin(0, 1, c, c + 8, 256, 300, 0, 0, err);
+  gym_rx_begin(1, 2, c, c + 8, 256, 60, 0, 0, err);
+  gym_rx_bytes(1, c + 8, 256, 264);
+  gym_rx_bytes(2, c + 8, 256, 264);
+  CHECK(gym_rx_verdict(2, 1, c + 20, 256, 60, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK, "port 1 kept");
+  CHECK(gym_rx_verdict(1, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_STORED, "port 0 lost");
+
+  // port 1 reaches its new window a cycle earlier
+  store_fill();
+  gym_rx_begin(0, 3, c, c + 8, 256, 300, 0, 0, err);
+  gym_rx_begin(1, 4, c, c + 8, 256, 60, 0, 0, err);
+  gym_rx_bytes(4, c + 8, 256, 264);
+  gym_rx_bytes(3, c + 9, 256, 264);
+  CHECK(gym_rx_verdict(4, 1, c + 20, 256, 60, 0, 0, 0) == GYM_RX_STORED, "port 1 lost");
+  CHECK(gym_rx_verdict(3, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK, "port 0 kept");
+
+  // a drained run of session 2 ends in cycle d: its blocks are free from
+  // d + 4 at the earliest and certainly from d + 72
+  store_fill();
+  c += 100000;
+  gym_rx_segment(2, 0, 256, 0, 0);
+  gym_rx_begin(0, 5, c, c + 8, 256, 300, 0, 0, err);
+  gym_rx_bytes(5, c + 8, 256, 600);
+  CHECK(gym_rx_verdict(5, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_STORED, "freed long ago");
+  store_fill();
+  gym_rx_accept_open(2, 0x300u * 0x10000u, 3);
+  gym_rx_begin(2, 6, c, c + 8, 0, 256, 1, 0, err);
+  gym_rx_verdict(6, 2, c + 40, 0, 256, 1, 0, 0);
+  gym_rx_drain_start(2, c + 50);
+  CHECK(!gym_rx_drain_end(2, 256, 256 + 1460, c + 250, 0, err), "drained run: %s", err);
+  gym_rx_begin(0, 7, c + 240, c + 250, 256, 300, 0, 0, err);
+  gym_rx_bytes(7, c + 250, 256, 600);
+  CHECK(gym_rx_verdict(7, 0, c + 300, 256, 300, 0, 0, 0) == GYM_RX_EITHER,
+        "a take at the release's first cycle");
+  CHECK(gym_rx_outcomes() == 2, "outcomes %d", gym_rx_outcomes());
+}
+
+// A drained run reaches the stream as several segments, and RCV.NXT moves
+// only at the end of the run, its first run's end or 1,460 bytes
+static void test_rx_store_run(void) {
+  uint64_t c = 1000000;
+  gym_init(0);
+  gym_rx_open(3, 0, 3);
+  gym_rx_accept_open(3, 0, 3);
+
+  // segments in store
+  gym_rx_begin(3, 1, c, c + 8, 100, 1000, 0, 0, err);
+  gym_rx_bytes(1, c + 8, 100, 1100);
+  CHECK(gym_rx_verdict(1, 3, c + 140, 100, 1000, 0, 0, 0) == GYM_RX_STORED, "first stored");
+  c += 200;
+  gym_rx_begin(3, 2, c, c + 8, 1100, 1000, 0, 0, err);
+  gym_rx_bytes(2, c + 8, 1100, 2100);
+  CHECK(gym_rx_verdict(2, 3, c + 140, 1100, 1000, 0, 0, 0) == GYM_RX_STORED, "second stored");
+  CHECK(gym_rx_runs(3) == 1 && gym_rx_held(3) == 2000, "runs %d held %u", gym_rx_runs(3),
+        gym_rx_held(3));
+  c += 200;
+  gym_rx_begin(3, 3, c, c + 8, 0, 100, 1, 0, err);
+  gym_rx_verdict(3, 3, c + 20, 0, 100, 1, 0, 0);
+  c += 100;
+
+  // first run cut at 1,460 bytes in two segments
+  gym_rx_drain_start(3, c);
+  CHECK(!gym_rx_drain_end(3, 100, 900, c + 110, 0, err), "first segment: %s", err);
+  CHECK(gym_rx_nxt(3) == 100, "RCV.NXT %u moved inside the run", gym_rx_nxt(3));
+  CHECK(gym_rx_begin(3, 4, c + 112, c + 120, 100, 64, 1, 0, err),
+        "segment delivered live between two segments of the run");
+  gym_rx_drain_start(3, c + 130);
+  CHECK(!gym_rx_drain_end(3, 900, 1560, c + 230, 0, err), "second segment: %s", err);
+  CHECK(gym_rx_nxt(3) == 1560, "RCV.NXT %u after the run", gym_rx_nxt(3));
+
+  // next run to the first run's end
+  c += 400;
+  gym_rx_drain_start(3, c);
+  CHECK(!gym_rx_drain_end(3, 1560, 1800, c + 40, 0, err), "third segment: %s", err);
+  CHECK(gym_rx_nxt(3) == 1560, "RCV.NXT %u moved inside the second run", gym_rx_nxt(3));
+  gym_rx_drain_start(3, c + 50);
+  CHECK(!gym_rx_drain_end(3, 1800, 2100, c + 100, 0, err), "fourth segment: %s", err);
+  CHECK(gym_rx_nxt(3) == 2100 && gym_rx_runs(3) == 0, "RCV.NXT %u runs %d at the end",
+        gym_rx_nxt(3), gym_rx_runs(3));
+}
+
+// A run that goes past 1,467 bytes is a fault
+static void test_rx_store_run_long(void) {
+  uint64_t c = 1000000;
+  gym_init(0);
+  gym_rx_open(3, 0, 3);
+  gym_rx_accept_open(3, 0, 3);
+  gym_rx_begin(3, 1, c, c + 8, 100, 1600, 0, 0, err);
+  gym_rx_bytes(1, c + 8, 100, 1700);
+  CHECK(gym_rx_verdict(1, 3, c + 220, 100, 1600, 0, 0, 0) == GYM_RX_STORED, "stored");
+  c += 300;
+  gym_rx_begin(3, 2, c, c + 8, 0, 100, 1, 0, err);
+  gym_rx_verdict(3, 3, c + 20, 0, 100, 1, 0, 0);
+  c += 100;
+  gym_rx_drain_start(3, c);
+  CHECK(!gym_rx_drain_end(3, 100, 900, c + 110, 0, err), "first segment: %s", err);
+  gym_rx_drain_start(3, c + 130);
+  CHECK(gym_rx_drain_end(3, 900, 1600, c + 230, 0, err), "run of 1,500 bytes not reported");
+}
+
 // RTT sample of 195,312 cycles (499 us): SRTT 499, RTTVAR 249, RTO 1497 us
 static void test_tx(void) {
   uint32_t iss = 0xFFFFFFF0u, a = iss + 1;
@@ -526,6 +644,7 @@ static void test_rst(void) {
   gym_tx_seg(0, 1000, iss, 0, 1, 0, 0, err);
   gym_tx_ack(0, 1100, iss + 1, iss + 1 + 65535, 0, 1, 0, 0, 1460);
   gym_rx_open(0, base, 3);
+  gym_rx_accept_open(0, base, 3);
   CHECK(!gym_rst_accept(0, base + wnd, 1, 0), "RST at the window's end accepted");
   CHECK(!gym_rst_accept(0, base - 1, 0, 0), "RST below RCV.NXT accepted");
   CHECK(gym_rst_accept(0, base + wnd - 1, 0, 0), "RST at the window's last byte ignored");
@@ -535,6 +654,7 @@ static void test_rst(void) {
   gym_tx_seg(0, 2000, iss, 0, 1, 0, 0, err);
   gym_tx_ack(0, 2100, iss + 1, iss + 1 + 65535, 0, 1, 0, 0, 1460);
   gym_rx_open(0, base, 3);
+  gym_rx_accept_open(0, base, 3);
   CHECK(gym_rx_segment(0, 0, 300, 0, 0) == GYM_RX_DELIVERED, "data before the FIN");
   gym_rx_fin(0, base + 300);
   CHECK(gym_rx_seq_nxt(0) == base + 301, "RCV.NXT %08x after the FIN", gym_rx_seq_nxt(0));
@@ -733,7 +853,10 @@ int main(int argc, char **argv) {
                {"model_orders", test_orders},         {"model_tcp", test_tcp},
                {"model_rx_store", test_rx_store}, {"model_tx", test_tx},
                {"model_reconnect", test_reconnect}, {"model_karn", test_karn},
-               {"model_rst", test_rst}, {"model_replay", test_replay}};
+               {"model_rst", test_rst}, {"model_replay", test_replay},
+               {"model_rx_store_timing", test_rx_store_timing},
+               {"model_rx_store_run", test_rx_store_run},
+               {"model_rx_store_run_long", test_rx_store_run_long}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
