@@ -191,6 +191,27 @@ synth-large synth-small: synth-%:
 	  $(STA) -no_splash -exit syn/sta.tcl > $(call orfs_stage,$*,logs)/gy_sta.log 2>&1
 	scripts/synth_report.sh $(call orfs_stage,$*,reports) $(call orfs_stage,$*,logs)
 
+# synth-paths-small and synth-paths-large time the named paths between units
+# of a whole-build netlist left by synth-small or synth-large.
+.PHONY: synth-paths-large synth-paths-small
+
+synth-paths-large synth-paths-small: synth-paths-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -s $(ORFS_DIR)/$*/results/asap7/gy_toe_$*/base/1_2_yosys.v \
+	  || { echo "no gy_toe netlist, run make synth-$* first"; exit 1; }
+	GY_LIBS="$$($(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(ORFS_DIR)/$* GY_SMALL=$(small_$*) \
+	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	GY_NETLIST=$(ORFS_DIR)/$*/results/asap7/gy_toe_$*/base/1_2_yosys.v \
+	GY_SDC=$(CURDIR)/syn/constraints.sdc \
+	GY_CHIP_PATHS=$(ORFS_DIR)/$*/reports/asap7/gy_toe_$*/base/gy_chip_paths.txt \
+	GY_CHIP_DETAIL=$(ORFS_DIR)/$*/reports/asap7/gy_toe_$*/base/gy_chip_detail.txt \
+	  $(STA) -no_splash -exit syn/chip_paths.tcl \
+	  > $(ORFS_DIR)/$*/logs/asap7/gy_toe_$*/base/gy_chip_paths.log 2>&1 \
+	  || { cat $(ORFS_DIR)/$*/logs/asap7/gy_toe_$*/base/gy_chip_paths.log; exit 1; }
+	@! grep -n "Error" $(ORFS_DIR)/$*/logs/asap7/gy_toe_$*/base/gy_chip_paths.log
+	cat $(ORFS_DIR)/$*/reports/asap7/gy_toe_$*/base/gy_chip_paths.txt
+
 # pnr lays out the small build unit by unit, each unit with its small-build
 # parameters, from the same configuration and constraints. The whole block is
 # over ten times the size that the flow is run on whole. pnr-UNIT lays out
@@ -255,6 +276,25 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%: pnr-synth-%
 	$(VVP) -n $(GATE_DIR)/$*.vvp > $(GATE_DIR)/$*.log
 	@tail -n 2 $(GATE_DIR)/$*.log
 	@grep -q "^PASS" $(GATE_DIR)/$*.log && ! grep -q "FAIL" $(GATE_DIR)/$*.log
+
+# gate-gy_toe_small runs the same check on the whole small build, from the
+# netlist left by synth-small. It is not part of gate, because that netlist
+# takes far longer to synthesize and simulate than the units.
+GATE_TOE_NETLIST = $(ORFS_DIR)/small/results/asap7/gy_toe_small/base/1_2_yosys.v
+
+.PHONY: gate-gy_toe_small
+
+gate-gy_toe_small:
+	@test -s $(GATE_TOE_NETLIST) || { echo "no gy_toe netlist, run make synth-small first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/gy_toe_small.vvp -s tb_gate_toe_small \
+	  dv/gate/tb_gate_toe_small.sv $(GATE_TOE_NETLIST) \
+	  $(MACRO_MODELS) $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
+	  2> $(GATE_DIR)/gy_toe_small.compile.log \
+	  || { cat $(GATE_DIR)/gy_toe_small.compile.log; exit 1; }
+	$(VVP) -n $(GATE_DIR)/gy_toe_small.vvp > $(GATE_DIR)/gy_toe_small.log
+	@tail -n 2 $(GATE_DIR)/gy_toe_small.log
+	@grep -q "^PASS" $(GATE_DIR)/gy_toe_small.log && ! grep -q "FAIL" $(GATE_DIR)/gy_toe_small.log
 
 # ---- Clean ------------------------------------------------------------------
 clean:

@@ -35,16 +35,33 @@ set budget(time)     {0.20 0.20}
 # its output logic, so a path through two units fits one period.
 set budget(unit)     {0.30 0.30}
 
+# ---- Reference register ------------------------------------------------------
+# A neighbour's registers sit on the same balanced clock tree as the unit's
+# own, so port delays are given against the clock at one flop of the unit
+# (the first in name order, macros left out) rather than against the ideal
+# edge. Before clock tree synthesis the clock is ideal and the reference adds
+# nothing. After it, the insertion delay (near 490 ps at WC in gy_ordtab)
+# would otherwise be charged to every input hold path and credited to every
+# input setup path.
+set reference_flops {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend reference_flops [get_full_name $pin]
+  }
+}
+set reference_pin [get_pins [lindex [lsort $reference_flops] 0]]
+
 proc gy_port_budget {kind inputs outputs} {
-  global budget clk_period fast_clk_to_q fast_hold
+  global budget clk_period fast_clk_to_q fast_hold reference_pin
   lassign $budget($kind) input_share output_share
+  set reference [list -clock clk -reference_pin $reference_pin]
   if {[llength $inputs]} {
-    set_input_delay -max [expr {$input_share * $clk_period}] -clock clk $inputs
-    set_input_delay -min $fast_clk_to_q -clock clk $inputs
+    set_input_delay -max [expr {$input_share * $clk_period}] {*}$reference $inputs
+    set_input_delay -min $fast_clk_to_q {*}$reference $inputs
   }
   if {[llength $outputs]} {
-    set_output_delay -max [expr {$output_share * $clk_period}] -clock clk $outputs
-    set_output_delay -min [expr {-$fast_hold}] -clock clk $outputs
+    set_output_delay -max [expr {$output_share * $clk_period}] {*}$reference $outputs
+    set_output_delay -min [expr {-$fast_hold}] {*}$reference $outputs
   }
 }
 
