@@ -296,6 +296,31 @@ gate-gy_toe_small:
 	@tail -n 2 $(GATE_DIR)/gy_toe_small.log
 	@grep -q "^PASS" $(GATE_DIR)/gy_toe_small.log && ! grep -q "FAIL" $(GATE_DIR)/gy_toe_small.log
 
+# gate-top_small_TEST runs one top-level test on the same netlist in
+# Verilator, with the ASAP7 cell models (their tables included) in place of
+# the RTL. The netlist has no SMALL parameter, so the testbench's override
+# of it is let pass, and the cells' specify blocks are ignored.
+GATE_TOP_TESTS := order_idle rx_deframe
+GATE_TOP_SIM   := $(GATE_DIR)/sim_top_small
+
+$(GATE_TOP_SIM): $(TOP_LIB) $(TOP_SV) $(GATE_TOE_NETLIST)
+	@mkdir -p $(GATE_DIR) $(TOP_DIR)/pcap
+	@rm -f $@
+	$(VERILATOR) $(TOP_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
+	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	  --top-module tb_top -GSMALL=1 -Idv/top -Mdir $(GATE_DIR)/obj_top_small \
+	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
+	  rtl/gy_pkg.sv $(MACRO_MODELS) $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
+	  $(GATE_TOE_NETLIST) dv/top/tb_top.sv \
+	  > $(GATE_DIR)/build_top_small.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/build_top_small.log; exit 1; }
+	cp $(GATE_DIR)/obj_top_small/Vtb_top $@
+
+.PHONY: $(addprefix gate-top_small_,$(GATE_TOP_TESTS))
+
+$(addprefix gate-top_small_,$(GATE_TOP_TESTS)): gate-top_small_%: $(GATE_TOP_SIM)
+	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $(GATE_TOP_SIM) +TEST=$* +NAME=$@ $(TOP_RUN_ARGS)
+
 # ---- Clean ------------------------------------------------------------------
 clean:
 	rm -rf $(BUILD_DIR)
