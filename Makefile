@@ -187,6 +187,7 @@ synth-large synth-small: synth-%:
 	GY_TOP=$(SYNTH_TOP) GY_NETLIST=$(call orfs_stage,$*,results)/1_2_yosys.v \
 	GY_SDC=$(CURDIR)/syn/constraints.sdc \
 	GY_UNITS=$(call orfs_stage,$*,reports)/gy_units.txt \
+	GY_SIZES=$(call orfs_stage,$*,reports)/gy_unit_sizes.txt \
 	GY_PATHS=$(call orfs_stage,$*,reports)/gy_paths.txt \
 	  $(STA) -no_splash -exit syn/sta.tcl > $(call orfs_stage,$*,logs)/gy_sta.log 2>&1
 	scripts/synth_report.sh $(call orfs_stage,$*,reports) $(call orfs_stage,$*,logs)

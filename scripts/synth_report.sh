@@ -7,8 +7,8 @@ set -euo pipefail
 reports=$1
 logs=$2
 
-for file in "$reports/synth_stat.txt" "$reports/gy_units.txt" "$logs/1_2_yosys.log" \
-  "$logs/gy_sta.log"; do
+for file in "$reports/synth_stat.txt" "$reports/gy_units.txt" "$reports/gy_unit_sizes.txt" \
+  "$logs/1_2_yosys.log" "$logs/gy_sta.log"; do
   test -s "$file" || { echo "missing report: $file"; exit 1; }
 done
 
@@ -36,6 +36,15 @@ awk '
   NF == 2 && $1 == "endpoints" && $2 ~ /^[0-9]+$/ { ends = $2; next }
   { print "unparsed line " NR ": " $0; bad = 1 }
   END { if (bad || ends == "") exit 1; printf "endpoints %23d\n", ends }' "$reports/gy_units.txt"
+
+# Standard cells, flops and macros per unit
+awk '
+  NR == 1 && $1 == "unit"                       { next }
+  NF == 4 && $2 ~ /^[0-9]+$/ && $3 ~ /^[0-9]+$/ && $4 ~ /^[0-9]+$/ {
+    printf "size   %-24s %8d cells %7d flops %4d macros\n", $1, $2, $3, $4; next
+  }
+  { print "unparsed line " NR ": " $0; bad = 1 }
+  END { if (bad) exit 1 }' "$reports/gy_unit_sizes.txt"
 
 # Run time and peak memory of each flow step
 grep -H "Elapsed time" "$logs"/1_*.log | sed -e 's|^.*/||' -e 's/\[h:\]min:sec//'

@@ -14,20 +14,42 @@ read_sdc $::env(GY_SDC)
 # the asynchronous reset pins stay off and only data pins are timed.
 set sta_recovery_removal_checks_enabled 0
 
-# ---- Unit of a pin ----------------------------------------------------------
+# ---- Unit of a pin or cell --------------------------------------------------
 # A unit is the instance below gy_toe, with its port copy named. Synthesis
-# flattens some wrappers into gy_toe, so the unit is read from the start of the
-# instance name. Anything else placed in gy_toe is counted as gy_toe.
+# flattens some units into gy_toe with dotted names, so the unit is read from
+# the start of the name. Ports and anything else in gy_toe count as gy_toe.
 proc unit_of {name} {
   set path [string map {\\ {}} $name]
-  if {[llength [split $path /]] < 2} {
-    return gy_toe
-  }
-  if {[regexp {^(g_port\[[0-9]+\]\.u_[a-z0-9_]+|u_[a-z0-9_]+)} $path unit]} {
+  if {[regexp {^(g_port\[[0-9]+\]\.u_[a-z0-9_]+|u_[a-z0-9_]+)[./]} $path match unit]} {
     return $unit
   }
   return gy_toe
 }
+
+# ---- Size per unit ----------------------------------------------------------
+set sizes {}
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
+  dict incr sizes "[unit_of [get_full_name $cell]] cells"
+}
+foreach cell [all_registers -cells] {
+  set unit [unit_of [get_full_name $cell]]
+  if {[string match fake* [get_property $cell ref_name]]} {
+    dict incr sizes "$unit macros"
+  } else {
+    dict incr sizes "$unit flops"
+  }
+}
+
+set out [open $::env(GY_SIZES) w]
+puts $out [format "%-24s %8s %8s %8s" unit cells flops macros]
+foreach unit [lsort -unique [lmap key [dict keys $sizes] {lindex $key 0}]] {
+  set row {}
+  foreach kind {cells flops macros} {
+    lappend row [expr {[dict exists $sizes "$unit $kind"] ? [dict get $sizes "$unit $kind"] : 0}]
+  }
+  puts $out [format "%-24s %8d %8d %8d" $unit {*}$row]
+}
+close $out
 
 # ---- Worst path per unit ----------------------------------------------------
 set ends [find_timing_paths -path_delay max -group_path_count 1000000 \
