@@ -15,11 +15,11 @@ fakeregfile macros through the RAM wrappers. Layout is timed at two
 corners: WC, with the slow (SS) libraries, and BC, with the fast (FF)
 libraries. Both corners read the macro libraries as well.
 
-The small build has 412,024 standard cells and the large build over
-920,000. Both are far past the 40,000 cells up to which the flow is run on a
-block whole, so layout runs unit by unit at the small build's parameters.
-A unit that is itself past 40,000 cells is laid out at a reduced size,
-which the layout table states.
+The small build has 425,496 standard cells (``make synth-small``) and the
+large build over 920,000. Both are far past the 40,000 cells up to which the
+flow is run on a block whole, so layout runs unit by unit at the small
+build's parameters. A unit that is itself past 40,000 cells is laid out at a
+reduced size, which the layout table states.
 
 The make targets are listed below.
 
@@ -28,11 +28,14 @@ Target                                                 Action
 ====================================================== ======================================
 ``make synth``                                         Synthesis of the large build, timed at WC
 ``make synth-small``                                   Synthesis of the small build, timed at WC
+``make synth-paths-small``                             Paths between units of the small build
 ``make synth SYNTH_TOP=u SYNTH_PARAMS="..."``          Synthesis of unit ``u`` alone
 ``make pnr-synth-u``                                   Synthesis of unit ``u`` at its layout size
 ``make pnr-u``                                         Layout of unit ``u``, then its sign-off check
 ``make pnr``                                           Layout of every unit
 ``make gate``                                          Gate-level reset check of the unit netlists
+``make gate-gy_toe_small``                             Gate-level reset check of the small build
+``make gate-top_small_t``                              Top-level test ``t`` on the small netlist
 ====================================================== ======================================
 
 2 Timing constraints
@@ -77,6 +80,18 @@ Ports               Neighbour              In max    Out max   In min  Out min
 ``time_in``         Time unit              512 ps    --        15 ps   --
 Unit to unit        Neighbouring unit      768 ps    768 ps    15 ps   -20 ps
 =================== ====================== ========= ========= ======= ========
+
+Every port delay is given against the clock at one flop of the block laid
+out, the first in name order with the macros left out
+(``set_input_delay -reference_pin``), not against the ideal clock edge. A
+neighbouring register sits on the same balanced clock tree as the block's
+own, so its clock arrives with about the same insertion delay. Before clock
+tree synthesis the clock is ideal and the reference changes nothing, so the
+synthesis figures are the same either way. After it, a delay against the
+ideal edge would charge the whole insertion delay to every input hold check
+and credit it to every input setup check. In gy_ordtab that delay is
+488 ps at WC and 342 ps at BC, and the first layout with the delays against
+the ideal edge stopped in hold repair (section 4.2).
 
 The PCS drives and captures its lanes in registers beside the engine, so
 only clock-to-output, setup and a short route are spent outside. The
@@ -179,6 +194,83 @@ per-session subtractors that compare the first run with RCV.NXT every
 cycle, the 256 window compares of the block release check and four
 64-block tag lookups.
 
+3.3 Small build
+---------------
+
+The whole small build was synthesized and timed at WC before placement
+(``make synth-small``). Yosys took 48 min 3 s of wall time and 978 s of CPU,
+and the whole target 51 min 36 s, on a machine shared with seven other
+builds. OpenSTA read the netlist with the slow libraries and the macro
+libraries, with ideal clocks and with recovery and removal checks off,
+because the reset is not yet buffered. The build has 425,496 standard cells,
+64,667 flops, no latch and 60 macros (4 fakeram7 256x256 and 56 fakeregfile
+128x64).
+
+The figures of each unit are listed below. Cells and flops are counted on
+the netlist by OpenSTA, and the slack is that of the worst path ending in
+the unit. Synthesis flattens gy_mac, gy_rxparse, gy_ordtab, gy_txsched and
+gy_rtx into gy_toe with dotted instance names, and their cells are counted
+by that name. The row gy_toe holds the glue logic left at the top and the
+paths that end on a top-level output.
+
+==================== ========= ======== ======= ==================
+Unit                 Cells     Flops    Macros  Worst setup, WC
+==================== ========= ======== ======= ==================
+gy_rst_sync          2         2        0       +2,430.8 ps
+gy_time              4,932     628      0       +1,146.5 ps
+gy_mac               6,326     370      0       +701.1 ps
+gy_rxparse           9,783     1,492    0       +1,250.8 ps
+gy_tcprx             91,677    8,915    4       +938.8 ps
+gy_frame             30,594    4,568    8       +726.0 ps
+gy_session           77,455    16,643   0       +1,111.3 ps
+gy_ordtab            27,089    4,561    32      +1,381.3 ps
+gy_txsched           27,510    3,510    1       +1,075.7 ps
+gy_txspec            73,725    11,471   8       +604.5 ps
+gy_rtx               39,346    5,916    4       +1,271.6 ps
+gy_csr               36,567    6,590    3       +553.2 ps
+gy_toe               490       1        0       +495.6 ps
+==================== ========= ======== ======= ==================
+
+Every slack is positive at 2,560 ps. The worst path of the build runs from
+``s_axil_awaddr`` to ``s_axil_awready`` through the write address decode of
+gy_csr, port to port, with +495.6 ps. The worst paths into gy_csr, gy_txspec
+and gy_mac start at ``ord_arm`` and pass the arm checks of gy_txsched.
+
+3.4 Paths between units
+-----------------------
+
+The paths between units were timed on the same netlist
+(``make synth-paths-small``) with OpenSTA's ``find_timing_paths`` and
+``report_checks -through`` on the ports of the modules that synthesis
+keeps. Each row gives the worst path through the pins named.
+
+=================================== ============================================== ============
+Path                                Pins crossed                                   Worst setup
+=================================== ============================================== ============
+Record FIFO head into gy_ordtab     ``frame_ordtab_rec*`` into the bank pipeline   +1,712.9 ps
+Record pop back into the FIFO       ``ordtab_frame_rec_ready`` into gy_frame       +1,541.0 ps
+Key RAM through the arm checks      ``key_new_rdata``, ``key_orig_rdata`` into     +787.7 ps
+                                    the gy_ordtab arm stage
+Arm response into gy_txspec         ``ordtab_txsched_arm_rsp`` into gy_txsched,    +787.7 ps
+                                    then ``txsched_txspec_*`` into gy_txspec
+Schedule into gy_txspec             ``txsched_txspec_*`` into gy_txspec            +553.2 ps
+Drain-end selection                 ``drain_end*`` of the gy_tcprx_ooo drain       +1,254.9 ps
+Staged segment into the grant       ``rtx_txsched_stage*`` into the port arbiter   +860.0 ps
+VLAN tag check on the grant         ``arm_port_vlan*`` into the port arbiter       +860.3 ps
+Retransmission grant to gy_rtx      ``txsched_rtx_grant``, ``txsched_rtx_discard`` +1,271.6 ps
+=================================== ============================================== ============
+
+The key RAM path and the arm response path are the same path. It starts
+at the read data of a key RAM of gy_ordtab, passes the arm checks of
+gy_txsched and the frame start of gy_txspec, and ends at the transmit data
+register of gy_mac. In the small build there is one order-table bank, so
+the record FIFO feeds the bank pipeline directly and the bank hash is only
+the set index fold in the pipeline. The path of the record head runs
+through the pipeline's grant and back to the FIFO's read pointer. The staged
+segment, tag check and schedule paths end at the read enable of the host
+transmit queue in gy_csr. The large build, with two banks and the record
+dispatcher, has not been synthesized on this tree (section 6).
+
 4 Layout
 ========
 
@@ -207,27 +299,45 @@ The per-unit layout results are listed below. Every unit is laid out at
 the small build's parameters. gy_txspec, gy_session and gy_tcprx are past
 40,000 cells (section 3.1) and are not laid out until their flop RAMs and
 held-run table are restructured. Setup is read at WC and hold at BC from
-``6_gy_signoff.rpt``, and the DRC count is the router's.
+``6_gy_signoff.rpt``, and the DRC count is the router's. The column Ports
+gives the reference of the port delays in that run (section 2.2): ideal for
+the clock edge, flop for the clock at a flop of the unit.
 
-========== ================= ======= ========= ========== ========= ===== ================
-Unit       Size              Cells   Area      Setup WC   Hold BC   DRC   Make target
-========== ================= ======= ========= ========== ========= ===== ================
-gy_time    PORTS 1           7,753   881 um2   +613.7 ps  +11.0 ps  0     ``make pnr-gy_time``
-gy_mac     defaults          7,569   939 um2   +415.7 ps  +13.4 ps  0     ``make pnr-gy_mac``
-========== ================= ======= ========= ========== ========= ===== ================
+========== ================= ======= =========== ========== ========= ===== ===== ========================
+Unit       Size              Cells   Area        Setup WC   Hold BC   DRC   Ports Make target
+========== ================= ======= =========== ========== ========= ===== ===== ========================
+gy_time    PORTS 1           7,753   881 um2     +613.7 ps  +11.0 ps  0     ideal ``make pnr-gy_time``
+gy_mac     defaults          7,569   939 um2     +415.7 ps  +13.4 ps  0     ideal ``make pnr-gy_mac``
+gy_rxparse PORTS 1,          12,354  1,611.7 um2 +444.6 ps  +36.3 ps  0     ideal ``make pnr-gy_rxparse``
+           SESSIONS 8
+========== ================= ======= =========== ========== ========= ===== ===== ========================
 
-Both units were routed with every net and passed ``scripts/pnr_check.sh``.
-At the other corners the worst setup slack is +1,255.7 ps (gy_time) and
-+1,164.2 ps (gy_mac) at BC, and the worst hold slack +23.5 ps and +35.2 ps
-at WC.
+Every unit in the table was routed with every net and passed
+``scripts/pnr_check.sh``. At the other corners the worst setup slack is
++1,255.7 ps (gy_time), +1,164.2 ps (gy_mac) and +1,176.4 ps (gy_rxparse) at
+BC, and the worst hold slack +23.5 ps, +35.2 ps and +91.2 ps at WC.
 
-Both units were placed and routed without a hold margin. The 20 ps hold
-margin of ``syn/config.mk`` was added after their hold repair had run,
+gy_time and gy_mac were placed and routed without a hold margin. The 20 ps
+hold margin of ``syn/config.mk`` was added after their hold repair had run,
 because +1.7 ps of hold on gy_time after global routing left no room for
-the change from the global-route estimate to extracted parasitics. The
-layout of gy_txsched was started and stopped before its routing. The other
-units (gy_frame, gy_ordtab, gy_rxparse, gy_rtx and gy_csr) have not been
-laid out.
+the change from the global-route estimate to extracted parasitics.
+gy_rxparse was laid out with the margin, in 1 h 21 min of wall time with 3
+cores on the shared machine. Its hold repair after clock tree synthesis
+inserted 1,523 hold buffers, most of them on input paths, because its port
+delays were still given against the ideal clock edge.
+
+The first layout of gy_ordtab (``make pnr-gy_ordtab``, port delays against
+the ideal edge) stopped in hold repair after clock tree synthesis with
+``RSZ-0060 Max buffer count reached``, after 6,678 hold buffers and with
+-314.1 ps of hold slack left. Its worst hold path ran from the input port
+``txsched_ordtab_arm_req[128]`` through one input buffer to the flop
+``u_arm/arm_q[148]``, whose clock arrived 487.9 ps after the ideal edge at
+WC (342.2 ps at BC) while the input's minimum delay of 15 ps was counted
+from the ideal edge. The tree is that deep because it is balanced against
+the clock pins of the 32 fakeregfile macros. The port delays were then
+given against the clock of a unit flop (section 2.2). A trial timing of the
+same clock tree with that reference left -15.7 ps of hold at WC and
+-15.1 ps at BC on the same inputs, which the flow's hold repair covers.
 
 5 Gate-level reset check
 ========================
@@ -265,10 +375,30 @@ asserting it fails with 3,472 unknown samples, so the check does see an
 unknown output. The make target of every row is ``make gate``
 (``make gate-gy_mac`` for one unit).
 
-The whole small build is not simulated at gate level, and no top-level test
-runs on a netlist. The unit testbenches drive their neighbours' ports with
-constants, so the check covers each unit's own reset and not the start-up
-order between units.
+The unit testbenches drive their neighbours' ports with constants, so the
+unit checks cover each unit's own reset and not the start-up order between
+units. That order is covered by the check of the whole small build
+(``make gate-gy_toe_small``), which runs the netlist of ``make synth-small``
+in the same way with the receive lanes idle (control 0xFF, data 0x07 in
+every lane), no order, host or register traffic, and every response and
+received frame accepted. Reset is held for 8 cycles and the run goes on for
+1,000 cycles after its release. Its control outputs and result are listed
+below.
+
+========== ================================================================ ======
+Build      Control outputs checked                                          Result
+========== ================================================================ ======
+Small      ``xgmii_tx_ctrl``, ``dec_tvalid``, ``dec_tlast``,                Pass
+           ``ord_arm_ready``, ``ord_refuse_valid``, ``ord_start_valid``,
+           ``ord_status_valid``, ``ord_evt_valid``, ``host_rx_tvalid``,
+           ``host_tx_tready``, ``s_axil_awready``, ``s_axil_wready``,
+           ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``irq``
+========== ================================================================ ======
+
+Icarus compiled the 425,496-cell netlist in about 4 minutes with a peak of
+4.6 GB, and the whole target took 18 min 19 s of wall time on the shared
+machine. The run does not show that the start-up sequence completes, only
+that no control output is unknown while it runs.
 
 6 Not run
 =========

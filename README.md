@@ -204,6 +204,14 @@ Gauley-TOE Measured Results (`doc/results.rst`) keeps the longer notes on
 the loss and timer tests, and Gauley-TOE Physical Design
 (`doc/physical.rst`) the synthesis, layout and gate-level figures.
 
+The whole small build synthesizes to 425,496 standard cells, 64,667 flops
+and 60 macros in 51 min 36 s on the shared machine, and every unit's worst
+setup slack at WC before placement is positive at 2,560 ps, the least
++495.6 ps (`make synth-small`). The named paths between units (record FIFO
+into gy_ordtab, key RAM through the arm checks into gy_txspec, drain-end
+selection, tag check on the retransmission grant) have +553.2 ps or more
+(`make synth-paths-small`).
+
 The units were synthesized alone at the small build's sizes
 (`make pnr-synth-UNIT`) and laid out from one configuration and one set of
 constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
