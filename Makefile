@@ -255,8 +255,7 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 
 # gate runs each unit netlist of GATE_UNITS, synthesized by pnr-synth-UNIT,
 # in Icarus with the ASAP7 cell models from unknown state, and fails when a
-# control output is unknown after reset is asserted. The whole small build is
-# not simulated at gate level.
+# control output is unknown after reset is asserted.
 GATE_DIR     = $(abspath $(BUILD_DIR))/gate
 GATE_UNITS  := gy_mac gy_txsched gy_csr gy_frame gy_ordtab
 IVERILOG    ?= iverilog

@@ -335,9 +335,10 @@ the ideal edge) stopped in hold repair after clock tree synthesis with
 WC (342.2 ps at BC) while the input's minimum delay of 15 ps was counted
 from the ideal edge. The tree is that deep because it is balanced against
 the clock pins of the 32 fakeregfile macros. The port delays were then
-given against the clock of a unit flop (section 2.2). A trial timing of the
-same clock tree with that reference left -15.7 ps of hold at WC and
--15.1 ps at BC on the same inputs, which the flow's hold repair covers.
+given against the clock of a unit flop (section 2.2). The same clock tree,
+built again without repair and timed by hand in OpenROAD with that
+reference (no make target runs this), had -15.7 ps of hold at WC and
+-15.1 ps at BC on the same inputs, an amount that hold repair can cover.
 
 5 Gate-level reset check
 ========================
@@ -403,10 +404,11 @@ that no control output is unknown while it runs.
 6 Not run
 =========
 
-``make synth`` and ``make synth-small`` were not run on this tree, so
-there are no whole-build figures and the chip-level paths between units
-(the record FIFO pop through the bank hash into gy_ordtab, the key RAM
-through the arm checks into gy_txspec, the drain-end selection and the tag
-check on the retransmission grant) are not timed. gy_tcprx_ooo at the large
-size did not finish technology mapping (section 3.2). No netlist was run
-against a top-level test.
+``make synth`` (the large build) was not run on this tree, so there are no
+large-build figures and the paths through its record dispatcher and second
+bank are not timed. gy_tcprx_ooo at the large size did not finish
+technology mapping (section 3.2). gy_txsched, gy_frame, gy_csr and gy_rtx
+have not been laid out, and gy_txspec, gy_session and gy_tcprx have no size
+at which they can be (section 3.1). gy_time, gy_mac and gy_rxparse were
+laid out with the port delays against the ideal clock edge and have not
+been laid out again with the current reference.
