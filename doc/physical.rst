@@ -400,9 +400,9 @@ Icarus compiled the 425,496-cell netlist in about 4 minutes with a peak of
 4.6 GB, and the whole target took 18 min 19 s of wall time on the shared
 machine. A copy of the testbench that leaves ``rst_n`` unknown throughout
 fails with 15,106 unknown samples. Every control output but
-``ord_refuse_valid`` is unknown in each of the 1,007 checked cycles. The run does not show
-that the start-up sequence completes, only that no control output is
-unknown while it runs.
+``ord_refuse_valid`` is unknown in each of the 1,007 checked cycles. The
+run does not show that the start-up sequence completes, only that no
+control output is unknown while it runs.
 
 6 Not run
 =========
