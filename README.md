@@ -218,11 +218,11 @@ constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 
 | Unit | Cells | Area (um2) | Layout |
 |---|---|---|---|
-| gy_time | 5,256 | 720 | routed, +613.7 ps setup at WC, +11.0 ps hold at BC, no DRC (`make pnr-gy_time`) |
-| gy_mac | 6,542 | 880 | routed, +415.7 ps setup at WC, +13.4 ps hold at BC, no DRC (`make pnr-gy_mac`) |
-| gy_rxparse | 9,925 | 1,430 | not run |
-| gy_ordtab | 26,982 | 12,778 | not run |
-| gy_txsched | 27,604 | 3,854 | started, stopped before routing |
+| gy_time | 5,256 | 720 | routed at 6,651 cells, +586.9 ps setup at WC, +18.5 ps hold at BC, no DRC (`make pnr-gy_time`) |
+| gy_mac | 6,542 | 880 | routed at 7,569 cells, +415.7 ps setup at WC, +13.4 ps hold at BC, no DRC, without the hold margin and with port delays against the ideal clock edge (`make pnr-gy_mac`) |
+| gy_rxparse | 9,925 | 1,430 | routed at 12,354 cells, +444.6 ps setup at WC, +36.3 ps hold at BC, no DRC, with port delays against the ideal clock edge (`make pnr-gy_rxparse`) |
+| gy_ordtab | 26,982 | 12,778 | first run stopped in hold repair (buffer limit) with port delays against the ideal clock edge, second run not finished |
+| gy_txsched | 27,604 | 3,854 | started once on an earlier tree, stopped before routing |
 | gy_frame | 30,112 | 6,267 | not run |
 | gy_csr | 36,711 | 5,972 | not run |
 | gy_rtx | 39,190 | 16,314 | not run |
@@ -232,7 +232,8 @@ constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 
 The netlists of gy_mac, gy_txsched, gy_csr, gy_frame and gy_ordtab, started
 from unknown state in Icarus Verilog, leave reset with every control output
-known (`make gate`).
+known (`make gate`), and so does the whole small build
+(`make gate-gy_toe_small`, 18 min of wall time).
 
 ## Known issues
 
@@ -265,6 +266,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
-| Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
-| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size, and only gy_time and gy_mac are laid out at both corners. |
+| Synthesis | The large build has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
+| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size. Only gy_time, gy_mac and gy_rxparse are laid out at both corners, and gy_txsched, gy_frame, gy_csr and gy_rtx have not been laid out. |
 | Gate level | The reset check runs on five unit netlists, and no top-level test has run on a netlist. |
