@@ -268,4 +268,4 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
 | Synthesis | The large build has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
 | Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size. Only gy_time, gy_mac and gy_rxparse are laid out at both corners, and gy_txsched, gy_frame, gy_csr and gy_rtx have not been laid out. |
-| Gate level | The reset check runs on five unit netlists, and no top-level test has run on a netlist. |
+| Gate level | The reset check runs on five unit netlists and the whole small build. No top-level test has run on a netlist, because Verilator did not finish translating the small netlist in 39 minutes (`make gate-top_small_order_idle`). |
