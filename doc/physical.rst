@@ -409,8 +409,8 @@ control output is unknown while it runs.
 ``make gate-top_small_order_idle`` builds the top-level testbench in
 Verilator on the same netlist, with the ASAP7 cell models and their
 tables, and runs the test ``order_idle`` on it. Verilator accepted the
-cell tables and the netlist, and a single flop model checked alone in
-Verilator holds its reset and follows its data. On the whole netlist
+cell tables and the netlist. A single flop model, run alone in Verilator
+by hand, held its reset and followed its data. On the whole netlist
 Verilator ran for 39 minutes and reached 4.5 GB without finishing its
 translation to C++, and it was stopped then to leave the machine to the
 layouts. No top-level test has run on a netlist.
