@@ -395,7 +395,8 @@ Small      ``xgmii_tx_ctrl``, ``dec_tvalid``, ``dec_tlast``,                Pass
            ``ord_arm_ready``, ``ord_refuse_valid``, ``ord_start_valid``,
            ``ord_status_valid``, ``ord_evt_valid``, ``host_rx_tvalid``,
            ``host_tx_tready``, ``s_axil_awready``, ``s_axil_wready``,
-           ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``irq``
+           ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``,
+           ``irq``
 ========== ================================================================ ======
 
 Icarus compiled the 425,496-cell netlist in about 4 minutes with a peak of
