@@ -202,7 +202,10 @@ The whole small build was synthesized and timed at WC before placement
 and the whole target 51 min 36 s, on a machine shared with seven other
 builds. OpenSTA read the netlist with the slow libraries and the macro
 libraries, with ideal clocks and with recovery and removal checks off,
-because the reset is not yet buffered. The build has 425,496 standard cells,
+because the reset is not yet buffered. The timing step of that run stopped
+on the constraint file, which was being edited while synthesis ran, so it
+was run again alone on the same netlist with the target's own command and
+``scripts/synth_report.sh``. The build has 425,496 standard cells,
 64,667 flops, no latch and 60 macros (4 fakeram7 256x256 and 56 fakeregfile
 128x64).
 
