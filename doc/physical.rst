@@ -310,24 +310,26 @@ the clock edge, flop for the clock at a flop of the unit.
 Unit       Size              Cells   Area        Setup WC   Hold BC   DRC   Ports Make target
 ========== ================= ======= =========== ========== ========= ===== ===== ========================
 gy_time    PORTS 1           6,651   800.6 um2   +586.9 ps  +18.5 ps  0     flop  ``make pnr-gy_time``
-gy_mac     defaults          7,569   939 um2     +415.7 ps  +13.4 ps  0     ideal ``make pnr-gy_mac``
+gy_mac     defaults          7,162   909.4 um2   +355.7 ps  +26.6 ps  0     flop  ``make pnr-gy_mac``
 gy_rxparse PORTS 1,          12,354  1,611.7 um2 +444.6 ps  +36.3 ps  0     ideal ``make pnr-gy_rxparse``
            SESSIONS 8
 ========== ================= ======= =========== ========== ========= ===== ===== ========================
 
 Every unit in the table was routed with every net and passed
 ``scripts/pnr_check.sh``. At the other corners the worst setup slack is
-+1,238.4 ps (gy_time), +1,164.2 ps (gy_mac) and +1,176.4 ps (gy_rxparse) at
-BC, and the worst hold slack +22.1 ps, +35.2 ps and +91.2 ps at WC.
++1,238.4 ps (gy_time), +1,134.0 ps (gy_mac) and +1,176.4 ps (gy_rxparse) at
+BC, and the worst hold slack +22.1 ps, +47.6 ps and +91.2 ps at WC.
 
 The 20 ps hold margin of ``syn/config.mk`` was added because +1.7 ps of
 hold on gy_time after global routing, in its first layout, left no room for
 the change from the global-route estimate to extracted parasitics. That
 layout (7,753 cells, +613.7 ps setup at WC, +11.0 ps hold at BC) and the
-gy_mac row were placed and routed without the margin. The gy_time row is
-its second layout, with the margin and the port delays against a unit
-flop, which took 19 min of wall time. gy_rxparse was laid out with the
-margin, in 1 h 21 min of wall time with 3 cores on the shared machine. Its hold repair after clock tree synthesis
+first layout of gy_mac (7,569 cells, +415.7 ps and +13.4 ps) were placed
+and routed without the margin. The gy_time and gy_mac rows are their
+second layouts, with the margin and the port delays against a unit flop,
+which took 19 min and 22 min of wall time. gy_rxparse was laid out with
+the margin, in 1 h 21 min of wall time with 3 cores on the shared
+machine. Its hold repair after clock tree synthesis
 inserted 1,523 hold buffers, most of them on input paths, because its port
 delays were still given against the ideal clock edge.
 
@@ -427,6 +429,6 @@ large-build figures and the paths through its record dispatcher and second
 bank are not timed. gy_tcprx_ooo at the large size did not finish
 technology mapping (section 3.2). gy_txsched, gy_frame, gy_csr and gy_rtx
 have not been laid out, and gy_txspec, gy_session and gy_tcprx have no size
-at which they can be (section 3.1). gy_mac and gy_rxparse were laid out
-with the port delays against the ideal clock edge and have not been laid
-out again with the current reference.
+at which they can be (section 3.1). gy_rxparse was laid out with the port
+delays against the ideal clock edge and has not been laid out again with
+the current reference.

@@ -219,7 +219,7 @@ constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 | Unit | Cells | Area (um2) | Layout |
 |---|---|---|---|
 | gy_time | 5,256 | 720 | routed at 6,651 cells, +586.9 ps setup at WC, +18.5 ps hold at BC, no DRC (`make pnr-gy_time`) |
-| gy_mac | 6,542 | 880 | routed at 7,569 cells, +415.7 ps setup at WC, +13.4 ps hold at BC, no DRC, without the hold margin and with port delays against the ideal clock edge (`make pnr-gy_mac`) |
+| gy_mac | 6,542 | 880 | routed at 7,162 cells, +355.7 ps setup at WC, +26.6 ps hold at BC, no DRC (`make pnr-gy_mac`) |
 | gy_rxparse | 9,925 | 1,430 | routed at 12,354 cells, +444.6 ps setup at WC, +36.3 ps hold at BC, no DRC, with port delays against the ideal clock edge (`make pnr-gy_rxparse`) |
 | gy_ordtab | 26,982 | 12,778 | first run stopped in hold repair (buffer limit) with port delays against the ideal clock edge, second run not finished |
 | gy_txsched | 27,604 | 3,854 | not run |
@@ -267,5 +267,5 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
 | Synthesis | The large build has not been synthesized on this tree. gy_tcprx_ooo at the large size did not finish technology mapping in an hour, because its run table is one flat netlist of 378,501 gates (Gauley-TOE Physical Design, section 3.2). |
-| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size. Only gy_time, gy_mac and gy_rxparse are laid out at both corners, and gy_txsched, gy_frame, gy_csr and gy_rtx have not been laid out. |
+| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size. Only gy_time, gy_mac and gy_rxparse are laid out at both corners, gy_ordtab has not finished a layout, and gy_txsched, gy_frame, gy_csr and gy_rtx have not been laid out. |
 | Gate level | The reset check runs on five unit netlists and the whole small build. No top-level test has run on a netlist, because Verilator did not finish translating the small netlist in 39 minutes (`make gate-top_small_order_idle`). |
