@@ -347,6 +347,13 @@ built again without repair and timed by hand in OpenROAD with that
 reference (no make target runs this), had -15.7 ps of hold at WC and
 -15.1 ps at BC on the same inputs, an amount that hold repair can cover.
 
+The second layout of gy_ordtab, with that reference, passed clock tree
+synthesis with 3,939 hold buffers and global routing with 22 more. After
+global routing it had 37,297 standard cells, +487.9 ps of setup and
++17.9 ps of hold over both corners, read from the flow's global-route
+metrics. It had not finished detailed routing by the end of this work, so
+gy_ordtab has no sign-off figures.
+
 5 Gate-level reset check
 ========================
 
