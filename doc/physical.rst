@@ -81,6 +81,16 @@ Ports               Neighbour              In max    Out max   In min  Out min
 Unit to unit        Neighbouring unit      768 ps    768 ps    15 ps   -20 ps
 =================== ====================== ========= ========= ======= ========
 
+The PCS drives and captures its lanes in registers beside the engine, so
+only clock-to-output, setup and a short route are spent outside. The
+strategy logic registers its requests and stream accepts but can decode
+them ahead of the engine, so it gets the share of a neighbouring unit. The
+AXI4-Lite and AXI4-Stream ports reach the host interconnect across the die,
+so the route outside takes the largest share. The time unit drives
+``time_in`` from its counter register. A port between units gets the share of
+a neighbour's register and its output logic, so a path through two units
+fits one period.
+
 Every port delay is given against the clock at one flop of the block laid
 out, the first in name order with the macros left out
 (``set_input_delay -reference_pin``), not against the ideal clock edge. A
@@ -92,16 +102,8 @@ ideal edge would charge the whole insertion delay to every input hold check
 and credit it to every input setup check. In gy_ordtab that delay is
 488 ps at WC and 342 ps at BC, and the first layout with the delays against
 the ideal edge stopped in hold repair (section 4.2).
-
-The PCS drives and captures its lanes in registers beside the engine, so
-only clock-to-output, setup and a short route are spent outside. The
-strategy logic registers its requests and stream accepts but can decode
-them ahead of the engine, so it gets the share of a neighbouring unit. The
-AXI4-Lite and AXI4-Stream ports reach the host interconnect across the die,
-so the route outside takes the largest share. The time unit drives
-``time_in`` from its counter register. A port between units gets the share of
-a neighbour's register and its output logic, so a path through two units
-fits one period.
+Skew between a neighbour's clock and that of the reference flop is not
+modelled.
 
 3 Synthesis
 ===========
