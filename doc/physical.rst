@@ -353,8 +353,10 @@ The second layout of gy_ordtab, with that reference, passed clock tree
 synthesis with 3,939 hold buffers and global routing with 22 more. After
 global routing it had 37,297 standard cells, +487.9 ps of setup and
 +17.9 ps of hold over both corners, read from the flow's global-route
-metrics. It had not finished detailed routing by the end of this work, so
-gy_ordtab has no sign-off figures.
+metrics. Detailed routing ended its first pass with 9,246 violations
+(gy_rxparse's first pass had 1,816) and was stopped in its second pass, at
+the end of the time given to this work. gy_ordtab therefore has no
+sign-off figures, and whether the router converges on it is not known.
 
 5 Gate-level reset check
 ========================
