@@ -221,7 +221,7 @@ constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 | gy_time | 5,256 | 720 | routed at 6,651 cells, +586.9 ps setup at WC, +18.5 ps hold at BC, no DRC (`make pnr-gy_time`) |
 | gy_mac | 6,542 | 880 | routed at 7,162 cells, +355.7 ps setup at WC, +26.6 ps hold at BC, no DRC (`make pnr-gy_mac`) |
 | gy_rxparse | 9,925 | 1,430 | routed at 12,354 cells, +444.6 ps setup at WC, +36.3 ps hold at BC, no DRC, with port delays against the ideal clock edge (`make pnr-gy_rxparse`) |
-| gy_ordtab | 26,982 | 12,778 | first run stopped in hold repair (buffer limit) with port delays against the ideal clock edge, second run not finished |
+| gy_ordtab | 26,982 | 12,778 | first run stopped in hold repair (buffer limit) with port delays against the ideal clock edge, second run stopped in detailed routing for lack of time |
 | gy_txsched | 27,604 | 3,854 | not run |
 | gy_frame | 30,112 | 6,267 | not run |
 | gy_csr | 36,711 | 5,972 | not run |
