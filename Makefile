@@ -187,9 +187,31 @@ synth-large synth-small: synth-%:
 	GY_TOP=$(SYNTH_TOP) GY_NETLIST=$(call orfs_stage,$*,results)/1_2_yosys.v \
 	GY_SDC=$(CURDIR)/syn/constraints.sdc \
 	GY_UNITS=$(call orfs_stage,$*,reports)/gy_units.txt \
+	GY_SIZES=$(call orfs_stage,$*,reports)/gy_unit_sizes.txt \
 	GY_PATHS=$(call orfs_stage,$*,reports)/gy_paths.txt \
 	  $(STA) -no_splash -exit syn/sta.tcl > $(call orfs_stage,$*,logs)/gy_sta.log 2>&1
 	scripts/synth_report.sh $(call orfs_stage,$*,reports) $(call orfs_stage,$*,logs)
+
+# synth-paths-small and synth-paths-large time the named paths between units
+# of a whole-build netlist left by synth-small or synth-large.
+.PHONY: synth-paths-large synth-paths-small
+
+synth-paths-large synth-paths-small: synth-paths-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -s $(ORFS_DIR)/$*/results/asap7/gy_toe_$*/base/1_2_yosys.v \
+	  || { echo "no gy_toe netlist, run make synth-$* first"; exit 1; }
+	GY_LIBS="$$($(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(ORFS_DIR)/$* GY_SMALL=$(small_$*) \
+	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	GY_NETLIST=$(ORFS_DIR)/$*/results/asap7/gy_toe_$*/base/1_2_yosys.v \
+	GY_SDC=$(CURDIR)/syn/constraints.sdc \
+	GY_CHIP_PATHS=$(ORFS_DIR)/$*/reports/asap7/gy_toe_$*/base/gy_chip_paths.txt \
+	GY_CHIP_DETAIL=$(ORFS_DIR)/$*/reports/asap7/gy_toe_$*/base/gy_chip_detail.txt \
+	  $(STA) -no_splash -exit syn/chip_paths.tcl \
+	  > $(ORFS_DIR)/$*/logs/asap7/gy_toe_$*/base/gy_chip_paths.log 2>&1 \
+	  || { cat $(ORFS_DIR)/$*/logs/asap7/gy_toe_$*/base/gy_chip_paths.log; exit 1; }
+	@! grep -n "Error" $(ORFS_DIR)/$*/logs/asap7/gy_toe_$*/base/gy_chip_paths.log
+	cat $(ORFS_DIR)/$*/reports/asap7/gy_toe_$*/base/gy_chip_paths.txt
 
 # pnr lays out the small build unit by unit, each unit with its small-build
 # parameters, from the same configuration and constraints. The whole block is
@@ -233,8 +255,7 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 
 # gate runs each unit netlist of GATE_UNITS, synthesized by pnr-synth-UNIT,
 # in Icarus with the ASAP7 cell models from unknown state, and fails when a
-# control output is unknown after reset is asserted. The whole small build is
-# not simulated at gate level.
+# control output is unknown after reset is asserted.
 GATE_DIR     = $(abspath $(BUILD_DIR))/gate
 GATE_UNITS  := gy_mac gy_txsched gy_csr gy_frame gy_ordtab
 IVERILOG    ?= iverilog
@@ -255,6 +276,50 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%: pnr-synth-%
 	$(VVP) -n $(GATE_DIR)/$*.vvp > $(GATE_DIR)/$*.log
 	@tail -n 2 $(GATE_DIR)/$*.log
 	@grep -q "^PASS" $(GATE_DIR)/$*.log && ! grep -q "FAIL" $(GATE_DIR)/$*.log
+
+# gate-gy_toe_small runs the same check on the whole small build, from the
+# netlist left by synth-small. It is not part of gate, because that netlist
+# takes far longer to synthesize and simulate than the units.
+GATE_TOE_NETLIST = $(ORFS_DIR)/small/results/asap7/gy_toe_small/base/1_2_yosys.v
+
+.PHONY: gate-gy_toe_small
+
+gate-gy_toe_small:
+	@test -s $(GATE_TOE_NETLIST) || { echo "no gy_toe netlist, run make synth-small first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/gy_toe_small.vvp -s tb_gate_toe_small \
+	  dv/gate/tb_gate_toe_small.sv $(GATE_TOE_NETLIST) \
+	  $(MACRO_MODELS) $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
+	  2> $(GATE_DIR)/gy_toe_small.compile.log \
+	  || { cat $(GATE_DIR)/gy_toe_small.compile.log; exit 1; }
+	$(VVP) -n $(GATE_DIR)/gy_toe_small.vvp > $(GATE_DIR)/gy_toe_small.log
+	@tail -n 2 $(GATE_DIR)/gy_toe_small.log
+	@grep -q "^PASS" $(GATE_DIR)/gy_toe_small.log && ! grep -q "FAIL" $(GATE_DIR)/gy_toe_small.log
+
+# gate-top_small_TEST runs one top-level test on the same netlist in
+# Verilator, with the ASAP7 cell models (their tables included) in place of
+# the RTL. The netlist has no SMALL parameter, so the testbench's override
+# of it is let pass, and the cells' specify blocks are ignored.
+GATE_TOP_TESTS := order_idle rx_deframe
+GATE_TOP_SIM   := $(GATE_DIR)/sim_top_small
+
+$(GATE_TOP_SIM): $(TOP_LIB) $(TOP_SV) $(GATE_TOE_NETLIST)
+	@mkdir -p $(GATE_DIR) $(TOP_DIR)/pcap
+	@rm -f $@
+	$(VERILATOR) $(TOP_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
+	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	  --top-module tb_top -GSMALL=1 -Idv/top -Mdir $(GATE_DIR)/obj_top_small \
+	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
+	  rtl/gy_pkg.sv $(MACRO_MODELS) $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
+	  $(GATE_TOE_NETLIST) dv/top/tb_top.sv \
+	  > $(GATE_DIR)/build_top_small.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/build_top_small.log; exit 1; }
+	cp $(GATE_DIR)/obj_top_small/Vtb_top $@
+
+.PHONY: $(addprefix gate-top_small_,$(GATE_TOP_TESTS))
+
+$(addprefix gate-top_small_,$(GATE_TOP_TESTS)): gate-top_small_%: $(GATE_TOP_SIM)
+	@$(RUN_TEST) $@ $(RESULT_DIR) $(TOP_TIME) $(GATE_TOP_SIM) +TEST=$* +NAME=$@ $(TOP_RUN_ARGS)
 
 # ---- Clean ------------------------------------------------------------------
 clean:

@@ -210,17 +210,25 @@ Gauley-TOE Measured Results (`doc/results.rst`) keeps the longer notes on
 the loss and timer tests, and Gauley-TOE Physical Design
 (`doc/physical.rst`) the synthesis, layout and gate-level figures.
 
+The whole small build synthesizes to 425,496 standard cells, 64,667 flops
+and 60 macros in 51 min 36 s on the shared machine, and every unit's worst
+setup slack at WC before placement is positive at 2,560 ps, the least
++495.6 ps (`make synth-small`). The named paths between units (record FIFO
+into gy_ordtab, key RAM through the arm checks into gy_txspec, drain-end
+selection, tag check on the retransmission grant) have +553.2 ps or more
+(`make synth-paths-small`).
+
 The units were synthesized alone at the small build's sizes
 (`make pnr-synth-UNIT`) and laid out from one configuration and one set of
 constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 
 | Unit | Cells | Area (um2) | Layout |
 |---|---|---|---|
-| gy_time | 5,256 | 720 | routed, +613.7 ps setup at WC, +11.0 ps hold at BC, no DRC (`make pnr-gy_time`) |
-| gy_mac | 6,542 | 880 | routed, +415.7 ps setup at WC, +13.4 ps hold at BC, no DRC (`make pnr-gy_mac`) |
-| gy_rxparse | 9,925 | 1,430 | not run |
-| gy_ordtab | 26,982 | 12,778 | not run |
-| gy_txsched | 27,604 | 3,854 | started, stopped before routing |
+| gy_time | 5,256 | 720 | routed at 6,651 cells, +586.9 ps setup at WC, +18.5 ps hold at BC, no DRC (`make pnr-gy_time`) |
+| gy_mac | 6,542 | 880 | routed at 7,162 cells, +355.7 ps setup at WC, +26.6 ps hold at BC, no DRC (`make pnr-gy_mac`) |
+| gy_rxparse | 9,925 | 1,430 | routed at 12,354 cells, +444.6 ps setup at WC, +36.3 ps hold at BC, no DRC, with port delays against the ideal clock edge (`make pnr-gy_rxparse`) |
+| gy_ordtab | 26,982 | 12,778 | first run stopped in hold repair (buffer limit) with port delays against the ideal clock edge, second run stopped in detailed routing for lack of time |
+| gy_txsched | 27,604 | 3,854 | not run |
 | gy_frame | 30,112 | 6,267 | not run |
 | gy_csr | 36,711 | 5,972 | not run |
 | gy_rtx | 39,190 | 16,314 | not run |
@@ -230,7 +238,8 @@ constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
 
 The netlists of gy_mac, gy_txsched, gy_csr, gy_frame and gy_ordtab, started
 from unknown state in Icarus Verilog, leave reset with every control output
-known (`make gate`).
+known (`make gate`), and so does the whole small build
+(`make gate-gy_toe_small`, 18 min of wall time).
 
 ## Known issues
 
@@ -259,6 +268,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
-| Synthesis | The whole design has not been synthesized on this tree. gy_tcprx_ooo alone at the large size maps in 15 minutes to 276,114 cells, with a worst setup slack of -17.3 ps on a path from its input `ooo_beat`, given 768 ps of input delay, through the block tag lookup (`make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64 OOO_BYTES 16384"`). gy_tcprx at the small size is 76,055 cells (`make pnr-synth-gy_tcprx`), past the 40,000 cells up to which a unit is laid out. |
-| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size, and only gy_time and gy_mac are laid out at both corners. |
-| Gate level | The reset check runs on five unit netlists, and no top-level test has run on a netlist. |
+| Synthesis | `make synth-small` ran on the tree before the out-of-order store restructure, the drain in free cycles, the replay changes and the send-side close fix, so its figures are not of this tree. The large build has not been synthesized. gy_tcprx_ooo alone at the large size now maps in 15 minutes to 276,114 cells, with a worst setup slack of -17.3 ps on a path from its input `ooo_beat`, given 768 ps of input delay, through the block tag lookup (`make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64 OOO_BYTES 16384"`). gy_tcprx at the small size is 76,055 cells (`make pnr-synth-gy_tcprx`), past the 40,000 cells up to which a unit is laid out. |
+| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size. Only gy_time, gy_mac and gy_rxparse are laid out at both corners, gy_ordtab has not finished a layout (hold repair stopped at the buffer limit in the first run, and the second was stopped in detailed routing), and gy_txsched, gy_frame, gy_csr and gy_rtx have not been laid out. |
+| Gate level | The reset check runs on five unit netlists and the whole small build, both synthesized from the earlier tree. No top-level test has run on a netlist, because Verilator did not finish translating the small netlist in 39 minutes (`make gate-top_small_order_idle`). |
