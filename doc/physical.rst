@@ -200,7 +200,10 @@ cycle, the 256 window compares of the block release check and four
 ---------------
 
 The whole small build was synthesized and timed at WC before placement
-(``make synth-small``). Yosys took 48 min 3 s of wall time and 978 s of CPU,
+(``make synth-small``). The run was of the tree before the restructured
+out-of-order store, the drain in free cycles, the replay changes and the
+send-side close fix, so its figures are not those of the current tree.
+Yosys took 48 min 3 s of wall time and 978 s of CPU,
 and the whole target 51 min 36 s, on a machine shared with seven other
 builds. OpenSTA read the netlist with the slow libraries and the macro
 libraries, with ideal clocks and with recovery and removal checks off,
@@ -437,8 +440,12 @@ layouts. No top-level test has run on a netlist.
 
 ``make synth`` (the large build) was not run on this tree, so there are no
 large-build figures and the paths through its record dispatcher and second
-bank are not timed. gy_tcprx_ooo at the large size did not finish
-technology mapping (section 3.2). gy_txsched, gy_frame, gy_csr and gy_rtx
+bank are not timed. ``make synth-small`` was not run again on the current
+tree. gy_tcprx_ooo, restructured after section 3.2 was measured, maps alone
+at the large size in 875 s to 276,114 cells and 27,190 flops with a worst
+setup slack of -17.3 ps, on a path from its input ``ooo_beat`` through the
+block tag lookup (``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2
+SESSIONS 64 OOO_BYTES 16384"``). gy_txsched, gy_frame, gy_csr and gy_rtx
 have not been laid out, and gy_txspec, gy_session and gy_tcprx have no size
 at which they can be (section 3.1). gy_rxparse was laid out with the port
 delays against the ideal clock edge and has not been laid out again with
