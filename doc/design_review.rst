@@ -696,3 +696,18 @@ not from a review of the documents.
        compare in every cycle (``a_ready_exact``) and checks the pick
        (``a_pick_one``, ``a_pick_rotation``).
      - The store tests of the unit and top level
+   * - NR-33
+     - serious
+     - On the tree that joined the drain in free cycles and the
+       restructured store, ``top_large_tx_rto_chain`` stopped on the
+       collision assertion of the store RAM: a drain read and the write of
+       a stored frame's read-modify-write met on one word. A drained run now
+       goes on after a frame of its own session is stored, and the frame's
+       write queue can still be writing a word of the run when the drain
+       reads it. A RAM macro returns an undefined word in that cycle, so
+       drained bytes could be corrupted. Each branch alone passed the test,
+       and the cycle that brings the two together was not traced further.
+     - The store RAM allows the collision and forwards the written word to
+       the read of the same word in that cycle, so the drain reads the
+       word as written.
+     - ``top_large_tx_rto_chain``

@@ -128,6 +128,9 @@ module gy_tcprx_ooo
   logic                                       ram_re;
   logic         [       AddrW-1:0]            ram_raddr;
   logic         [GY_OOO_LANES-1:0][      7:0] ram_rdata;
+  logic         [GY_OOO_LANES-1:0][      7:0] ram_rdata_raw;
+  logic         [GY_OOO_LANES-1:0][      7:0] fwd_data_q;
+  logic                                       fwd_valid_q;
   logic                                       ram_we;
   logic         [       AddrW-1:0]            ram_waddr;
   logic         [GY_OOO_LANES-1:0][      7:0] ram_wdata;
@@ -201,18 +204,37 @@ module gy_tcprx_ooo
     end
   end
 
+  // A drain can read the word that a stored frame of its own session is
+  // writing, so the written word is forwarded to the read in that cycle.
   gy_ram_1r1w #(
-      .WIDTH(GY_OOO_LANES * 8),
-      .DEPTH(Words)
+      .WIDTH          (GY_OOO_LANES * 8),
+      .DEPTH          (Words),
+      .ALLOW_COLLISION(1'b1)
   ) u_store_ram (
       .clk  (clk),
       .re   (ram_re),
       .raddr(ram_raddr),
-      .rdata(ram_rdata),
+      .rdata(ram_rdata_raw),
       .we   (ram_we),
       .waddr(ram_waddr),
       .wdata(ram_wdata)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid_q <= 1'b0;
+    end else begin
+      fwd_valid_q <= ram_re && ram_we && (ram_raddr == ram_waddr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_re && ram_we && (ram_raddr == ram_waddr)) begin
+      fwd_data_q <= ram_wdata;
+    end
+  end
+
+  assign ram_rdata = fwd_valid_q ? fwd_data_q : ram_rdata_raw;
 
   gy_tcprx_ooo_tags #(
       .PORTS (PORTS),

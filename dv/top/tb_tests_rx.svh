@@ -564,7 +564,9 @@
              gy_env_model_query(0, MODEL_DRAINED_BYTES), gy_env_model_query(0, MODEL_DRAINED_RUNS));
     if (gy_env_model_query(0, MODEL_DRAINED_BYTES) == 0)
       fail("no byte came from the out-of-order store");
-    finish_test(RX_ALLOW);
+    // The venue cuts its retransmissions afresh, so an ACK of RCV.NXT can end
+    // inside a segment it first sent longer, which tshark calls partial.
+    finish_test({RX_ALLOW, ",partial acknowledgement"});
   endtask
 
   // ---- Last free block taken by both ports ---------------------------------------------------
