@@ -366,7 +366,7 @@ sends ``frame_session_commit`` with its count of sequenced messages, an
 activity flag and the framing error.
 
 3.5.1 Replayed duplicates and the cut mark
-'''''''''''''''''''''''''''''''''''''''''
+''''''''''''''''''''''''''''''''''''''''''
 
 The deframer knows N, the number the engine's LOGIN asked for, from its own
 inbound sequence count. The count is held in the state word, advanced by every
@@ -1403,7 +1403,7 @@ writes every one of its sets twice, so that the start-up figure does not
 depend on the number of banks.
 
 6.3.1 Banks
-~~~~~~~~~~~
+'''''''''''
 
 In the large build the records of each port enter gy_ordtab_disp, which
 holds one queue of four records per port and bank. The bank of a record is

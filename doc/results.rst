@@ -1,6 +1,6 @@
-==========================
+===========================
 Gauley-TOE Measured Results
-==========================
+===========================
 
 These sections hold the longer notes behind the results tables of the
 README. The CPU times below were measured on the earlier tree whose

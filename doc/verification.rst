@@ -262,9 +262,12 @@ Before this change the unit builds were compiled at -Os and the copies at
 1.7 Regression results
 ----------------------
 
-``make -k regress`` was run once on the integrated tree, with the same
-simulators as CI, and the results are listed below. Tests that fail stand in
-``dv/known_issues.txt`` with their traced cause.
+``make -k regress`` was run once on an earlier integrated tree, with the
+same simulators as CI, and the results are listed below. It has not been
+run on the current tree, which adds the drain in free cycles, the
+restructured store, the replay rules and the store model. On the current
+tree the random tests were run by seed as listed in section 3 and in
+``dv/known_issues.txt``, and the formal regress targets were not run.
 
 .. table:: Results of make regress
 
@@ -379,18 +382,17 @@ The cover points are bound to the units below.
 -----------
 
 The figures below come from the last ``.ci/run`` of this tree, from the
-coverage files of every top-level CI test, 46 of the small build and 16 of
-the large build. No exclusion was needed. The line and branch figures meet
-the target in both builds, and every one of the 59 cover points was hit in
-one build or the other.
+coverage files of every top-level CI test of both builds. No exclusion was
+needed. The line and branch figures meet the target in both builds, and
+every one of the 63 cover points was hit in one build or the other.
 
 .. table:: Coverage of the top-level CI tests
 
    ====================== =================== ===================
    Figure                 Small build         Large build
    ====================== =================== ===================
-   Line                   95.4 % (1332/1396)  94.9 % (1543/1626)
-   Branch                 93.6 % (1936/2068)  93.0 % (2194/2360)
+   Line                   95.7 % (1390/1452)  95.1 % (1606/1689)
+   Branch                 93.8 % (2025/2158)  92.9 % (2282/2456)
    Exclusions             0                   0
    ====================== =================== ===================
 

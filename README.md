@@ -163,6 +163,8 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Stream commit or kill mark after the terminate on `xgmii_rx` | at most 8 cycles (3 after the terminate beat reaches the stream) | 4 to 5 cycles | every `top_small_rx_*` test |
 | First drained transfer after the terminate of the frame that fills the gap | t + 15 on an idle port (specification) | t + 15 | `rx_pair_ooo_writeback` |
 | First drained transfer after the session becomes ready, between minimum frames | at most 25 cycles (specification) | 19 cycles, then 5 transfers in every 10 cycles | `rx_pair_drain_between` |
+| Drain under back-to-back 64-byte frames of other sessions at the minimum gap | first transfer within 25 cycles of ready, at least 5 transfers in every 10 cycles (specification section 4.9.2) | 17 cycles, at least 5 transfers in every 10 cycles over a run of 151 transfers, in both builds | `top_small_drain_line_rate`, `top_large_drain_line_rate` |
+| Ready runs on many sessions under the same load | longest wait 2,804 cycles small and 25,036 large, sessions in rotation (section 4.9.2) | 306 cycles over 6 sessions small, 1,414 over 10 sessions large, in rotation order | `top_small_drain_many`, `top_large_drain_many` |
 | Late fields accepted | at least arm + 7 | start + 3, which is arm + 7 on an idle port, every tag and lane | `tx_late_deadline` |
 | Go or abort accepted | at least 2 cycles before the FCS beat | F - 2 | `tx_go_deadline_lane0`, `tx_go_deadline_lane4` |
 | Abort in the last allowed cycle with an ACK queued | no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
@@ -183,6 +185,10 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model | `top_large_rx_ooo_last_block` |
+| Last free block taken by both ports with frames of unequal length | port 0 first within a cycle, each byte takes its block as it arrives (section 4.9.1) | 200 and 40 bytes, 40 and 200 bytes and 300 and 60 bytes raced, outcomes and ACKs matched the model | `top_large_store_race` |
+| Replay from three and four messages below the requested sequence | every venue message once on the stream and in the order table (section 5) | 9 duplicates dropped, 42 sequenced messages counted once, strategy stream matched the venue's | `top_small_replay_early`, `top_large_replay_early`, `top_small_replay_random` |
+| Message cut by a close and replayed whole | `cut` on the first transfer of the next segment, the partial copy dropped (section 5.2) | every cut found where the model expected it, including after a killed first segment, and no cut without an open message | `top_small_cut_on_close`, `top_large_cut_on_close`, `top_small_cut_none` |
+| Frame of a closed connection waiting behind an order | nothing but the RST leaves after the close (section 5.2) | pure ACK and FIN met a venue RST and a SESSION_CMD reset at 24 offsets, none left | `top_small_close_wait_rst`, `top_small_close_cmd_ack`, `tx_close_pending` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order at seeds 1 to 5 | `top_large_rx_ooo_random` and its seeds in `make regress` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
@@ -199,8 +205,8 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Template write during an undecided order | aborted with ABORT_TEMPLATE from cycle 0 to the last go cycle (section 6.3) | every write cycle checked | `tx_mtpl_write_undecided` |
 | Lost-order sweep per session | t + 411 small and t + 1,565 large after the login accept's terminate, plus 385 or 1,537 per sweep queued ahead (section 5.6) | 412 and 1,566 alone (one cycle for the payload in the terminate beat), 7 and 63 queued sessions within their bounds | `top_small_sweep_time`, `top_large_sweep_time` |
 | Timer latency at the worst event rate | at most 672 cycles in the large build with no flag of the session ahead (section 5.3) | 618 cycles at most over 62 sessions, measured to the heartbeat's start character | `top_large_event_worst` |
-| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.4 % of lines and 93.6 % of branches, large build 94.9 % and 93.0 %, no exclusion | `make COVERAGE=1 coverage` |
-| Cover points of the test plan | every point hit | 59 of 59, over the CI tests of both builds | `make COVERAGE=1 coverage` |
+| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.7 % of lines and 93.8 % of branches, large build 95.1 % and 92.9 %, no exclusion | `make COVERAGE=1 coverage` |
+| Cover points of the test plan | every point hit | 63 of 63, over the CI tests of both builds | `make COVERAGE=1 coverage` |
 | Deframer proof at two sessions | every committed message delivered once, in order and intact, nothing released before its commit, a killed segment leaves its state | proved by k-induction (stream and state), records bounded at depth 9 in CI and 12 in regress | `make formal`, `make formal-regress` |
 | Retransmit ring proof | appends only on go, none from an aborted frame, frees only on ACK | bounded at depth 24 on a 64-byte ring, contents to depth 15 | `make formal` |
 | Arm wait proof | start exactly 4 cycles after an arm on an idle port, within 40 on a busy one | bounded at depth 64 in CI and 96 in regress | `make formal` |
@@ -250,12 +256,13 @@ also listed in `dv/known_issues.txt`, and open review findings in
 
 | Item | Reason |
 |---|---|
-| Failing tests | `top_small_rx_ooo_random` in CI and `top_small_rx_ooo_random_s4` in regress, with their causes in `dv/known_issues.txt`. |
-| Drain order | Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`) but no directed test drives. |
+| Failing tests | `top_small_replay_reorder` and `top_large_replay_reorder` in CI, and `top_small_tx_loss_random_s5` in regress, with their causes as far as traced in `dv/known_issues.txt`. |
+| Drain order | Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`). The orders seen in `drain_many` fit rotation but do not tell it from lowest session first. |
 | Replay at a transfer end | A message whose first length byte ends a transfer while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer no replay, which the unit testbench covers. |
-| Store model | The reference model of the random store tests still moves its RCV.NXT up to the stream when the design frees a block later; the release timing is now stated (section 4.9.1) but the model does not follow it yet. |
+| Store model | The specification leaves the cycle in which a stored byte takes its block, the cycle of the header parse and the wait of a discard open, and the reference model keeps every outcome those ranges allow (Gauley-TOE Verification, section 3). The model also moves the RCV.NXT that accepts an RST or FIN at every drained segment's commit instead of at the end of the run. |
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
-| Two-port store race | Frames of unequal length racing for the last free block are not modelled or tested. |
+| Store restructure | The held-run table, ready bits and release check of the out-of-order store were restructured without a design review of their own (NR-32). |
+| Store word forwarding | A drain read of a store word that a stored frame writes in the same cycle takes the written word (NR-33). The test that found the collision passes, and no test builds the cycle on purpose. |
 | Drain spacing and merge | Drained commits 9 cycles apart and a merge and a drain end or discard of one session in one cycle rest on assertions (`a_drain_commit_gap`, `a_merge_end_apart`). The header cut with an empty transfer is reached in the unit test only by refusing store reads, and no test builds the discard timing of NR-28. |
 | Template write | Covered by the unit test `tx_mtpl_write_undecided` only. |
 | Arm check window | Exact only while the hot fields show a commit within 32 cycles, and an entry is dropped after 255 cycles. |
