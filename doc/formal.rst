@@ -317,8 +317,9 @@ instead.
                                   beyond eight frames
    f_aborted_byte_not_appended    No byte pushed by an aborted frame reaches
                                   the append stream (harness)
-   f_append_bytes, f_append_full_beat, f_append_first, f_append_no_gap
-                                  Well-formed append beats
+   f_append_bytes                 Well-formed append beats, with
+                                  f_append_full_beat, f_append_first and
+                                  f_append_no_gap
    f_no_lost_append               The merge queue always has room
    f_refill_granted               A read-back word is written in the cycle it
                                   returns
@@ -331,8 +332,8 @@ instead.
    f_ring_read                    Every byte that the assembler reads from a
                                   granted staged segment at or above SND.UNA is
                                   the byte last appended at its sequence number
-   f_stage_len, f_rtx_commit_held, f_held_stage_low
-                                  Staged segment length and hold
+   f_stage_len                    Staged segment length and hold, with
+                                  f_rtx_commit_held and f_held_stage_low
    ============================== ==============================================
 
 2.4 Runs

@@ -283,9 +283,9 @@ tree the random tests were run by seed as listed in section 3 and in
                                            run lacked the interpreter with scapy that
                                            ``.ci/run`` selects, and passed when rerun
                                            with it
-   Timer, reconnect, replay, line rate,    All 9 passed except
-   event rate, loss and store tests of     ``top_large_rx_ooo_random`` (listed)
-   ``TOP_REGRESS``
+   ``TOP_REGRESS`` (timer, reconnect,      All 9 passed except
+   replay, line rate, event rate, loss     ``top_large_rx_ooo_random`` (listed)
+   and store tests)
    Random tests on seeds 2 to 5            13 of 16 passed.
                                            ``top_small_rx_ooo_random_s4`` and
                                            ``top_large_rx_ooo_random_s5`` fail
@@ -293,8 +293,8 @@ tree the random tests were run by seed as listed in section 3 and in
                                            failed on tshark's keep-alive flag for a
                                            duplicated one-byte venue segment, which
                                            the test now allows, and passed when rerun
-   ``formal_frame_records_deep``,          Passed
-   ``formal_arm_deep``, ``formal_rtx_ring``
+   ``formal_frame_records_deep``,          Passed, with ``formal_arm_deep`` and
+                                           ``formal_rtx_ring``
    ``formal_rtx_stage``                    Not finished when this was written
    ======================================= ============================================
 
