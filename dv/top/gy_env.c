@@ -357,8 +357,8 @@ static void ev_run(const store_ev_t *e) {
     case EV_K_DRAIN_END:
       if (env.rx_trace)
         printf("RXDRAIN session %d offsets %u to %u last transfer %llu%s\n", e->session, e->a,
-               e->b, (unsigned long long)e->stamp, e->flag ? " killed" : "");
-      if (gym_rx_drain_end(e->session, e->a, e->b, e->stamp, e->flag, err)) gy_env_error(err);
+               e->b, (unsigned long long)e->id, e->flag ? " killed" : "");
+      if (gym_rx_drain_end(e->session, e->a, e->b, e->id, e->flag, err)) gy_env_error(err);
       break;
     default:
       break;
@@ -967,7 +967,10 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     uint32_t before = gym_committed(session);
     if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
     if (drained && last) {
-      ev_push((uint64_t)cycle, EV_OTHER, EV_K_DRAIN_END, session, 0, before,
+      // Stamped with its release request in the cycle before (section
+      // 4.9.1) and ranked before the bytes of that cycle, so a take from
+      // that cycle on sees the release.
+      ev_push((uint64_t)cycle - 1, EV_BEGIN, EV_K_DRAIN_END, session, (uint64_t)cycle, before,
               gym_committed(session), kill || !commit);
       if (commit) gym_rx_accept_drained(session, gym_committed(session));
     }
