@@ -189,28 +189,25 @@ predicted as 0.53 times their measured -Os figure, and the large gy_session
 build and its 24 tests as the small ones, because they had not been measured
 at -O0 when this was written.
 
-Spread over two cores, the table predicts about 40 minutes of wall time
-with the package installation, and about 12 minutes on eight cores.
-``.ci/run`` itself was then timed on a clean clone with an empty HOME, with
-the formal and coverage targets in the test command. The 2-core run had its
-two cores to itself, and the 8-core run shared the machine with one build
-of at most two jobs.
+The component table above is from an earlier tree. ``.ci/run`` itself was
+timed on clean clones of the current tree with an empty HOME, with the
+formal and coverage targets in the test command. Both runs went at once on
+one 8-core machine, the 2-core run pinned to cores 0 and 1 and the other
+pinned to cores 2 to 7, so the second stands for the 8-core budget with two
+cores fewer. Nothing else ran on the machine.
 
 .. table:: Measured runs of .ci/run
 
    ==================================== ============ =========== ==========
    Run                                  Wall time    CPU time    Budget
    ==================================== ============ =========== ==========
-   8 cores, ``bash .ci/run``            868 s        5,042 s     1,800 s
-   2 cores, ``taskset -c 0,1``          2,673 s      5,042 s     4,500 s
+   6 cores, ``taskset -c 2-7``          698 s        3,812 s     1,800 s
+   2 cores, ``taskset -c 0,1``          1,969 s      3,874 s     4,500 s
    ==================================== ============ =========== ==========
 
 The CPU time is user and system time from ``/usr/bin/time`` around the
-script. Both runs were of the tree before the last test changes, which
-added the sweep-time tests and four cover-point tests (under 30 s of CPU in
-all) and moved the watchdog extension of the top-level testbench out of the
-test's process. In the 2-core run ``top_small_tx_rto_spec`` hit that hang
-and ran to its watchdog (64 s of CPU instead of 2 s).
+script. Both runs were of the tree before the store model's ordering of a
+run end against the bytes of its cycle, a testbench change of a few lines.
 
 The CI top-level tests are those of ``TOP_SMALL`` and ``TOP_LARGE`` that
 are not in ``TOP_REGRESS``, 38 of the small build and 14 of the large build

@@ -67,22 +67,20 @@ Gauley-TOE Verification (`doc/verification.rst`) gives the tiers, the
 profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 (`doc/formal.rst`) the proofs with their depths.
 
-`.ci/run` passes on a clean clone of this release with an empty HOME (1,098 s
-on 8 cores, beside a proof of the regress tier on two of them). It was timed
-twice on an earlier tree. The 2-core run had
-its two cores to itself, and the 8-core run shared the machine with one
-build of at most two jobs:
+`.ci/run` was timed on clean clones with an empty HOME, both at once on one
+8-core machine: the 2-core run pinned to cores 0 and 1, and the other run
+pinned to the remaining six cores, so that run stands for the 8-core case
+with two cores fewer. Both passed:
 
 | Run | Wall time | CPU time | Budget |
 |---|---|---|---|
-| 8 cores, `bash .ci/run` | 868 s (14.5 min) | 5,042 s | 30 min |
-| 2 cores, `taskset -c 0,1 bash .ci/run` | 2,673 s (44.5 min) | 5,042 s | 75 min |
+| 6 cores, `taskset -c 2-7 bash .ci/run` | 698 s (11.6 min) | 3,812 s | 30 min on 8 cores |
+| 2 cores, `taskset -c 0,1 bash .ci/run` | 1,969 s (32.8 min) | 3,874 s | 75 min |
 
-Both runs were of the tree before the last test changes, which added the
-sweep-time tests and four cover-point tests (under 30 s of CPU in all) and
-fixed a testbench hang. `make regress` (outside CI) was run on the tree of
-the 2-core run with the sweep-time tests, and its results are in Gauley-TOE
-Verification, section 1.7.
+Both runs were of this tree before its last testbench change, which orders
+a drained run's end against the bytes of its cycle in the store model, and
+before the last document changes. `make regress` (outside CI) has not been
+run on this tree (Gauley-TOE Verification, section 1.7).
 
 The top-level simulators compile every testbench task as a function of its
 own (`/*verilator no_inline_task*/`) at -O2 and run 12 to 24 times faster
