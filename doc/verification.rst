@@ -194,7 +194,8 @@ timed on clean clones of the current tree with an empty HOME, with the
 formal and coverage targets in the test command. Both runs went at once on
 one 8-core machine, the 2-core run pinned to cores 0 and 1 and the other
 pinned to cores 2 to 7, so the second stands for the 8-core budget with two
-cores fewer. Nothing else ran on the machine.
+cores fewer. After the 6-core run ended, simulations of two traces and
+some top-level tests ran on cores 2 to 7 beside the 2-core run.
 
 .. table:: Measured runs of .ci/run
 

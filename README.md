@@ -70,7 +70,8 @@ profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 `.ci/run` was timed on clean clones with an empty HOME, both at once on one
 8-core machine: the 2-core run pinned to cores 0 and 1, and the other run
 pinned to the remaining six cores, so that run stands for the 8-core case
-with two cores fewer. Both passed:
+with two cores fewer. Both passed, and after the 6-core run ended other
+simulations used cores 2 to 7:
 
 | Run | Wall time | CPU time | Budget |
 |---|---|---|---|
