@@ -636,15 +636,13 @@ first such session is taken, searching in increasing session number from
 the session after the one whose run ended last on the port before the
 choice, and from session SESSIONS - 1 on to session 0. A run ends for this
 rule in the cycle in which RCV.NXT moves to its end, and a discarded first
-run counts. A run stopped before its
-first transfer or by a session reset does not. After the hardware reset
+run counts. A run stopped by a session reset does not. After the hardware reset
 the search starts at session 0. For example, when sessions 2, 5 and 7 of a
 port stay ready and the last run on the port was one of session 5, session
 7 is served next, then session 2 and then session 5.
 
-The candidate is
-formed over 4 cycles from readiness, so a run starts no earlier than 4 cycles after its
-session becomes ready. When a verdict in cycle ``t + 3`` makes a session
+The candidate is formed over 4 cycles from readiness, so a run starts no
+earlier than 4 cycles after its session becomes ready. When a verdict in cycle ``t + 3`` makes a session
 ready and the port stays idle, the run starts in ``t + 8`` and its first
 transfer is on ``dec_tdata`` in ``t + 15``.
 
