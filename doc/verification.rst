@@ -204,11 +204,14 @@ some top-level tests ran on cores 2 to 7 beside the 2-core run.
    ==================================== ============ =========== ==========
    6 cores, ``taskset -c 2-7``          698 s        3,812 s     1,800 s
    2 cores, ``taskset -c 0,1``          1,969 s      3,874 s     4,500 s
+   8 cores, alone                       616 s        4,325 s     1,800 s
    ==================================== ============ =========== ==========
 
 The CPU time is user and system time from ``/usr/bin/time`` around the
-script. Both runs were of the tree before the store model's ordering of a
-run end against the bytes of its cycle, a testbench change of a few lines.
+script. The first two runs were of the tree before the store model's
+ordering of a run end against the bytes of its cycle, a testbench change of
+a few lines. The 8-core run was of the tree with it, with nothing else on
+the machine.
 
 The CI top-level tests are those of ``TOP_SMALL`` and ``TOP_LARGE`` that
 are not in ``TOP_REGRESS``, 38 of the small build and 14 of the large build

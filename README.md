@@ -77,9 +77,11 @@ simulations used cores 2 to 7:
 |---|---|---|---|
 | 6 cores, `taskset -c 2-7 bash .ci/run` | 698 s (11.6 min) | 3,812 s | 30 min on 8 cores |
 | 2 cores, `taskset -c 0,1 bash .ci/run` | 1,969 s (32.8 min) | 3,874 s | 75 min |
+| 8 cores, `bash .ci/run`, alone | 616 s (10.3 min) | 4,325 s | 30 min |
 
-Both runs were of this tree before its last testbench change, which orders
-a drained run's end against the bytes of its cycle in the store model, and
+The first two runs were of this tree before its last testbench change, which
+orders a drained run's end against the bytes of its cycle in the store
+model. The 8-core run, with nothing else on the machine, was of this tree
 before the last document changes. `make regress` (outside CI) has not been
 run on this tree (Gauley-TOE Verification, section 1.7).
 
