@@ -123,24 +123,18 @@ module gy_tcprx_ooo_tags
     logic                    take;
     logic                    touch;
     logic        [PortW-1:0] port;
-    gy_sess_t                session;
-    gy_ooo_win_t             win;
     logic                    clear;
 
     always_comb begin
       take    = 1'b0;
       touch   = 1'b0;
       port    = '0;
-      session = '0;
-      win     = '0;
       clear   = 1'b0;
       for (int p = 0; p < PORTS; p++) begin
         if (word_valid[p] && alloc_ok[p] && (alloc_block[p] == BlockW'(b))) begin
           touch   = 1'b1;
           take    = alloc_new[p];
           port    = PortW'(p);
-          session = word[p].session;
-          win     = word[p].wnum[GY_OOO_WNUM_W-1:WpbW];
         end
         if (pend_clear[p] && (pend_port_q[b] == PortW'(p))) begin
           clear = 1'b1;
@@ -168,10 +162,28 @@ module gy_tcprx_ooo_tags
       end
     end
 
+    // The tag of a block that is not valid is never read, so a free block
+    // loads the word of the port whose pick it is in every cycle, and only
+    // the valid bit waits for the lookup and the allocation. This keeps the
+    // lookup off the enable of the tag fields. A single free block is the
+    // pick of both ports and goes to port 0 when port 0 allocates.
+    logic load_port1;
+
+    if (PORTS > 1) begin : g_two
+      logic pick_low;
+      logic pick_high;
+      assign pick_low   = free_low[BlockW] && (free_low[BlockW-1:0] == BlockW'(b));
+      assign pick_high  = free_high[BlockW] && (free_high[BlockW-1:0] == BlockW'(b));
+      assign load_port1 = pick_high && !(pick_low && word_valid[0] && !word_hit[0]);
+    end else begin : g_one
+      assign load_port1 = 1'b0;
+    end
+
     always_ff @(posedge clk) begin
-      if (take) begin
-        tag_session_q[b] <= session;
-        tag_win_q[b]     <= win;
+      if (!tag_valid_q[b]) begin
+        tag_session_q[b] <= load_port1 ? word[PORTS-1].session : word[0].session;
+        tag_win_q[b]     <= load_port1 ? word[PORTS-1].wnum[GY_OOO_WNUM_W-1:WpbW]
+                                       : word[0].wnum[GY_OOO_WNUM_W-1:WpbW];
       end
     end
   end
