@@ -533,9 +533,40 @@ rule of section 4.3 does not apply to it, and a FIN in it is not taken.
 
 Its new bytes are those at or above RCV.NXT and not held by the session,
 both as they stand at the header. Only new bytes are written, so a killed
-frame never changes a held byte. A block is taken from the free blocks
-when a new byte falls in a window of the session that has no block. When
-both ports take a block in one cycle and only one is free, port 0 gets it.
+frame never changes a held byte. Bytes are written in store words, the 32
+bytes of a session whose SEQ[31:5] is equal. Each word of the segment that
+holds a new byte looks up the block of its window in one cycle, its take
+cycle, and takes a free block in that cycle when the window has none. A
+block that a word takes or finds counts as written by the word's frame from
+the take cycle on.
+
+The cycles of the header and of the takes are listed below. In the table, s
+is the cycle in which the frame's start character is on ``xgmii_rx``, w the
+cycle in which the last payload byte of the segment that falls in the word
+is on ``xgmii_rx``, and c the cycle in which a new byte is on ``xgmii_rx``.
+
+.. table:: Header and block takes of a segment
+
+   ============================== ==========================================
+   Event                          Cycle
+   ============================== ==========================================
+   Header parsed, untagged frame  s + 8
+   with its start in lane 0
+   Header parsed, tagged frame    s + 9
+   or start in lane 4
+   Take of a store word           w + 3, or w + 4 for a word that begins in
+                                  the segment's last payload beat after
+                                  another word ends in that beat
+   Take of a new byte             c + 3 to c + 7, by its place in its word
+   ============================== ==========================================
+
+RCV.NXT, the runs and the drain state that this section reads at the header
+are those of the header cycle. TCP options move the payload but not the
+header, so the first payload byte of a segment without options is on
+``xgmii_rx`` one cycle before its header is parsed. A free block goes to the
+word whose take cycle comes first, whatever the order of the bytes on
+``xgmii_rx``. When words of both ports take a block in one cycle and only one
+block is free, port 0 gets it.
 
 At a good verdict the range from max(SEG.SEQ, RCV.NXT) to SEG.SEQ + SEG.LEN
 is merged into the session's runs, with RCV.NXT as it stands 1 cycle after
@@ -579,10 +610,34 @@ session with a request is checked, and its request is cleared unless it asks
 again in that cycle. A check taken in cycle X compares the session's blocks
 with its runs as they stand in X, and is dropped when a write of the runs
 falls in X, X + 1 or X + 2, which itself asks again. A block that the check
-finds outside every run of the session and not written by a frame whose
-merge is still to come is free for allocation from cycle X + 4. Without a
-lower-numbered request ahead, X is E + 1 and the block is free from E + 5.
-Blocks are freed at most SESSIONS + 8 cycles after E.
+finds outside every run of the session, and that no frame whose merge is
+still to come has written by cycle X + 3, is free for allocation from cycle
+X + 4. A word whose take cycle is X + 4 or later therefore takes a block
+afresh. Without a lower-numbered request ahead, X is E + 1 and the block is
+free from E + 5. Blocks are freed at most SESSIONS + 8 cycles after E.
+
+A first run that RCV.NXT has passed stays one of the session's four runs,
+and counts in the merge of a later segment, until the drain discards it
+(section 4.9.2). The discard takes the place of a run start in the rotation
+of its port and writes the runs 2 cycles after that start cycle, which is
+the cycle E of its release check. It is never under way (section 4.9.3), so
+a frame of the session whose header comes while the discard is due is
+delivered or stored by its sequence alone. The write falls no later than
+the cycle below, where V is the verdict of the live segment that moved
+RCV.NXT to or past the end of the first run.
+
+.. table:: Discard of a passed first run
+
+   =============================================== ========================
+   Port after the verdict                          Runs written
+   =============================================== ========================
+   No frame, no run under way or ahead, no store   V + 7, exactly
+   write and no session reset
+   Minimum-size frames of section 4.9.2, no run    V + 14
+   under way or ahead
+   As above, with k runs or discards of the port   V + 14 + 397k
+   under way or ahead
+   =============================================== ========================
 
 4.9.2 Drain
 '''''''''''
@@ -629,14 +684,13 @@ follows the port's last verdict by at least 3 cycles), so the discard never
 removes bytes that a merge has added. The next merge of the port comes at
 least 7 cycles after the discard and reads the runs that it wrote.
 
-Ready sessions of a port are served in rotation. The session of a run is
-chosen 2 cycles before the run's start cycle, among the sessions that were
-ready one cycle earlier and whose runs were not written in that cycle. The
-first such session is taken, searching in increasing session number from
-the session after the one whose run ended last on the port before the
-choice, and from session SESSIONS - 1 on to session 0. A run ends for this
-rule in the cycle in which RCV.NXT moves to its end, and a discarded first
-run counts. A run stopped by a session reset does not. After the hardware reset
+Ready sessions of a port are served in rotation. The session of a run that
+starts in cycle S is chosen in S - 2, among the sessions that were ready in
+S - 4 and whose runs were not written in S - 4. The first such session is
+taken, searching in increasing session number from the session after the
+one whose run ended last on the port in S - 4 or earlier, and from session
+SESSIONS - 1 on to session 0. A run ends for this rule in the cycle in
+which RCV.NXT moves to its end, and a discarded first run counts. A run stopped by a session reset does not. After the hardware reset
 the search starts at session 0. For example, when sessions 2, 5 and 7 of a
 port stay ready and the last run on the port was one of session 5, session
 7 is served next, then session 2 and then session 5.
@@ -690,14 +744,15 @@ transfer of TKEEP zero, which is on ``dec_tdata`` 3 cycles after the
 header. The next segment of the run starts with the first transfer that the
 waits allow.
 
-A drained run ends with the last byte of the first run as it stood at the
-start, or earlier with the first transfer that brings the run to 1,460
-bytes or more, whichever comes first. A run is therefore at most 1,467 bytes
-in 184 transfers. RCV.NXT and the runs of the session are written with the end of the
-drained run in the cycle before its last transfer is on ``dec_tdata``, so
-they read as moved from the cycle in which it is, and an immediate ACK is
-requested with the write. A later run of the session
-continues from the new RCV.NXT. A discard moves neither RCV.NXT nor the ACK
+A drained run ends with the last byte of the first run as it stood 2 cycles
+before the start cycle, or earlier with the first transfer that brings the
+run to 1,460 bytes or more, whichever comes first. A merge written in the
+2 cycles before the start cycle therefore lengthens the first run for a
+later run only. A run is at most 1,467 bytes in 184 transfers. RCV.NXT and
+the runs of the session are written with the end of the drained run in the
+cycle before its last transfer is on ``dec_tdata``, so they read as moved
+from the cycle in which it is, and an immediate ACK is requested with the
+write. A later run of the session continues from the new RCV.NXT. A discard moves neither RCV.NXT nor the ACK
 state.
 
 Each drained segment is one segment for the deframer. Its bytes carry over
