@@ -692,10 +692,12 @@ not from a review of the documents.
        row, merge, release and tag modules with a ready bit per session and
        a rotating drain pick. This architecture change has not had a design
        review of its own.
-     - None yet. The bound checker compares the ready bit with the old
-       compare in every cycle (``a_ready_exact``) and checks the pick
-       (``a_pick_one``, ``a_pick_rotation``).
-     - The store tests of the unit and top level
+     - Closed by the fifth review, which found no design fault and four
+       faults of the specification and the store model (NR-34 to NR-37).
+       The ready bit (``a_ready_exact``) and the pick (``a_pick_one``,
+       ``a_pick_rotation``) are checked by the bound checker in every
+       cycle.
+     - The tests named in the fifth review
    * - NR-33
      - serious
      - On the tree that joined the drain in free cycles and the
@@ -711,3 +713,190 @@ not from a review of the documents.
        the read of the same word in that cycle, so the drain reads the
        word as written.
      - ``top_large_tx_rto_chain``
+
+The fifth review read the restructured out-of-order store (NR-32) against
+the specification, sections 4.9 and 5.3. It worked the cases below through
+the RTL of gy_tcprx_ooo and its submodules (tags, runs, row, merge, release,
+drain and wr) and of the acceptance lane gy_tcprx_lane, including the tag
+load of free blocks made for timing, and compared the open timings of
+section 4.9.1 with the store model (dv/model/gy_store.c). The findings are
+listed in the following table. In it, S is the start cycle of a drained run
+and V the verdict of a frame.
+
+.. list-table:: Fifth review
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - NR-34
+     - minor
+     - Sessions 3 and 5 of port 0 are ready and the last run of the port
+       ended on session 2. A stored segment of session 3 merges into its
+       runs in cycle M, and a session reset of session 7 in M holds every
+       start until M + 4. Section 4.9.2 chose the session of a run starting
+       in S = M + 4 in S - 2 from the sessions ready in S - 3 and not
+       written then, which gives session 3. The ready bit of a row
+       (gy_tcprx_ooo_row, ``ready_q``) is cleared in the cycle after a
+       write, and the drain engine registers the pick (``drain_pick``) in
+       ``pick_q``, so the choice in S - 2 is made from readiness in S - 4,
+       and session 5 starts.
+     - Document fault. Section 4.9.2 now chooses the run that starts in S
+       from the sessions ready and not written in S - 4, searching from the
+       last run end in S - 4 or earlier. This agrees with its own rule that
+       a run starts at least 4 cycles after its session becomes ready.
+     - ``a_pick_rotation`` checks the pick against the ready bits in every
+       test with the store. No test builds the case
+   * - NR-35
+     - minor
+     - Session A is ready with first run [x, y). A segment of A at
+       [y, y + 100) is stored with its verdict in V, and its merge writes
+       the first run [x, y + 100) in V + 3. The segment's last store write
+       falls in V + 4, so the run of A starts in V + 5. Section 4.9.2 ended
+       the run with the first run as it stood at the start, at y + 100.
+       The drain engine (gy_tcprx_ooo_drain, ``len_left_q``) reads the
+       first run and RCV.NXT 2 cycles before the start, before the merge
+       has landed, and stops at y. The bytes from y are delivered by a
+       second run with its own end and immediate ACK.
+     - Document fault. The architecture describes the early read (section
+       3.7.4). Section 4.9.2 now ends a run with the first run as it stood
+       2 cycles before the start cycle.
+     - No test checks the end of a run against its start cycle. The store
+       model accepts either end, because it keeps the first-run ends of
+       merges up to 256 cycles before a run
+   * - NR-36
+     - minor
+     - Section 4.9.1 did not state when a byte takes its block, and the
+       store model placed the take between the byte's cycle c on
+       ``xgmii_rx`` and c + 5, with two ports ordered by c. A store word
+       takes its block when the segment's last byte in the word has
+       arrived (gy_tcprx_ooo_wr, ``push_cur``, and ``flush_valid_q`` for a
+       word spilled by the last beat), from c + 3 to c + 7. With one block
+       free, session 1 on port 1 reaches its next window with a byte in
+       lane 7 of the beat in cycle c, and session 0 on port 0 with a byte
+       in lane 0 in c + 1. Both words take in c + 7 and port 0 gets the
+       block, where the model stores session 1's segment and drops session
+       0's (reproduced with the model alone). A release that frees a block
+       in c + 6 or c + 7 is outside the model's range as well. The header
+       cycle was also open, and the model allowed any cycle from the start
+       character to the one after the first payload byte.
+     - Specified in section 4.9.1: the take cycle of a store word and of a
+       byte, the order of two ports by take cycle, and the header cycle
+       (s + 8 for an untagged frame from lane 0, s + 9 otherwise). The
+       model is to follow.
+     - ``top_large_rx_ooo_last_block`` and ``top_large_store_race`` race
+       two ports for the last block where the take order and the byte
+       order agree. No test builds the case
+   * - NR-37
+     - minor
+     - Session A holds four runs, and a live segment moves RCV.NXT past the
+       first while the engine of its port holds a run of another session
+       for some hundreds of cycles. Before A's discard, a stored segment of
+       A above its runs is merged. The passed run still counts
+       (gy_tcprx_ooo_merge, ``n_valid``), so the segment is dropped as a
+       fifth run. The store model removes a passed first run at the verdict
+       that passes it and stores the segment. With the discard time open,
+       the model also freed its blocks from 5 cycles after that verdict
+       with no upper bound, and let a header of the session meet a due
+       discard as a drain under way, which the design never does
+       (``busy_valid`` is clear for a discard).
+     - Specified in section 4.9.1: the passed run counts until the discard
+       writes the runs, a discard is never under way, and its write falls
+       in V + 7 on an idle port and by V + 14 + 397k under the minimum-size
+       frames of section 4.9.2 with k runs ahead. The model is to follow.
+     - No test
+
+The cases below were worked through the RTL and hold as the specification
+states. Each gives the signals that decide it and the tests read for this
+review that exercise it.
+
+.. list-table:: Cases without a finding
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Case
+     - Design
+     - Covered by
+   * - Two ports writing one session
+     - Not reachable. A segment that resolves to a session of the other
+       port is neither stored nor delivered (gy_tcprx_lane, ``hdr_q.foreign``
+       clears ``synced``), so the blocks, write queue, pending marks and runs
+       of a session belong to one port.
+     - ``tcprx_foreign_port`` sends foreign segments at RCV.NXT only. No
+       test sends one above RCV.NXT
+   * - A block freed and taken in one cycle
+     - Cannot happen. A release in X + 3 (``release_now``) clears the valid
+       bit at the end of that cycle, and only a block that is not valid in
+       the take cycle is taken, so the first take is in X + 4. The tag
+       fields of a free block are loaded in every cycle from the word of the
+       port whose pick it is (``load_port1``), and every reader qualifies
+       them with the valid bit (the lookups, ``rmw_tag_ok``, the release
+       compare and the bound checker), so the timing change of
+       gy_tcprx_ooo_tags is safe.
+     - ``a_blocks_conserved`` and ``a_one_block_per_window`` in every test
+       with the store
+   * - The only free block wanted by both ports
+     - Port 0 takes the lowest free block and port 1 the highest. With one
+       free and both allocating, ``alloc_ok`` of port 1 is cleared and the
+       tag fields load port 0's word.
+     - ``top_large_rx_ooo_last_block`` (one cycle, port 0 wins),
+       ``top_large_store_race`` (unequal lengths, and a race that port 1
+       wins because port 0 takes later)
+   * - A release meeting a write
+     - A word that finds the block in X + 3 keeps it through ``touch``,
+       and one that finds it earlier sets ``pend_q``, which the check
+       skips until the merge of its port. A queued write whose block was
+       released is dropped by ``rmw_tag_ok``. A window that its session
+       takes again is written only through the same port's queue, in
+       order, so a late write of a dropped frame never lands after a newer
+       one.
+     - ``a_held_has_block`` in every test with the store. No directed test
+   * - A drain read meeting a write (NR-33)
+     - A queue writes a word one cycle after reading it, and a drain read
+       of that word in the write cycle takes the written word
+       (``fwd_valid_q``, ``fwd_data_q``). A queue never reads in a drain's
+       cycle nor twice running, so no other read meets a write of its word.
+     - No directed test
+   * - Session reset in mid-drain
+     - The runs are cleared in the reset cycle and the engine stops
+       selecting (``reset_here``). A read granted in that cycle returns
+       into the held engine, and the release frees the blocks no earlier
+       than 5 cycles after the reset. The end is cancelled as NR-22 states.
+     - ``top_small_rx_ooo_reset_drain``
+   * - Sequence wraparound
+     - Run, merge and drain compares use 32-bit differences, the lane
+       clamps its offsets, and the release compare uses 24-bit window
+       differences.
+     - ``top_small_rx_ooo_wrap``
+   * - The store full
+     - A word that finds no free block is not queued and sets
+       ``alloc_fail``, which the merge reads in V + 3. The next frame's
+       first word comes in V + 8 at the earliest, so the flag and the
+       port's pending marks, cleared by the same merge, never mix two
+       frames.
+     - ``top_small_rx_ooo_full``, ``top_small_rx_ooo_kill``
+
+The take and header cycles of section 4.9.1 were checked on a trace of
+``top_small_rx_ooo_random`` (seed 1, which passed) with a monitor bound to
+the store for the purpose and not kept in the tree. Every header came 8
+cycles after a start in lane 0 and 9 after a start in lane 4, and every
+store word took its block 3 cycles after the beat of its last byte on
+``xgmii_rx``, or 4 for a word spilled by the last beat. The trace held no
+tagged frame, so the header cycle of a tagged frame rests on the parser's
+RTL alone.
+
+Two points were seen but not settled. The lookup of port 0 still reaches the
+data inputs of the tag fields through the port select (``load_port1``
+depends on ``word_hit``), and no synthesis ran here to see whether the
+-17 ps path is closed. A run or discard starts only in a quiet cycle with
+the port's store writes finished, which back-to-back stored frames leave
+for one or two cycles per frame, and no figure bounds a start under such
+traffic. The release bound of SESSIONS + 8 cycles, which a burst of session
+resets could exceed, stands in the README's known issues.
+
+The review did not read gy_tcprx_ack, the deframer's handling of drained
+segments, the RAM wrapper, the checker gy_tcprx_chk, the test
+``top_large_tx_rto_chain`` of NR-33, or the unit receive-pair tests.
