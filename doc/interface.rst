@@ -622,20 +622,20 @@ and counts in the merge of a later segment, until the drain discards it
 of its port and writes the runs 2 cycles after that start cycle, which is
 the cycle E of its release check. It is never under way (section 4.9.3), so
 a frame of the session whose header comes while the discard is due is
-delivered or stored by its sequence alone. The write falls no later than
-the cycle below, where V is the verdict of the live segment that moved
-RCV.NXT to or past the end of the first run.
+delivered or stored by its sequence alone. The write falls in the cycles
+below, where V is the verdict of the live segment that moved RCV.NXT to or
+past the end of the first run.
 
 .. table:: Discard of a passed first run
 
    =============================================== ========================
    Port after the verdict                          Runs written
    =============================================== ========================
-   No frame, no run under way or ahead, no store   V + 7, exactly
+   No frame, no run under way or ahead, no store   V + 7
    write and no session reset
-   Minimum-size frames of section 4.9.2, no run    V + 14
+   Minimum-size frames of section 4.9.2, no run    V + 7 to V + 14
    under way or ahead
-   As above, with k runs or discards of the port   V + 14 + 397k
+   As above, with k runs or discards of the port   V + 7 to V + 14 + 397k
    under way or ahead
    =============================================== ========================
 
