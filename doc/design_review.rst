@@ -877,7 +877,8 @@ review that exercise it.
        first word comes in V + 8 at the earliest, so the flag and the
        port's pending marks, cleared by the same merge, never mix two
        frames.
-     - ``top_small_rx_ooo_full``, ``top_small_rx_ooo_kill``
+     - ``top_small_rx_ooo_full``, ``top_small_rx_ooo_kill``,
+       ``rx_pair_ooo_full_short`` (a one-beat segment that finds no block)
 
 The take and header cycles of section 4.9.1 were checked on a trace of
 ``top_small_rx_ooo_random`` (seed 1, which passed) with a monitor bound to
@@ -899,4 +900,8 @@ resets could exceed, stands in the README's known issues.
 
 The review did not read gy_tcprx_ack, the deframer's handling of drained
 segments, the RAM wrapper, the checker gy_tcprx_chk, the test
-``top_large_tx_rto_chain`` of NR-33, or the unit receive-pair tests.
+``top_large_tx_rto_chain`` of NR-33, or the unit receive-pair tests other
+than ``rx_pair_ooo_full_short`` and ``rx_pair_ooo_merge_end``. The spacing
+of drained commits in section 5.3 was taken from the fourth review and not
+worked again, because the restructure left the drain engine's waits
+unchanged.
