@@ -522,6 +522,16 @@ progress, with the figure each checks.
                                 way or begun in it, no wait exceeds the longest wait, and
                                 runs follow the session order from the last one
                                 served
+   ``drain_rotation``  both     A held run of 1,800 bytes, which drains as two
+                                runs, starts alone on each port. While its first
+                                run drains, the holes of the other sessions of
+                                the port are filled (4 in the small build, 5 and
+                                3 in the large), so all are ready when it ends.
+                                The sessions of each port must reach the stream
+                                in the rotation order, which differs from
+                                lowest-first and from the order of readiness.
+                                Each wait is at most the first wait plus one run
+                                ahead per run that the rotation puts ahead of it
    =================== ======== ====================================================
 
 The drain figures are those of the Interface Specification, section 4.9.2,
@@ -529,7 +539,11 @@ table Drain progress under minimum-size frames. The drain rate is measured
 over every 10 cycles from the first transfer of the run to 2 cycles before
 its last, because the last transfer waits for a quiet cycle and can leave
 the 2 free cycles before it unused. The order of ``drain_many`` is checked
-against the rotation of section 4.9.2.
+against the rotation of section 4.9.2, but its stimulus gives the same order
+under a lowest-first pick. ``drain_rotation`` works out its expected order
+from the rule of section 4.9.2 and fails when the stimulus would give the
+lowest-first order as well. Its sessions are chosen so that the search wraps
+from session SESSIONS - 1 to session 0 on port 0.
 
 A drained run reaches the stream as one or more drained segments. The model
 takes a drained segment of a session with no run under way as the start of a
@@ -576,6 +590,15 @@ model self-tests ``model_rx_store``, ``model_rx_store_timing``,
                                                  3, 5, 0, 1, 2, 4
    ``top_large_drain_many``           Passed     Longest wait 1,414 cycles, order
                                                  5, 9, 0 to 4, 6 to 8
+   ``top_small_drain_rotation``       Passed     Order 5, 6, 7, 0, 2, 5 against
+                                                 5, 0, 2, 5, 6, 7 lowest-first,
+                                                 longest wait 255 cycles
+   ``top_large_drain_rotation``       Passed     Port 0 order 61, 62, 63, 0, 2,
+                                                 40, 61 and port 1 order 10, 20,
+                                                 33, 5, 10, against 61, 0, 2,
+                                                 40, 61, 62, 63 and 10, 5, 10,
+                                                 20, 33 lowest-first, longest
+                                                 wait 305 cycles
    ``top_small_rx_ooo_random``        Seeds 2,   Seeds 1 and 4 fail on tshark's
                                       3, 5 pass  partial acknowledgement (listed)
    ``top_large_rx_ooo_random``        Seeds 1 to

@@ -367,6 +367,306 @@
     finish_test(RX_ALLOW);
   endtask
 
+  // ---- Rotation of ready sessions --------------------------------------------------------
+
+  // Drained transfers with bytes, grouped per port into blocks of one
+  // session in the order of their first byte on the stream
+  typedef struct {
+    int     port;
+    int     session;
+    longint first;
+    longint last;
+  } rotation_block_t;
+
+  rotation_block_t rotation_blocks[$];
+  longint          rotation_live_term[64];
+
+  // The terminate of a session's live segment is read at its commit mark.
+  // Frames of a port end at least 10 cycles apart and the mark follows the
+  // terminate within 8, so no later frame of the session has ended by then.
+  task automatic rotation_monitor();
+    /*verilator no_inline_task*/
+    int tail[2];
+    rotation_blocks.delete();
+    for (int s = 0; s < 64; s++) rotation_live_term[s] = -1;
+    tail[0] = -1;
+    tail[1] = -1;
+    while (drain_watch) begin
+      @(posedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        int s;
+        if (!dec_tvalid[p]) continue;
+        s = int'(dec_tuser[p].session);
+        if (!dec_tuser[p].drained && dec_tlast[p] && dec_tuser[p].commit)
+          rotation_live_term[s] = gy_env_model_query(s, MODEL_SEG_TERM_AT);
+        if (!dec_tuser[p].drained || dec_tkeep[p] == 8'h00) continue;
+        if (tail[p] < 0 || rotation_blocks[tail[p]].session != s) begin
+          rotation_block_t b;
+          b.port = p;
+          b.session = s;
+          b.first = cycle;
+          b.last = cycle;
+          rotation_blocks.push_back(b);
+          tail[p] = rotation_blocks.size() - 1;
+        end else begin
+          rotation_blocks[tail[p]].last = cycle;
+        end
+      end
+    end
+  endtask
+
+  // Runs that deliver len held bytes from sequence number seq. A run ends
+  // with the transfer that brings it to 1,460 bytes or more, and each
+  // transfer holds one 8-byte group of sequence space.
+  function automatic int rotation_runs(input int unsigned seq, input int len);
+    int runs = 0;
+    while (len > 0) begin
+      int run = 0;
+      while (len > 0 && run < 1460) begin
+        int n = 8 - int'(seq % 8);
+        if (n > len) n = len;
+        run += n;
+        len -= n;
+        seq += 32'(n);
+      end
+      runs++;
+    end
+    return runs;
+  endfunction
+
+  // Session of the next run on a port: the first with a run left, searching
+  // up from the session after the one whose run ended last and on from
+  // SESSIONS - 1 to 0. A search that always starts at session 0 is the
+  // lowest-first pick the test must tell apart.
+  function automatic int rotation_next(input int last, input int left[64]);
+    for (int i = 1; i <= SESSIONS; i++) begin
+      int q = (last + i) % SESSIONS;
+      if (left[q] > 0) return q;
+    end
+    return -1;
+  endfunction
+
+  // Order of the runs of a port once the first run of the long session
+  // ends, with every session of the port holding a ready run by then
+  task automatic rotation_expect(input int long_s, input int left_in[64], input bit lowest,
+                                 output int order[$]);
+    /*verilator no_inline_task*/
+    int left[64] = left_in;
+    int last = long_s;
+    order.delete();
+    order.push_back(long_s);
+    while (1) begin
+      int q = rotation_next(lowest ? SESSIONS - 1 : last, left);
+      if (q < 0) break;
+      order.push_back(q);
+      left[q]--;
+      last = q;
+    end
+  endtask
+
+  function automatic string rotation_text(input int order[$]);
+    string text = "";
+    foreach (order[k]) text = {text, k == 0 ? "" : ",", $sformatf("%0d", order[k])};
+    return text;
+  endfunction
+
+  // One long held run per port, more than 1,460 bytes so that it drains as
+  // two runs, starts alone. While its first run drains, the holes of the
+  // port's other sessions are filled in an order that is neither the
+  // rotation nor by session number, so every session holds a ready run when
+  // that first run ends. The rotation then serves the sessions above the
+  // long one, wraps to session 0 and serves the long session's second run
+  // last. A lowest-first pick, a pick in the order of readiness or a search
+  // that starts at the session last served each give another order. Every
+  // wait is checked against the first wait plus one run ahead for each run
+  // that the rotation puts ahead of it, and against the longest wait.
+  task automatic t_drain_rotation();
+    /*verilator no_inline_task*/
+    localparam int LONG_LEN  = 1800;
+    localparam int SHORT_LEN = 100;
+    int     long_s[2], others[2][$], hole[64], hole_len[64], runs[64];
+    int     want[$], lowest[$], seen[$];
+    longint ready, wait_seen, longest = 0;
+    bit     drained;
+
+    if (PORTS == 1) begin
+      long_s[0] = 5;
+      others[0] = '{7, 2, 6, 0};
+    end else begin
+      long_s[0] = 61;
+      others[0] = '{40, 0, 63, 2, 62};
+      long_s[1] = 10;
+      others[1] = '{33, 5, 20};
+    end
+    reset_and_wait();
+    for (int p = 0; p < PORTS; p++) begin
+      rx_open(long_s[p], p, 32'h7000_0000 + 32'(long_s[p]) * 32'h0100_0000);
+      rx_manual(long_s[p], 4);
+      foreach (others[p][i]) begin
+        rx_open(others[p][i], p, 32'h7000_0000 + 32'(others[p][i]) * 32'h0100_0000);
+        rx_manual(others[p][i], 1);
+      end
+    end
+    for (int s = 0; s < 64; s++) runs[s] = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      // one run of two segments, the first of the MSS
+      drain_hold_run(long_s[p], 1460, hole[long_s[p]], hole_len[long_s[p]]);
+      rx_new(long_s[p], LONG_LEN - 1460);
+      runs[long_s[p]] = rotation_runs(rx_viss[long_s[p]] + 32'd1 + 32'(hole_len[long_s[p]]),
+                                      LONG_LEN);
+      foreach (others[p][i]) begin
+        int q = others[p][i];
+        drain_hold_run(q, SHORT_LEN, hole[q], hole_len[q]);
+        runs[q] = rotation_runs(rx_viss[q] + 32'd1 + 32'(hole_len[q]), SHORT_LEN);
+      end
+    end
+
+    // the long runs start alone, the search from session 0 after the
+    // hardware reset finding only them
+    drain_watch = 1'b1;
+    fork
+      rotation_monitor();
+    join_none
+    for (int p = 0; p < PORTS; p++)
+      if (gy_env_peer_range(long_s[p], hole[long_s[p]], hole_len[long_s[p]], SEG_GOOD) !=
+          hole_len[long_s[p]])
+        fail($sformatf("session %0d: the venue could not send the hole", long_s[p]));
+    for (int p = 0; p < PORTS; p++) begin
+      rx_wait_drain(long_s[p], p, drained);
+      if (!drained) fail($sformatf("session %0d: its long run did not drain", long_s[p]));
+    end
+    for (int p = 0; p < PORTS; p++)
+      foreach (others[p][i]) begin
+        int q = others[p][i];
+        if (gy_env_peer_range(q, hole[q], hole_len[q], SEG_GOOD) != hole_len[q])
+          fail($sformatf("session %0d: the venue could not send the hole", q));
+      end
+    for (int n = 0; n < 40000; n += 50) begin
+      bit done = 1'b1;
+      for (int p = 0; p < PORTS; p++) begin
+        if (gy_env_model_query(long_s[p], MODEL_COMMITTED) != rx_next_off(long_s[p]))
+          done = 1'b0;
+        foreach (others[p][i])
+          if (gy_env_model_query(others[p][i], MODEL_COMMITTED) != rx_next_off(others[p][i]))
+            done = 1'b0;
+      end
+      if (done) break;
+      wait_cycles(50);
+    end
+    wait_cycles(RX_SETTLE);
+    drain_watch = 1'b0;
+    wait_cycles(2);
+
+    for (int p = 0; p < PORTS; p++) begin
+      int     left[64];
+      int     first_block = -1, base;
+      longint long_end = -1, prev_end;
+      for (int s = 0; s < 64; s++) left[s] = 0;
+      left[long_s[p]] = runs[long_s[p]] - 1;
+      foreach (others[p][i]) left[others[p][i]] = runs[others[p][i]];
+      rotation_expect(long_s[p], left, 1'b0, want);
+      rotation_expect(long_s[p], left, 1'b1, lowest);
+      seen.delete();
+      foreach (rotation_blocks[k])
+        if (rotation_blocks[k].port == p) begin
+          if (first_block < 0) first_block = k;
+          seen.push_back(rotation_blocks[k].session);
+        end
+      $display("MEASURE %s port%0d order=%s rotation=%s lowest_first=%s", run_name, p,
+               rotation_text(seen), rotation_text(want), rotation_text(lowest));
+      if (want == lowest) fail($sformatf("port %0d: the stimulus gives the lowest-first order", p));
+      if (seen != want)
+        fail($sformatf("port %0d: runs drained in the order %s, rotation %s", p,
+                       rotation_text(seen), rotation_text(want)));
+      if (first_block < 0 || rotation_blocks[first_block].session != long_s[p]) begin
+        fail($sformatf("port %0d: session %0d did not drain first", p, long_s[p]));
+        continue;
+      end
+
+      // every other session held a ready run when the long first run ended
+      long_end = rotation_blocks[first_block].last;
+      foreach (others[p][i]) begin
+        int q = others[p][i];
+        ready = rotation_live_term[q] + 3;
+        $display("MEASURE %s session%0d ready=%0d long_run_last_transfer=%0d", run_name, q,
+                 ready, long_end);
+        if (rotation_live_term[q] < 0 || ready >= long_end)
+          fail($sformatf("session %0d was not ready before the first run of session %0d ended",
+                         q, long_s[p]));
+      end
+
+      // waits: the long first run alone from its hole's verdict, the filled
+      // sessions from their verdicts while that run was under way, and a
+      // later run of the long session from the last transfer of its run
+      // before, where RCV.NXT reads as moved
+      if (seen != want) continue;
+      base = 1;
+      prev_end = long_end;
+      for (int j = 0; j < want.size(); j++) begin
+        int     s = want[j];
+        int     k = -1, n = 0, ahead;
+        foreach (rotation_blocks[b])
+          if (rotation_blocks[b].port == p) begin
+            if (n == j) k = b;
+            n++;
+          end
+        if (j == 0) begin
+          ready = rotation_live_term[s] + 3;
+          ahead = 0;
+        end else if (s == long_s[p]) begin
+          ready = prev_end;
+          ahead = j - base;
+          base = j + 1;
+          prev_end = rotation_blocks[k].last;
+        end else begin
+          ready = rotation_live_term[s] + 3;
+          ahead = j;
+        end
+        wait_seen = rotation_blocks[k].first - ready;
+        if (wait_seen > longest) longest = wait_seen;
+        $write("MEASURE %s session%0d run%0d ready=%0d first=%0d ", run_name, s, j, ready,
+               rotation_blocks[k].first);
+        $display("wait_cycles=%0d runs_ahead=%0d bound=%0d", wait_seen, ahead,
+                 DRAIN_FIRST_WAIT + DRAIN_RUN_AHEAD * ahead);
+        if (wait_seen > DRAIN_FIRST_WAIT + DRAIN_RUN_AHEAD * ahead)
+          fail($sformatf("session %0d waited %0d cycles with %0d runs ahead, specification %0d",
+                         s, wait_seen, ahead, DRAIN_FIRST_WAIT + DRAIN_RUN_AHEAD * ahead));
+      end
+    end
+    $display("MEASURE %s longest_wait_cycles=%0d bound=%0d", run_name, longest,
+             DRAIN_LONGEST_WAIT);
+    if (longest > DRAIN_LONGEST_WAIT)
+      fail($sformatf("longest wait %0d cycles, specification %0d", longest, DRAIN_LONGEST_WAIT));
+
+    // every byte delivered once, the ends of the runs acknowledged
+    for (int p = 0; p < PORTS; p++) begin
+      int all[$] = others[p];
+      all.push_back(long_s[p]);
+      foreach (all[i]) begin
+        int s = all[i];
+        if (gy_env_model_query(s, MODEL_COMMITTED) != rx_next_off(s) ||
+            gy_env_model_query(s, MODEL_RX_HELD) != 0)
+          fail($sformatf("session %0d: %0d of %0d bytes delivered, model holds %0d", s,
+                         gy_env_model_query(s, MODEL_COMMITTED), rx_next_off(s),
+                         gy_env_model_query(s, MODEL_RX_HELD)));
+        if (32'(gy_env_peer_query(s, PEER_SND_UNA)) !=
+            rx_viss[s] + 32'd1 + 32'(gy_env_model_query(s, MODEL_COMMITTED)))
+          fail($sformatf("session %0d: venue SND.UNA %h after the drains, committed to %h", s,
+                         32'(gy_env_peer_query(s, PEER_SND_UNA)),
+                         rx_viss[s] + 32'd1 + 32'(gy_env_model_query(s, MODEL_COMMITTED))));
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      gy_env_peer(long_s[p], PEER_SET_SEGMENTATION, 1, 1, 1460);
+      foreach (others[p][i]) gy_env_peer(others[p][i], PEER_SET_SEGMENTATION, 1, 1, 1460);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      rx_finish(long_s[p]);
+      foreach (others[p][i]) rx_finish(others[p][i]);
+    end
+    finish_test(RX_ALLOW);
+  endtask
+
   // ---- Dispatch ------------------------------------------------------------------------------
 
   task automatic run_store_test(input string name, output bit found);
@@ -376,6 +676,7 @@
       "store_race":      t_store_race();
       "drain_line_rate": t_drain_line_rate();
       "drain_many":      t_drain_many();
+      "drain_rotation":  t_drain_rotation();
       default:           found = 1'b0;
     endcase
   endtask

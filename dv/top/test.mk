@@ -68,8 +68,8 @@ TOP_SMALL     += replay_early replay_gap cut_on_close cut_none cut_duplicate rep
                  replay_split replay_random
 TOP_LARGE     += replay_early cut_on_close replay_reorder
 TOP_SV        += dv/top/tb_tests_store.svh
-TOP_SMALL     += drain_line_rate drain_many
-TOP_LARGE     += store_race drain_line_rate drain_many
+TOP_SMALL     += drain_line_rate drain_many drain_rotation
+TOP_LARGE     += store_race drain_line_rate drain_many drain_rotation
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
