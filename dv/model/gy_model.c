@@ -89,6 +89,7 @@ typedef struct {
   uint32_t stream_cap;
   uint32_t committed;
   uint32_t pending;
+  uint32_t end_max;     // the deframer may have passed duplicates up to here
   gym_df_t df_commit;
   gym_df_t df_spec;
   rec_t   *recs;
@@ -491,6 +492,7 @@ static void sess_clear_stream(sess_t *s) {
   s->stream_len = 0;
   s->committed = 0;
   s->pending = 0;
+  s->end_max = 0;
   memset(&s->df_commit, 0, sizeof(gym_df_t));
   memset(&s->df_spec, 0, sizeof(gym_df_t));
   s->rec_count = 0;
@@ -671,6 +673,58 @@ static int df_would_drop(sess_t *ss, uint32_t off) {
 
 static void rec_push(sess_t *s, const gym_df_t *d);
 
+// One byte at off that the deframer can have passed with its lane cleared:
+// a replayed duplicate, or a session message among duplicates whose first
+// byte ended a drained transfer (lane 7 of sequence space, align being the
+// lane of offset 0). Advances d and returns the flags, or -1 when the byte
+// must have been delivered.
+static int df_skip_byte(sess_t *ss, gym_df_t *d, uint32_t off, int align, uint8_t *type) {
+  gym_df_t probe = *d;
+  int flags;
+  if (probe.err || off >= ss->stream_len) return -1;
+  flags = df_replay_byte(ss, &probe, off, type);
+  if (flags & GYM_DF_ERR) return -1;
+  if (probe.maybe && (flags & GYM_DF_START)) {
+    if (((uint32_t)align + off) % 8 != 7) return -1;
+    probe.maybe_drop = 1;
+    probe.first_kept = 0;
+  }
+  if (probe.maybe && probe.maybe_drop) flags |= GYM_DF_DROP;
+  if (!(flags & GYM_DF_DROP)) return -1;
+  *d = probe;
+  return flags;
+}
+
+// Passes one skipped byte through the deframer of an open segment. A
+// duplicate's end is counted and a session message still makes its record.
+static int df_skip(sess_t *ss, int align, int *dups) {
+  uint8_t type;
+  int flags = df_skip_byte(ss, &ss->df_spec, ss->committed + ss->pending, align, &type);
+  if (flags < 0) return 0;
+  if (flags & GYM_DF_END) {
+    if (!ss->df_spec.maybe) (*dups)++;
+    else if (type != GYM_MSG_HEARTBEAT) rec_push(ss, &ss->df_spec);
+  }
+  ss->pending++;
+  return 1;
+}
+
+// First offset from the decoded position on that the deframer must have
+// delivered. A session message among duplicates that starts in lane 7 may
+// have been dropped, unless its first byte is wanted in that lane (lane -1
+// wants none).
+uint32_t gym_next_kept(int s, int align, int lane) {
+  sess_t *ss = &m.s[s];
+  gym_df_t probe = ss->df_spec;
+  uint32_t off = ss->committed + ss->pending;
+  uint8_t type;
+  int flags;
+  for (;; off++) {
+    flags = df_skip_byte(ss, &probe, off, align, &type);
+    if (flags < 0 || (lane == 7 && probe.maybe && (flags & GYM_DF_START))) return off;
+  }
+}
+
 // Lanes placed by stream offset. A lane below the decoded position holds a
 // trimmed byte, and every other lane must be delivered unless it falls in a
 // duplicate or at or after a framing error. A mismatch is reported once and
@@ -743,13 +797,11 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
 
     // a segment may begin past duplicate bytes that an earlier run held
     while ((int64_t)pos < off) {
-      if (!df_would_drop(s, pos)) {
+      if (!df_skip(s, t->align, &g->dups)) {
         NOTE("session %d lane %d: segment starts at stream offset %lld, the next byte to "
              "decode is %u", g->session, lane, (long long)off, pos);
         break;
       }
-      (void)df_replay_byte(s, &s->df_spec, pos, &type);
-      s->pending++;
       pos++;
     }
     if ((int64_t)pos != off) continue;
@@ -812,6 +864,34 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
 }
 
 #undef NOTE
+
+// ---- Position among duplicates -------------------------------------------------------
+
+uint32_t gym_end_max(int s) {
+  sess_t *ss = &m.s[s];
+  return seq_gt(ss->end_max, ss->committed) ? ss->end_max : ss->committed;
+}
+
+// After a drained segment, between segments: the bytes up to least are
+// passed as duplicates and committed, and the deframer may be as far as most.
+int gym_catch_up(int s, uint32_t least, uint32_t most, int align, char *err) {
+  sess_t *ss = &m.s[s];
+  int dups = 0, i, rc = 0;
+  while (seq_gt(least, ss->committed + ss->pending))
+    if (!df_skip(ss, align, &dups)) {
+      rc = ERR("session %d: drained segment ends at or past stream offset %u, and the byte "
+               "at %u is not a replayed duplicate", s, least, ss->committed + ss->pending);
+      break;
+    }
+  ss->committed += ss->pending;
+  ss->pending = 0;
+  ss->df_commit = ss->df_spec;
+  ss->dups_dropped += (uint32_t)dups;
+  for (i = 0; i < ss->rec_count; i++) ot_record(s, ss->recs[i].msg, ss->recs[i].len);
+  ss->rec_count = 0;
+  ss->end_max = most;
+  return rc;
+}
 
 // ---- Decoded-stream check -----------------------------------------------------------
 

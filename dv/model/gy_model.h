@@ -133,6 +133,8 @@ typedef struct {
   int      lane_map;
   int      tail_open;
   int64_t  lane_off[8];
+  // Lane of stream offset 0 in sequence space, (ISS + 1) mod 8
+  int      align;
 } gym_dec_t;
 
 // ---- Configuration and state ----------------------------------------------------------
@@ -165,6 +167,13 @@ int  gym_cut_due(int s);
 int  gym_dup_left(int s);
 uint32_t gym_cuts_seen(int s);
 uint32_t gym_dups_dropped(int s);
+
+// Replayed duplicates carry no kept lane, so where a drained segment ends
+// among them is not seen at the ports. The decoded position is the least
+// the deframer can have passed, and gym_end_max the most.
+uint32_t gym_next_kept(int s, int align, int lane);
+uint32_t gym_end_max(int s);
+int      gym_catch_up(int s, uint32_t least, uint32_t most, int align, char *err);
 
 // ---- Orders -------------------------------------------------------------------------
 
@@ -249,6 +258,8 @@ int      gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint
                         int delivered, int mac_fault, int csum_bad);
 void     gym_rx_drain_start(int s, uint64_t cycle);
 int      gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char *err);
+int      gym_rx_drain_range(int s, uint32_t a_lo, uint32_t a_hi, uint32_t e_lo, uint32_t e_hi,
+                            uint64_t d, int killed, char *err);
 int      gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_bad);
 
 void     gym_rx_accept_open(int s, uint32_t base, int wscale);

@@ -728,12 +728,34 @@ static int run_end(int s, uint32_t a, uint32_t e, uint64_t d, char *err) {
   return fault;
 }
 
-// A drained segment of bytes [a, b) whose last transfer is on dec_tdata in
-// cycle d. The run ends with the last byte of the first run as it stood at
-// the start, at 1,460 bytes or more, or at a kill, whose run end is
-// cancelled.
-int gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char *err) {
+// The latest end in [lo, hi] that the run may have: an end the first run
+// may have had at the start, or the end of the transfer that brings the run
+// to 1,460 bytes where that comes first
+static int run_end_within(int s, uint32_t lo, uint32_t hi, uint32_t *e) {
   store_sess_t *x = &st.s[s];
+  uint32_t cut = ((x->base + x->run_start + RX_RUN_CUT - 1) | 7u) + 1u - x->base;
+  int k, found = 0;
+  for (k = 0; k < x->run_ends; k++) {
+    uint32_t end = seq_gt(x->run_end[k], cut) ? cut : x->run_end[k];
+    if (seq_gt(lo, end) || seq_gt(end, hi) || (found && !seq_gt(end, *e))) continue;
+    *e = end;
+    found = 1;
+  }
+  return found;
+}
+
+// A drained segment that starts at an offset in [a_lo, a_hi] and ends at one
+// in [e_lo, e_hi], its last transfer on dec_tdata in cycle d. The ranges are
+// wider than one offset only among replayed duplicates, where no lane is
+// kept. The run ends with the last byte of the first run as it stood at the
+// start, at 1,460 bytes or more, or at a kill, whose run end is cancelled.
+// Where the range holds more than one end the latest is taken, so RCV.NXT
+// is never behind the engine's, and a run that went on is seen as a second
+// run from there.
+int gym_rx_drain_range(int s, uint32_t a_lo, uint32_t a_hi, uint32_t e_lo, uint32_t e_hi,
+                       uint64_t d, int killed, char *err) {
+  store_sess_t *x = &st.s[s];
+  uint32_t e = 0;
   int fault = 0;
   if (!x->run_open) gym_rx_drain_start(s, d > 7 ? d - 7 : 0);
   if (killed) {
@@ -741,16 +763,34 @@ int gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char
     x->drain_to[x->drain_head] = d - 1;
     return 0;
   }
-  if (a != x->run_at)
-    fault = ERR("session %d: drained segment starts at stream offset %u, the run before it "
-                "ended at %u", s, a, x->run_at);
-  if (seq_gt(e, x->run_at)) x->run_at = e;
-  if (x->run_at - x->run_start < RX_RUN_CUT && !run_ends_at(s, x->run_at)) return fault;
+  if (seq_gt(a_lo, x->run_at) || seq_gt(x->run_at, a_hi)) {
+    if (a_lo == a_hi)
+      fault = ERR("session %d: drained segment starts at stream offset %u, the run before it "
+                  "ended at %u", s, a_lo, x->run_at);
+    else
+      fault = ERR("session %d: drained segment starts at a stream offset from %u to %u, the "
+                  "run before it ended at %u", s, a_lo, a_hi, x->run_at);
+  }
+  if (seq_gt(x->run_at, e_lo)) e_lo = x->run_at;
+  if (seq_gt(e_lo, e_hi)) e_hi = e_lo;
+  if (!run_end_within(s, e_lo, e_hi, &e)) {
+    if (e_lo - x->run_start < RX_RUN_CUT && !run_ends_at(s, e_lo)) {
+      x->run_at = e_lo;
+      return fault;
+    }
+    e = e_lo;
+  }
+  x->run_at = e;
   x->run_open = 0;
   x->drain_to[x->drain_head] = d - 1;
   if (!seq_gt(x->run_at, x->run_start)) return fault;
   if (run_end(s, x->run_start, x->run_at, d, err)) fault = 1;
   return fault;
+}
+
+// A drained segment of bytes [a, e)
+int gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char *err) {
+  return gym_rx_drain_range(s, a, a, e, e, d, killed, err);
 }
 
 // ---- Acceptance RCV.NXT ---------------------------------------------------------------

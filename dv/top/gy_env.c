@@ -91,6 +91,8 @@ typedef struct {
   uint64_t id;
   uint32_t a;
   uint32_t b;
+  uint32_t a_max;      // ranges of a drained segment end among duplicates
+  uint32_t b_max;
   int      flag;
 } store_ev_t;
 
@@ -121,7 +123,11 @@ typedef struct {
   int      drained;
   uint64_t frame_id;
   int      bytes;
+  int      transfers;
+  int      placed;      // a drained segment's lanes are known
   int64_t  group_off;   // stream offset of lane 0 of the next drained transfer
+  uint32_t start_min;   // where a drained segment may start
+  uint32_t start_max;
 } dec_seg_t;
 
 typedef struct {
@@ -287,8 +293,8 @@ static frame_meta_t *meta(uint64_t id) {
 
 // ---- Store model events --------------------------------------------------------------
 
-static void ev_push(uint64_t stamp, int rank, int kind, int session, uint64_t id, uint32_t a,
-                    uint32_t b, int flag) {
+static store_ev_t *ev_push(uint64_t stamp, int rank, int kind, int session, uint64_t id,
+                           uint32_t a, uint32_t b, int flag) {
   store_ev_t e;
   int i;
   if (env.ev_count == env.ev_cap) {
@@ -303,6 +309,8 @@ static void ev_push(uint64_t stamp, int rank, int kind, int session, uint64_t id
   e.id = id;
   e.a = a;
   e.b = b;
+  e.a_max = a;
+  e.b_max = b;
   e.flag = flag;
   for (i = env.ev_count; i > 0; i--) {
     store_ev_t *q = &env.ev[i - 1];
@@ -311,6 +319,7 @@ static void ev_push(uint64_t stamp, int rank, int kind, int session, uint64_t id
   memmove(env.ev + i + 1, env.ev + i, sizeof(store_ev_t) * (size_t)(env.ev_count - i));
   env.ev[i] = e;
   env.ev_count++;
+  return &env.ev[i];
 }
 
 static void ev_run(const store_ev_t *e) {
@@ -356,9 +365,11 @@ static void ev_run(const store_ev_t *e) {
       break;
     case EV_K_DRAIN_END:
       if (env.rx_trace)
-        printf("RXDRAIN session %d offsets %u to %u last transfer %llu%s\n", e->session, e->a,
-               e->b, (unsigned long long)e->id, e->flag ? " killed" : "");
-      if (gym_rx_drain_end(e->session, e->a, e->b, e->id, e->flag, err)) gy_env_error(err);
+        printf("RXDRAIN session %d offsets %u-%u to %u-%u last transfer %llu%s\n", e->session,
+               e->a, e->a_max, e->b, e->b_max, (unsigned long long)e->id,
+               e->flag ? " killed" : "");
+      if (gym_rx_drain_range(e->session, e->a, e->a_max, e->b, e->b_max, e->id, e->flag, err))
+        gy_env_error(err);
       break;
     default:
       break;
@@ -809,6 +820,71 @@ static void drained_transfer_check(int port, int session, sv_long ts_sec, int ts
     env_errf("port %d session %d: drained transfer with a timestamp", port, session);
 }
 
+// Stream offset of lane 0 of the 8-byte group of sequence space that holds
+// an offset, align being the lane of offset 0
+static int64_t group_of(int align, uint32_t off) { return (int64_t)off - ((align + off) & 7); }
+
+// Among replayed duplicates a drained segment's start is not seen at the
+// ports. Its first kept byte must be the next byte the deframer delivers,
+// which places the segment, and the segment must then start in the range.
+static void drained_anchor(int port, int session, dec_seg_t *g, int keep, int align) {
+  uint32_t next;
+  int64_t first;
+  int lane = 0;
+  while (!((keep >> lane) & 1)) lane++;
+  next = gym_next_kept(session, align, lane);
+  if ((int)((align + next) & 7) != lane)
+    env_errf("port %d session %d: drained transfer keeps lane %d first, the next byte to "
+             "deliver (stream offset %u) belongs in lane %d", port, session, lane, next,
+             (int)((align + next) & 7));
+  g->group_off = group_of(align, next);
+  g->placed = 1;
+  first = g->group_off - 8 * (int64_t)g->transfers;
+  if (first < group_of(align, g->start_min) || first > group_of(align, g->start_max)) {
+    env_errf("port %d session %d: drained segment placed by its kept byte at stream offset %u "
+             "starts in the group at %lld, outside stream offsets %u to %u", port, session,
+             next, (long long)first, g->start_min, g->start_max);
+    return;
+  }
+  if (first > (int64_t)g->start_min) g->start_min = (uint32_t)first;
+  if (first + 7 < (int64_t)g->start_max) g->start_max = (uint32_t)(first + 7);
+}
+
+// Where a committed drained segment ends. Its last transfer holds its group
+// up to the end of the run, which only the store model knows, and among
+// replayed duplicates no kept lane shows that end, nor whether a header
+// ended the segment with a transfer of TKEEP zero (section 4.9.2). The
+// deframer is moved over the bytes the segment certainly held, and the range
+// up to the most it can have held is kept for the next segment.
+static void drained_end_range(int port, int session, dec_seg_t *g, int align, uint32_t *least,
+                              uint32_t *most) {
+  char err[GYM_ERR_LEN];
+  uint32_t next;
+  int64_t lo, hi, done = gym_committed(session);
+  if (g->placed) {
+    lo = done;
+    hi = g->group_off;
+  } else {
+    lo = group_of(align, g->start_min) + 8 * (int64_t)(g->transfers - 1);
+    hi = group_of(align, g->start_max) + 8 * (int64_t)g->transfers;
+  }
+  // the first transfer of a segment is always selected, so it holds a byte
+  if (g->transfers == 1 && lo < (int64_t)g->start_min + 1) lo = (int64_t)g->start_min + 1;
+  if (lo < done) lo = done;
+  next = gym_next_kept(session, align, -1);
+  if (hi > (int64_t)next) hi = next;
+  if (lo > hi) {
+    env_errf("port %d session %d: drained segment of %d transfers reaches stream offset %lld, "
+             "past the next byte to deliver at %u", port, session, g->transfers, (long long)lo,
+             next);
+    lo = hi;
+  }
+  if (gym_catch_up(session, (uint32_t)lo, (uint32_t)hi, align, err))
+    env_errf("port %d: %s", port, err);
+  *least = (uint32_t)lo;
+  *most = (uint32_t)hi;
+}
+
 // Stream offset of the byte each lane of a live transfer holds, read from
 // the receive lanes RX_LATENCY cycles earlier
 static void live_lane_offsets(int port, uint64_t cycle, int session, int64_t *lane_off,
@@ -890,19 +966,23 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
   // lanes from the receive history
   t.lane_map = 1;
   t.tail_open = drained && last;
+  t.align = (int)((gyp_sess(session)->cfg.iss + 1) & 7);
   if (drained) {
     drained_transfer_check(port, session, ts_sec, ts_ns, ts_frac);
     drain_free_check(port, (uint64_t)cycle, session);
-    // The run starts at RCV.NXT, taken as the model's committed offset. A
-    // run that ends inside duplicate bytes leaves them unplaced, so a run
-    // that follows it can be placed one group early.
+    // A segment starts where the deframer stands, which among replayed
+    // duplicates is known only as a range until a kept byte places it.
     if (seg_first) {
-      uint32_t start = gym_committed(session);
-      uint32_t seq = gyp_sess(session)->cfg.iss + 1 + start;
-      g->group_off = (int64_t)start - (int64_t)(seq & 7);
+      g->transfers = 0;
+      g->start_min = gym_committed(session);
+      g->start_max = gym_end_max(session);
+      g->placed = g->start_min == g->start_max;
+      g->group_off = group_of(t.align, g->start_min);
     }
+    if (!g->placed && keep) drained_anchor(port, session, g, keep, t.align);
+    if (!g->placed) t.tail_open = 0;
     for (lane = 0; lane < 8; lane++) {
-      t.lane_off[lane] = g->group_off + lane >= 0 ? g->group_off + lane : -1;
+      t.lane_off[lane] = g->placed && g->group_off + lane >= 0 ? g->group_off + lane : -1;
       if (!((keep >> lane) & 1)) continue;
       if (env.no_drain && env.drained_bytes == 0)
         env_errf("port %d session %d: bytes drained from the out-of-order store in a test "
@@ -910,7 +990,8 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
       env.drained_bytes++;
       g->bytes++;
     }
-    g->group_off += 8;
+    if (g->placed) g->group_off += 8;
+    g->transfers++;
     if (last && g->bytes > DRAIN_SEG_MAX)
       env_errf("port %d session %d: drained segment of %d bytes", port, session, g->bytes);
   } else {
@@ -963,17 +1044,19 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
            "kill %d drained %d frame_err %d offsets %lld to %lld\n", port, (long long)cycle,
            session, seg_first, cut, keep, last, commit, kill, drained, frame_err,
            (long long)t.lane_off[0], (long long)t.lane_off[7]);
-  {
-    uint32_t before = gym_committed(session);
-    if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
-    if (drained && last) {
-      // Stamped with its release request in the cycle before (section
-      // 4.9.1) and ranked before the bytes of that cycle, so a take from
-      // that cycle on sees the release.
-      ev_push((uint64_t)cycle - 1, EV_BEGIN, EV_K_DRAIN_END, session, (uint64_t)cycle, before,
-              gym_committed(session), kill || !commit);
-      if (commit) gym_rx_accept_drained(session, gym_committed(session));
-    }
+  if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
+  if (drained && last) {
+    uint32_t least = gym_committed(session), most = least;
+    store_ev_t *e;
+    if (commit && !kill) drained_end_range(port, session, g, t.align, &least, &most);
+    // Stamped with its release request in the cycle before (section
+    // 4.9.1) and ranked before the bytes of that cycle, so a take from
+    // that cycle on sees the release.
+    e = ev_push((uint64_t)cycle - 1, EV_BEGIN, EV_K_DRAIN_END, session, (uint64_t)cycle,
+                g->start_min, least, kill || !commit);
+    e->a_max = g->start_max;
+    e->b_max = most;
+    if (commit) gym_rx_accept_drained(session, most);
   }
   gys_transfer(port, session, (uint64_t)data, keep, last, seg_first, cut, msg_start, msg_end,
                commit, kill);
