@@ -130,6 +130,8 @@ typedef struct {
   int64_t  next_off;
   int      cut;
   int      dups;
+  uint32_t start_lo;
+  uint32_t start_hi;
 } seg_t;
 
 static struct {
@@ -734,6 +736,39 @@ uint32_t gym_next_kept(int s, int align, int lane) {
     if (!rc) rc = ERR(__VA_ARGS__); \
   } while (0)
 
+// The first transfer of a drained segment placed by its first kept byte.
+// The duplicates before that byte may lie in the segment or in the one
+// before it, and each duplicate end inside the segment takes a zero
+// element of end_type ahead of the kept ends (section 5). The leading zero
+// elements tell how many, so the bytes before the segment's start are
+// passed first and the start range is narrowed to match.
+static void open_start(seg_t *g, sess_t *s, const gym_dec_t *t) {
+  uint32_t pos = s->committed + s->pending, ends[8], from, q, off, start;
+  gym_df_t probe = s->df_spec;
+  uint8_t type;
+  int lane, u = 0, lead = 0, flags;
+
+  g->start_lo = t->start_lo;
+  g->start_hi = t->start_hi;
+  for (lane = 0; lane < 8 && !((t->keep >> lane) & 1); lane++) {
+  }
+  if (lane == 8 || t->lane_off[lane] < 0) return;
+  q = (uint32_t)t->lane_off[lane];
+  from = seq_gt(t->start_lo, pos) ? t->start_lo : pos;
+  for (off = pos; seq_gt(q, off); off++) {
+    flags = df_skip_byte(s, &probe, off, t->align, &type);
+    if (flags < 0) return;
+    if ((flags & GYM_DF_END) && !seq_gt(from, off) && u < 8) ends[u++] = off;
+  }
+  while (lead < 3 && t->end_type[lead] == 0) lead++;
+  if (lead > u) lead = u;
+  start = lead == u ? from : ends[u - lead - 1] + 1;
+  if (seq_gt(start, g->start_lo)) g->start_lo = start;
+  if (lead > 0 && seq_gt(g->start_hi, ends[u - lead])) g->start_hi = ends[u - lead];
+  while (seq_gt(start, s->committed + s->pending))
+    if (!df_skip(s, t->align, &g->dups)) break;
+}
+
 static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *types,
                             int *n_end, char *err) {
   int lane, last_kept = 7, rc = 0;
@@ -750,6 +785,8 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
         NOTE("session %d: drained run commits on a transfer that holds no byte", g->session);
     }
   }
+
+  if (t->open_start && t->seg_first) open_start(g, s, t);
 
   for (lane = 0; lane < 8; lane++) {
     int kept = (t->keep >> lane) & 1;
@@ -866,6 +903,11 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
 #undef NOTE
 
 // ---- Position among duplicates -------------------------------------------------------
+
+void gym_seg_start(int port, uint32_t *lo, uint32_t *hi) {
+  *lo = m.seg[port].start_lo;
+  *hi = m.seg[port].start_hi;
+}
 
 uint32_t gym_end_max(int s) {
   sess_t *ss = &m.s[s];

@@ -135,6 +135,11 @@ typedef struct {
   int64_t  lane_off[8];
   // Lane of stream offset 0 in sequence space, (ISS + 1) mod 8
   int      align;
+  // A drained segment placed by its first kept byte in its first transfer
+  // starts somewhere in [start_lo, start_hi] when open_start is set.
+  int      open_start;
+  uint32_t start_lo;
+  uint32_t start_hi;
 } gym_dec_t;
 
 // ---- Configuration and state ----------------------------------------------------------
@@ -174,6 +179,7 @@ uint32_t gym_dups_dropped(int s);
 uint32_t gym_next_kept(int s, int align, int lane);
 uint32_t gym_end_max(int s);
 int      gym_catch_up(int s, uint32_t least, uint32_t most, int align, char *err);
+void     gym_seg_start(int port, uint32_t *lo, uint32_t *hi);
 
 // ---- Orders -------------------------------------------------------------------------
 

@@ -128,7 +128,19 @@ typedef struct {
   int64_t  group_off;   // stream offset of lane 0 of the next drained transfer
   uint32_t start_min;   // where a drained segment may start
   uint32_t start_max;
+  uint32_t anchor;      // stream offset of the byte that placed it
 } dec_seg_t;
+
+// Drained segments since the last known position of a session, whose end
+// events still wait for the store model, oldest first. A kept byte that
+// places a later segment narrows where each of them ended.
+#define DRAIN_CHAIN 32
+
+typedef struct {
+  uint64_t order;
+  int      transfers;
+  int      placed;
+} drain_link_t;
 
 typedef struct {
   int      port;
@@ -173,6 +185,8 @@ static struct {
   frame_meta_t *frames;
   uint64_t     frame_cap;
   dec_seg_t    seg[GYPCS_PORTS];
+  drain_link_t chain[GYM_SESSIONS][DRAIN_CHAIN];
+  int          chain_count[GYM_SESSIONS];
 
   tx_order_t  *orders;
   int          order_count;
@@ -224,6 +238,7 @@ static struct {
   int          rx_err_sent[GYPCS_PORTS];
   int          drained_bytes;
   int          drained_runs;
+  int          drain_anchors;
   int          no_drain;
   int          dec_segments;
   int          rx_trace;
@@ -421,6 +436,7 @@ static int session_of(int port, const gy_parsed_t *p, int from_engine) {
 
 static void hook_conn_open(int s) {
   gyp_sess_t *p = gyp_sess(s);
+  env.chain_count[s] = 0;
   gym_conn_open(s);
   gym_rx_accept_open(s, p->cfg.iss + 1, p->cfg.eng_wscale);
   ev_push(env.cycle, EV_OTHER, EV_K_RESET, s, 0, 0, 0, 0);
@@ -822,7 +838,7 @@ static void drained_transfer_check(int port, int session, sv_long ts_sec, int ts
 
 // Stream offset of lane 0 of the 8-byte group of sequence space that holds
 // an offset, align being the lane of offset 0
-static int64_t group_of(int align, uint32_t off) { return (int64_t)off - ((align + off) & 7); }
+static int64_t group_of(int align, int64_t off) { return off - ((align + off) & 7); }
 
 // Among replayed duplicates a drained segment's start is not seen at the
 // ports. Its first kept byte must be the next byte the deframer delivers,
@@ -839,6 +855,8 @@ static void drained_anchor(int port, int session, dec_seg_t *g, int keep, int al
              (int)((align + next) & 7));
   g->group_off = group_of(align, next);
   g->placed = 1;
+  g->anchor = next;
+  env.drain_anchors++;
   first = g->group_off - 8 * (int64_t)g->transfers;
   if (first < group_of(align, g->start_min) || first > group_of(align, g->start_max)) {
     env_errf("port %d session %d: drained segment placed by its kept byte at stream offset %u "
@@ -848,6 +866,45 @@ static void drained_anchor(int port, int session, dec_seg_t *g, int keep, int al
   }
   if (first > (int64_t)g->start_min) g->start_min = (uint32_t)first;
   if (first + 7 < (int64_t)g->start_max) g->start_max = (uint32_t)(first + 7);
+}
+
+static store_ev_t *ev_find(uint64_t order) {
+  int i;
+  for (i = 0; i < env.ev_count; i++)
+    if (env.ev[i].order == order) return &env.ev[i];
+  return NULL;
+}
+
+// The segment before the open one ended where the open one starts, in
+// [lo, hi]. Each earlier segment that no kept byte placed started within
+// one transfer's reach of where its N transfers can have ended, so the
+// narrowing goes back until a placed segment or an end the store model has
+// already taken.
+static void drain_narrow(int port, int session, int align, int64_t lo, int64_t hi) {
+  int k;
+  for (k = env.chain_count[session] - 1; k >= 0; k--) {
+    drain_link_t *l = &env.chain[session][k];
+    store_ev_t *e = ev_find(l->order);
+    int64_t n = l->transfers, a_lo, a_hi;
+    if (!e) break;
+    if (lo < (int64_t)e->b) lo = e->b;
+    if (hi > (int64_t)e->b_max) hi = e->b_max;
+    if (lo > hi) {
+      env_errf("port %d session %d: no place among replayed duplicates fits the drained "
+               "segments that end from %u to %u and the kept byte after them", port, session,
+               e->b, e->b_max);
+      return;
+    }
+    e->b = (uint32_t)lo;
+    e->b_max = (uint32_t)hi;
+    if (l->placed) break;
+    a_lo = group_of(align, lo - 8 * n + 7);
+    a_hi = n == 1 ? hi - 1 : group_of(align, hi - 8 * (n - 1)) + 7;
+    lo = a_lo > (int64_t)e->a ? a_lo : (int64_t)e->a;
+    hi = a_hi < (int64_t)e->a_max ? a_hi : (int64_t)e->a_max;
+    e->a = (uint32_t)lo;
+    e->a_max = (uint32_t)hi;
+  }
 }
 
 // Where a committed drained segment ends. Its last transfer holds its group
@@ -979,7 +1036,16 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
       g->placed = g->start_min == g->start_max;
       g->group_off = group_of(t.align, g->start_min);
     }
-    if (!g->placed && keep) drained_anchor(port, session, g, keep, t.align);
+    if (!g->placed && keep) {
+      drained_anchor(port, session, g, keep, t.align);
+      if (g->transfers == 0) {
+        t.open_start = 1;
+        t.start_lo = g->start_min;
+        t.start_hi = g->start_max < g->anchor ? g->start_max : g->anchor;
+      } else {
+        drain_narrow(port, session, t.align, g->start_min, g->start_max);
+      }
+    }
     if (!g->placed) t.tail_open = 0;
     for (lane = 0; lane < 8; lane++) {
       t.lane_off[lane] = g->placed && g->group_off + lane >= 0 ? g->group_off + lane : -1;
@@ -1045,6 +1111,11 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
            session, seg_first, cut, keep, last, commit, kill, drained, frame_err,
            (long long)t.lane_off[0], (long long)t.lane_off[7]);
   if (gym_dec(port, &t, err)) env_errf("port %d: %s", port, err);
+  if (t.open_start) {
+    gym_seg_start(port, &g->start_min, &g->start_max);
+    drain_narrow(port, session, t.align, g->start_min, g->start_max);
+  }
+  if (!drained && last && commit) env.chain_count[session] = 0;
   if (drained && last) {
     uint32_t least = gym_committed(session), most = least;
     store_ev_t *e;
@@ -1057,6 +1128,20 @@ void gy_env_dec(int port, sv_long cycle, int valid, sv_ulong data, int keep, int
     e->a_max = g->start_max;
     e->b_max = most;
     if (commit) gym_rx_accept_drained(session, most);
+    if (!commit || kill || least == most) {
+      env.chain_count[session] = 0;
+    } else {
+      drain_link_t *l;
+      if (env.chain_count[session] == DRAIN_CHAIN) {
+        memmove(env.chain[session], env.chain[session] + 1,
+                sizeof(drain_link_t) * (DRAIN_CHAIN - 1));
+        env.chain_count[session]--;
+      }
+      l = &env.chain[session][env.chain_count[session]++];
+      l->order = e->order;
+      l->transfers = g->transfers;
+      l->placed = g->placed;
+    }
   }
   gys_transfer(port, session, (uint64_t)data, keep, last, seg_first, cut, msg_start, msg_end,
                commit, kill);
@@ -1551,6 +1636,7 @@ sv_long gy_env_model_query(int s, int what) {
     case MODEL_RX_BLOCKS: return gym_rx_blocks_used();
     case MODEL_RX_STORED: return gym_rx_stored(s);
     case MODEL_DRAINED_RUNS: return env.drained_runs;
+    case MODEL_DRAIN_PLACED_BY_KEPT: return env.drain_anchors;
     case MODEL_RX_DRAIN_DUE: return gym_rx_drain_due(s);
     case MODEL_SEG_TERM_AT: return (sv_long)env.seg_term_at[s];
     case MODEL_TX_CWND:

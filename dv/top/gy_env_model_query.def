@@ -66,3 +66,4 @@ MODEL_CUT_DUE           = 142,  // the next delivered segment must carry cut
 MODEL_STRATEGY_PARTIALS = 143,  // open messages the strategy dropped at cut
 MODEL_STRATEGY_SEQUENCED = 144, // sequenced messages the strategy received
 MODEL_STRATEGY_CUT_MARKS = 145, // first transfers with cut, of killed segments too
+MODEL_DRAIN_PLACED_BY_KEPT = 146, // drained segments among duplicates placed by a kept byte

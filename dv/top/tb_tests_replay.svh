@@ -367,6 +367,9 @@
 
   // The venue reorders its short segments while it replays from N - 4, so
   // duplicates reach the stream from the out-of-order store as well as live.
+  // In the second and third round a heartbeat follows the first or second
+  // replayed message, so a drained segment can hold its first kept byte
+  // after duplicates.
   task automatic t_replay_reorder();
     /*verilator no_inline_task*/
     longint dups;
@@ -380,6 +383,7 @@
       quiesce(0);
       dups = gy_env_model_query(0, MODEL_DUPS_DROPPED);
       gy_env_peer(0, PEER_SET_REPLAY_OFFSET, -4, 0, 0);
+      gy_env_peer(0, PEER_SET_REPLAY_HB, round, 0, 0);
       gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 61);
       gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 300);
       venue_rst(0);
@@ -388,14 +392,18 @@
       quiesce(0);
       gy_env_peer(0, PEER_SET_IMPAIR, 0, 0, 0);
       gy_env_peer(0, PEER_SET_REPLAY_OFFSET, 0, 0, 0);
+      gy_env_peer(0, PEER_SET_REPLAY_HB, 0, 0, 0);
       if (gy_env_model_query(0, MODEL_DUPS_DROPPED) != dups + 4)
         fail($sformatf("round %0d: %0d duplicates dropped, 4 expected", round,
                        gy_env_model_query(0, MODEL_DUPS_DROPPED) - dups));
       replay_expect_in_vseq(0, $sformatf("round %0d", round));
     end
-    $display("MEASURE %s drained_runs=%0d drained_bytes=%0d", run_name,
-             gy_env_model_query(0, MODEL_DRAINED_RUNS), gy_env_model_query(0, MODEL_DRAINED_BYTES));
+    $display("MEASURE %s drained_runs=%0d drained_bytes=%0d placed_by_kept_byte=%0d", run_name,
+             gy_env_model_query(0, MODEL_DRAINED_RUNS), gy_env_model_query(0, MODEL_DRAINED_BYTES),
+             gy_env_model_query(0, MODEL_DRAIN_PLACED_BY_KEPT));
     if (gy_env_model_query(0, MODEL_DRAINED_RUNS) == 0) fail("no drained run");
+    if (gy_env_model_query(0, MODEL_DRAIN_PLACED_BY_KEPT) == 0)
+      fail("no drained segment began among duplicates and held a kept byte");
     check_tcp_registers(0);
     replay_report(0);
     finish_test({REPLAY_ALLOW, ",Dup"});
