@@ -550,6 +550,25 @@ segment instead of at the end of the run. A segment is taken as delivered
 live when any of its bytes is in a live transfer, including bytes whose
 lanes the deframer cleared as replayed duplicates.
 
+A replayed duplicate keeps no lane (Interface Specification, section 5), so
+where a drained segment ends among duplicates is not seen at the ports. The
+last transfer may end at its group's end, at the end of the run, or hold no
+byte when a header ended the segment. The model then keeps the range of
+offsets the segment can have reached, from its transfer count, and moves
+the deframer only over the bytes it certainly held. A later drained segment
+is placed by its first kept byte, which must be the next byte the deframer
+delivers, in its own lane and inside the range. When that byte is in the
+segment's first transfer, the leading zero elements of ``end_type`` tell
+how many duplicate ends the segment holds before it. The placed start then
+narrows the range of each earlier segment of the same stretch whose end
+still waits for the store model. The store model takes a segment end as
+that range and ends the run at the latest end that the first run may have
+had inside it, so its RCV.NXT is never behind the engine's. A run that went
+on is seen as a second run, as above. A drained transfer whose lanes are
+all duplicates is checked only through that range, so one that is lost or
+added inside a stretch of duplicates is not detected. The known-issues list
+records this.
+
 3.3 Results
 -----------
 
@@ -583,10 +602,9 @@ model self-tests ``model_rx_store``, ``model_rx_store_timing``,
    ``top_small_tx_loss_random``       Seeds 1 to Seed 5 fails: the model stores a
                                       4 pass     segment that the engine does not
                                                  hold (listed, not traced)
-   ``top_small_replay_reorder``,      Failed     The duplicate count, and a
-   ``top_large_replay_reorder``                  segment delivered live above the
-                                                 model's RCV.NXT after a drained
-                                                 run (listed, not traced)
+   ``top_small_replay_reorder``,      Passed     Two drained segments placed by a
+   ``top_large_replay_reorder``                  kept byte after duplicates in each
+                                                 build
    ================================== ========== ================================
 
 In the random store tests the model kept at most 483 outcomes at once, in

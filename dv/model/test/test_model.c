@@ -507,6 +507,36 @@ static void test_rx_store_run(void) {
   CHECK(!gym_rx_drain_end(3, 1800, 2100, c + 100, 0, err), "fourth segment: %s", err);
   CHECK(gym_rx_nxt(3) == 2100 && gym_rx_runs(3) == 0, "RCV.NXT %u runs %d at the end",
         gym_rx_nxt(3), gym_rx_runs(3));
+
+  // among replayed duplicates a segment end is a range, and the run ends at
+  // the latest end of the first run inside it
+  c += 400;
+  gym_rx_begin(3, 5, c, c + 8, 2110, 50, 0, 0, err);
+  gym_rx_bytes(5, c + 8, 2110, 2160);
+  CHECK(gym_rx_verdict(5, 3, c + 20, 2110, 50, 0, 0, 0) == GYM_RX_STORED, "range run stored");
+  c += 100;
+  gym_rx_begin(3, 6, c, c + 8, 2100, 10, 1, 0, err);
+  gym_rx_verdict(6, 3, c + 12, 2100, 10, 1, 0, 0);
+  c += 100;
+  gym_rx_drain_start(3, c);
+  CHECK(!gym_rx_drain_range(3, 2110, 2110, 2120, 2140, c + 20, 0, err), "range segment: %s",
+        err);
+  CHECK(gym_rx_nxt(3) == 2110, "RCV.NXT %u moved at a range without a run end", gym_rx_nxt(3));
+  CHECK(!gym_rx_drain_range(3, 2120, 2140, 2150, 2175, c + 40, 0, err), "range end: %s", err);
+  CHECK(gym_rx_nxt(3) == 2160, "RCV.NXT %u after a range holding the run end", gym_rx_nxt(3));
+
+  // a segment whose start range misses the end of the run before it
+  c += 400;
+  gym_rx_begin(3, 7, c, c + 8, 2170, 40, 0, 0, err);
+  gym_rx_bytes(7, c + 8, 2170, 2210);
+  gym_rx_verdict(7, 3, c + 20, 2170, 40, 0, 0, 0);
+  c += 100;
+  gym_rx_begin(3, 8, c, c + 8, 2160, 10, 1, 0, err);
+  gym_rx_verdict(8, 3, c + 12, 2160, 10, 1, 0, 0);
+  c += 100;
+  gym_rx_drain_start(3, c);
+  CHECK(gym_rx_drain_range(3, 2172, 2179, 2180, 2190, c + 20, 0, err),
+        "a start range without RCV.NXT not reported");
 }
 
 // A run that goes past 1,467 bytes is a fault
@@ -842,6 +872,34 @@ static void test_replay(void) {
   CHECK(gym_frame_err_seen(0), "no framing error for R > N");
   gym_conn_open(0);
   CHECK(gym_cut_due(0), "the accept left open by its framing error is not cut");
+
+  // A drained run ends among duplicates. The deframer is moved over them,
+  // and a heartbeat among them that begins in lane 7 may have been dropped.
+  memset(&replay_walker, 0, sizeof(replay_walker));
+  n = 0;
+  n += accept_msg(s + n, 1, 4);
+  a = n;
+  n += reject_msg(s + n, 504);
+  b = n;
+  n += msg(s + n, 0x48, 3);
+  n += reject_msg(s + n, 505);
+  c = n;
+  n += reject_msg(s + n, 506);
+  gym_venue_append(0, s, n);
+  CHECK(b % 8 == 7, "heartbeat at stream offset %d, lane 7 wanted", b);
+  CHECK(!replay_segment(s, 0, a, 0, NULL, -1, 1, 1), "accept: %s", err);
+  i = (int)gym_dups_dropped(0);
+  CHECK(gym_next_kept(0, 0, -1) == (uint32_t)c, "next kept %u, %d expected",
+        gym_next_kept(0, 0, -1), c);
+  CHECK(gym_next_kept(0, 0, 7) == (uint32_t)b, "next kept in lane 7 %u, %d expected",
+        gym_next_kept(0, 0, 7), b);
+  CHECK(!gym_catch_up(0, (uint32_t)c, (uint32_t)c, 0, err), "catch-up: %s", err);
+  CHECK(gym_committed(0) == (uint32_t)c && gym_dups_dropped(0) == (uint32_t)i + 2,
+        "committed %u duplicates %u after the catch-up", gym_committed(0),
+        gym_dups_dropped(0) - (uint32_t)i);
+  CHECK(gym_catch_up(0, (uint32_t)c + 2, (uint32_t)c + 2, 0, err), "a new message passed");
+  CHECK(!replay_segment(s, (uint32_t)c, n - c, c % 8, NULL, -1, 0, 1), "new message: %s", err);
+  CHECK(gym_in_vseq(0) == 6, "in_vseq %u, 6 expected", gym_in_vseq(0));
 }
 
 int main(int argc, char **argv) {
