@@ -835,9 +835,14 @@ static int dec_lanes_mapped(seg_t *g, sess_t *s, const gym_dec_t *t, uint8_t *ty
     // a segment may begin past duplicate bytes that an earlier run held
     while ((int64_t)pos < off) {
       if (!df_skip(s, t->align, &g->dups)) {
-        NOTE("session %d lane %d: segment starts at stream offset %lld, the next byte to "
-             "decode is %u", g->session, lane, (long long)off, pos);
-        break;
+        if (!df_would_drop(s, pos)) {
+          NOTE("session %d lane %d: segment starts at stream offset %lld, the next byte to "
+               "decode is %u", g->session, lane, (long long)off, pos);
+          break;
+        }
+        // masked at or after a framing error
+        (void)df_replay_byte(s, &s->df_spec, pos, &type);
+        s->pending++;
       }
       pos++;
     }
