@@ -257,7 +257,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 
 | Item | Reason |
 |---|---|
-| Failing tests | `top_small_replay_reorder` and `top_large_replay_reorder` in CI, from a traced fault of the reference model with all-duplicate drained transfers (`dv/known_issues.txt`). |
+| Drained duplicates | A drained transfer whose lanes are all replayed duplicates keeps no lane, so the reference model checks it only through the range of offsets its transfer count allows (Gauley-TOE Verification, section 3.2). A lost or added transfer of that kind inside a stretch of duplicates is not detected. |
 | Drain order | Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`). The orders seen in `drain_many` fit rotation but do not tell it from lowest session first. |
 | Replay at a transfer end | A message whose first length byte ends a transfer while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer no replay, which the unit testbench covers. |
 | Store model | The specification leaves the cycle in which a stored byte takes its block, the cycle of the header parse and the wait of a discard open, and the reference model keeps every outcome those ranges allow (Gauley-TOE Verification, section 3). The model also moves the RCV.NXT that accepts an RST or FIN at every drained segment's commit instead of at the end of the run, orders a session reset after the bytes of its own cycle, and lets a byte take its block at most 5 cycles after it arrives where the design can take 6. |
