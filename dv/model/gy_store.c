@@ -25,11 +25,20 @@ static int seq_gt(uint32_t a, uint32_t b) { return (int32_t)(a - b) > 0; }
 #define RX_NEVER      0xFFFFFFFFFFFFFFFFull
 #define RX_OUTCOMES   1024
 
-// The specification does not state the cycle in which a stored byte takes
-// its block. The model places it between the byte's cycle on xgmii_rx and
-// the 5 cycles of the receive latency, so a release due within that span
-// may or may not have come first.
-#define RX_TAKE_SPAN  5
+// A store word takes its block 3 cycles after the beat of its last byte in
+// the segment, or 4 for a word spilled by the last beat (Interface
+// Specification, section 4.9.1).
+#define RX_WORD_BITS  5
+#define RX_TAKE_AFTER 3
+#define RX_TAKE_SPILL 4
+#define RX_TAKES      64
+
+// A passed first run is discarded 7 cycles after the verdict that passed it
+// on an idle port, and by 14 + 397 cycles per run ahead under minimum-size
+// frames (section 4.9.1, table Discard of a passed first run).
+#define RX_DISCARD_IDLE 7
+#define RX_DISCARD_LOAD 14
+#define RX_RUN_AHEAD    397
 
 // A release request in cycle E frees from E + 5 at the earliest and by
 // E + SESSIONS + 8 (Interface Specification, section 4.9.1).
@@ -49,31 +58,50 @@ typedef struct {
   uint32_t window;
   int      frame;     // in-flight frame slot that wrote it, or -1
   int      hold;      // failed frame slot + 1 that may have taken it instead
-  int      pad;
+  int      discard;   // freed by the discard of a passed first run
   uint64_t free_lo;   // release range, free_lo 0 when none is due
   uint64_t free_hi;
 } blk_t;
 
+// Runs ending at or below RCV.NXT stay until their discard, which writes the
+// runs in a cycle from discard_lo to discard_hi (0 when none is due).
 typedef struct {
   uint32_t start[RX_RUNS + 1];
   uint32_t end[RX_RUNS + 1];
   int      count;
+  int      pad;
+  uint64_t discard_lo;
 } runs_t;
 
 // One outcome of the store that the specification allows
 typedef struct {
   blk_t    blk[RX_BLOCKS_MAX];
   runs_t   runs[GYM_SESSIONS];
+  runs_t   held[RX_FRAMES];   // runs of the frame's session at its header
   uint8_t  failed[RX_FRAMES];
   uint32_t drops[GYM_SESSIONS];
   uint32_t stored[GYM_SESSIONS];
 } branch_t;
+
+// A store word of a frame waiting for its take cycle
+typedef struct {
+  uint64_t at;
+  int      port;
+  int      slot;
+  int      session;
+  uint32_t window;
+  uint32_t lo;        // new bytes of the word
+  uint32_t hi;
+  uint64_t id;
+  uint64_t order;
+} take_t;
 
 typedef struct {
   int      used;
   uint64_t id;
   int      session;
   int      store;      // taken into the store at its header
+  int      port;
   uint32_t off;
   uint32_t end;
   uint32_t from;       // first new byte: max(SEG.SEQ, RCV.NXT at the header)
@@ -94,7 +122,8 @@ typedef struct {
   uint32_t csum_err;
   uint32_t drained;
   int      port;
-  int      discard_due;  // a first run below RCV.NXT waits for its discard
+  uint64_t pass_at;      // verdict that passed the first run, while its discard is due
+  int      ahead;        // most runs of the port that can be ahead of that discard
   int      run_open;
   uint32_t run_start;
   uint32_t run_at;
@@ -130,6 +159,10 @@ static struct {
   int      overflow;
   uint64_t now;
   uint64_t clock;      // synthetic cycle of gym_rx_segment
+  uint64_t busy[2];    // last frame or session reset of each port
+  take_t   take[RX_TAKES];
+  int      takes;
+  uint64_t take_order;
 } st;
 
 // ---- Branch set -----------------------------------------------------------------------
@@ -161,6 +194,7 @@ static int blk_cmp(const void *pa, const void *pb) {
   if (a->window != b->window) return a->window < b->window ? -1 : 1;
   if (a->frame != b->frame) return a->frame < b->frame ? -1 : 1;
   if (a->hold != b->hold) return a->hold < b->hold ? -1 : 1;
+  if (a->discard != b->discard) return a->discard < b->discard ? -1 : 1;
   if (a->free_lo != b->free_lo) return a->free_lo < b->free_lo ? -1 : 1;
   if (a->free_hi != b->free_hi) return a->free_hi < b->free_hi ? -1 : 1;
   return 0;
@@ -175,6 +209,7 @@ static void br_merge(void) {
     for (j = st.count - 1; j > i; j--) {
       branch_t *a = &st.br[i], *b = &st.br[j];
       if (memcmp(a->blk, b->blk, sizeof(a->blk)) || memcmp(a->runs, b->runs, sizeof(a->runs)) ||
+          memcmp(a->held, b->held, sizeof(a->held)) ||
           memcmp(a->failed, b->failed, sizeof(a->failed)))
         continue;
       for (s = 0; s < GYM_SESSIONS; s++) {
@@ -201,15 +236,34 @@ void gym_rx_init(int small) {
 
 // ---- Helpers --------------------------------------------------------------------------
 
+static void model_time(uint64_t now);
+
 static uint32_t window_of(int s, uint32_t off) { return (st.s[s].base + off) >> RX_BLOCK_BITS; }
 
-static int window_in_runs(int s, const runs_t *r, uint32_t w) {
+// Window w inside a run of r from run first on
+static int window_in(int s, const runs_t *r, int first, uint32_t w) {
   int i;
-  for (i = 0; i < r->count; i++) {
+  for (i = first; i < r->count; i++) {
     uint32_t w0 = window_of(s, r->start[i]), w1 = window_of(s, r->end[i] - 1);
     if (seq_gt(r->end[i], r->start[i]) && ((w - w0) & 0xFFFFFFu) <= ((w1 - w0) & 0xFFFFFFu))
       return 1;
   }
+  return 0;
+}
+
+static int window_in_runs(int s, const runs_t *r, uint32_t w) { return window_in(s, r, 0, w); }
+
+// Leading runs that RCV.NXT has passed, held until their discard
+static int passed_runs(int s, const runs_t *r) {
+  int n = 0;
+  while (n < r->count && !seq_gt(r->end[n], st.s[s].nxt)) n++;
+  return n;
+}
+
+static int range_held(const runs_t *r, uint32_t lo, uint32_t hi) {
+  int i;
+  for (i = 0; i < r->count; i++)
+    if (!seq_gt(r->start[i], lo) && !seq_gt(hi, r->end[i])) return 1;
   return 0;
 }
 
@@ -219,6 +273,8 @@ static void trim_below(runs_t *r, uint32_t e) {
     memmove(r->start, r->start + 1, sizeof(uint32_t) * RX_RUNS);
     memmove(r->end, r->end + 1, sizeof(uint32_t) * RX_RUNS);
     r->count--;
+    r->start[r->count] = 0;
+    r->end[r->count] = 0;
   }
   if (r->count && seq_gt(e, r->start[0])) r->start[0] = e;
 }
@@ -266,46 +322,126 @@ static int drain_during(int s, uint64_t lo, uint64_t hi) {
 static void releases_due(branch_t *b, uint64_t cycle) {
   int i;
   for (i = 0; i < st.blocks; i++)
-    if (b->blk[i].used && b->blk[i].free_lo && b->blk[i].free_hi < cycle)
+    if (b->blk[i].used && b->blk[i].free_lo && b->blk[i].free_hi <= cycle)
       memset(&b->blk[i], 0, sizeof(blk_t));
+}
+
+// A block of a passed first run waits for the discard, which writes the
+// runs no earlier than discard_lo
+static void discard_wait(blk_t *k, uint64_t discard_lo) {
+  if (k->discard) return;
+  k->discard = 1;
+  k->hold = 0;
+  k->free_lo = discard_lo + RX_FREE_FIRST;
+  k->free_hi = RX_NEVER;
 }
 
 // A request for a check of session s in cycle E: blocks outside its runs
 // and written by no frame still to merge are freed in the stated range.
+// Blocks of passed runs stay until the discard.
 static void release_request(branch_t *b, int s, uint64_t e) {
-  int i;
+  runs_t *r = &b->runs[s];
+  int i, passed = passed_runs(s, r);
   for (i = 0; i < st.blocks; i++) {
     blk_t *k = &b->blk[i];
     if (!k->used || k->session != s || k->frame >= 0) continue;
-    if (window_in_runs(s, &b->runs[s], k->window)) {
+    if (window_in(s, r, passed, k->window)) {
       k->free_lo = 0;
+      k->free_hi = 0;
+      k->discard = 0;
+      continue;
+    }
+    if (passed && window_in(s, r, 0, k->window)) {
+      discard_wait(k, r->discard_lo);
       continue;
     }
     if (k->free_lo && k->free_hi != RX_NEVER) continue;
+    k->discard = 0;
     k->free_lo = e + RX_FREE_FIRST;
     k->free_hi = e + (uint64_t)st.sessions + RX_FREE_SLACK;
   }
 }
 
-// Runs that end at or below RCV.NXT are discarded by the drain at a time
-// that the specification does not bound, so their blocks are free from the
-// earliest release on but never certainly until the next drained run of the
-// session ends.
-static void discard_below(branch_t *b, int s, uint64_t cycle) {
+// The discard of the passed runs writes the runs in a cycle from lo to hi,
+// which is the cycle E of its release check
+static void discard_apply(branch_t *b, int s, uint64_t lo, uint64_t hi) {
   runs_t *r = &b->runs[s];
-  int i;
-  while (r->count && !seq_gt(r->end[0], st.s[s].nxt)) {
-    memmove(r->start, r->start + 1, sizeof(uint32_t) * RX_RUNS);
-    memmove(r->end, r->end + 1, sizeof(uint32_t) * RX_RUNS);
-    r->count--;
-  }
+  int i, passed = passed_runs(s, r);
+  if (!r->discard_lo) return;
+  if (lo < r->discard_lo) lo = r->discard_lo;
+  if (hi < lo) hi = lo;
+  r->count -= passed;
+  memmove(r->start, r->start + passed, sizeof(uint32_t) * (size_t)r->count);
+  memmove(r->end, r->end + passed, sizeof(uint32_t) * (size_t)r->count);
+  memset(r->start + r->count, 0, sizeof(uint32_t) * (size_t)(RX_RUNS + 1 - r->count));
+  memset(r->end + r->count, 0, sizeof(uint32_t) * (size_t)(RX_RUNS + 1 - r->count));
+  r->discard_lo = 0;
   for (i = 0; i < st.blocks; i++) {
     blk_t *k = &b->blk[i];
-    if (!k->used || k->session != s || k->frame >= 0 || k->free_lo) continue;
-    if (window_in_runs(s, r, k->window)) continue;
-    k->free_lo = cycle + RX_FREE_FIRST;
-    k->free_hi = RX_NEVER;
+    if (!k->used || k->session != s || k->frame >= 0 || window_in_runs(s, r, k->window)) continue;
+    if (k->free_lo && k->free_hi != RX_NEVER && !k->discard) continue;
+    if (!k->discard || k->free_lo < lo + RX_FREE_FIRST) k->free_lo = lo + RX_FREE_FIRST;
+    k->free_hi = hi + (uint64_t)st.sessions + RX_FREE_SLACK;
+    k->discard = 0;
+    k->hold = 0;
   }
+}
+
+// Sessions of a port other than s that are ready, draining or waiting for
+// a discard in some outcome, so that their runs can be ahead of its discard
+static int ready_on_port(int s) {
+  int q, j, n = 0;
+  for (q = 0; q < st.sessions; q++) {
+    store_sess_t *x = &st.s[q];
+    if (q == s || !x->open || x->port != st.s[s].port) continue;
+    if (x->run_open || x->pass_at) {
+      n++;
+      continue;
+    }
+    for (j = 0; j < st.count; j++) {
+      runs_t *r = &st.br[j].runs[q];
+      if (r->count && !seq_gt(r->start[0], x->nxt)) break;
+    }
+    if (j < st.count) n++;
+  }
+  return n;
+}
+
+// Due discards whose last allowed cycle has passed. The port is idle after
+// its last frame, so the figures of the table for a verdict V apply from
+// that frame on: V + 7 with nothing ahead, otherwise 14 + 397 cycles per run
+// that can be ahead.
+static void discards_settle(uint64_t now) {
+  int s, j;
+  for (s = 0; s < st.sessions; s++) {
+    store_sess_t *x = &st.s[s];
+    uint64_t busy, last;
+    int ahead, passed = 0;
+    if (!x->pass_at) continue;
+    ahead = ready_on_port(s);
+    if (ahead > x->ahead) x->ahead = ahead;
+    for (j = 0; j < st.count; j++) {
+      int n = passed_runs(s, &st.br[j].runs[s]);
+      if (n > passed) passed = n;
+    }
+    ahead = x->ahead + (passed > 1 ? passed - 1 : 0);
+    busy = st.busy[x->port];
+    if (busy <= x->pass_at && !ahead) last = x->pass_at + RX_DISCARD_IDLE;
+    else
+      last = (busy > x->pass_at ? busy : x->pass_at) + RX_DISCARD_LOAD +
+             (uint64_t)RX_RUN_AHEAD * (uint64_t)ahead;
+    if (now < last) continue;
+    for (j = 0; j < st.count; j++) discard_apply(&st.br[j], s, 0, last);
+    x->pass_at = 0;
+  }
+}
+
+// The discard of session s came no later than a cycle
+static void discard_by(int s, uint64_t cycle) {
+  int j;
+  if (!st.s[s].pass_at) return;
+  for (j = 0; j < st.count; j++) discard_apply(&st.br[j], s, 0, cycle);
+  st.s[s].pass_at = 0;
 }
 
 // ---- Sessions -------------------------------------------------------------------------
@@ -337,16 +473,20 @@ void gym_rx_accept_open(int s, uint32_t base, int wscale) {
 // and frees its blocks within the bound.
 void gym_rx_reset(int s, uint64_t cycle) {
   int i, j;
+  model_time(cycle - 1);
+  if (st.busy[st.s[s].port] < cycle + 3) st.busy[st.s[s].port] = cycle + 3;
   for (i = 0; i < RX_FRAMES; i++)
     if (st.f[i].used && st.f[i].session == s) st.f[i].used = 0;
+  st.s[s].pass_at = 0;
   for (j = 0; j < st.count; j++) {
     branch_t *b = &st.br[j];
-    b->runs[s].count = 0;
+    memset(&b->runs[s], 0, sizeof(runs_t));
     for (i = 0; i < st.blocks; i++) {
       blk_t *k = &b->blk[i];
       if (!k->used || k->session != s) continue;
       k->frame = -1;
       if (!k->free_lo || k->free_hi == RX_NEVER) {
+        k->discard = 0;
         k->free_lo = cycle + RX_FREE_FIRST;
         k->free_hi = cycle + (uint64_t)st.sessions + RX_FREE_SLACK;
       }
@@ -364,31 +504,31 @@ static int frame_slot(uint64_t id) {
 }
 
 // The header decides whether the segment is delivered or taken into the
-// store. The specification does not place the header on xgmii_rx, so the
-// model allows it anywhere from the start character to the cycle after the
-// first payload byte, and checks the observed choice against RCV.NXT and the
-// drain state over that span.
+// store. It is parsed one cycle after the first payload byte of a segment
+// without TCP options, which is s + 8 or s + 9 by tag and start lane. The
+// model is told neither, so where the payload comes later both cycles stay
+// allowed.
 int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t off,
                  uint32_t len, int delivered, int no_payload, char *err) {
   store_sess_t *x = &st.s[s];
   frame_t *f;
   uint32_t end = off + len, lo_nxt, hi_nxt;
+  uint64_t lo_hdr = start + 8, hi_hdr = start + 9;
   int i, slot = -1, draining, store;
 
+  if (first && first + 1 <= hi_hdr) lo_hdr = hi_hdr = first + 1 < lo_hdr ? lo_hdr : first + 1;
+  model_time(first ? first - 1 : start);
+  if (st.busy[x->port] < hi_hdr) st.busy[x->port] = hi_hdr;
   if (!x->open || len == 0 || no_payload) return 0;
-  lo_nxt = nxt_in(s, start);
-  hi_nxt = nxt_in(s, first + 1);
-  // The specification gives no time for the discard of a first run that
-  // ends at or below RCV.NXT, nor says whether a header meets it as a drain
-  // under way, so until the session drains or delivers again a segment of
-  // the session may be taken into the store as during a drain.
-  draining = drain_during(s, start, first + 1) || x->discard_due;
+  lo_nxt = nxt_in(s, lo_hdr);
+  hi_nxt = nxt_in(s, hi_hdr);
+  // a due discard is never a drain under way
+  draining = drain_during(s, lo_hdr, hi_hdr);
   if (delivered) {
-    x->discard_due = 0;
     if (seq_gt(off, hi_nxt))
       return ERR("session %d: segment at stream offset %u delivered live above RCV.NXT %u", s,
                  off, hi_nxt);
-    if (drain_across(s, start, first + 1))
+    if (drain_across(s, lo_hdr, hi_hdr))
       return ERR("session %d: segment at stream offset %u delivered live while its drain was "
                  "under way", s, off);
     return 0;
@@ -409,20 +549,27 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
   f->id = id;
   f->session = s;
   f->store = 1;
+  f->port = x->port;
   f->off = off;
   f->end = end;
   f->from = seq_gt(off, lo_nxt) ? off : lo_nxt;
-  for (i = 0; i < st.count; i++) st.br[i].failed[slot] = 0;
+  for (i = 0; i < st.count; i++) {
+    st.br[i].failed[slot] = 0;
+    st.br[i].held[slot] = st.br[i].runs[s];
+  }
   return 0;
 }
 
-// Takes a block for one window of a frame in every outcome, and splits an
-// outcome in two where a release may or may not have come first.
-static void take_window(int slot, int s, uint32_t w, uint64_t cycle) {
-  int n = st.count, j, i;
+// Takes or finds the block of one store word in every outcome, and splits
+// an outcome in two where a release may or may not have come first
+static void take_window(const take_t *t) {
+  int n = st.count, j, i, slot = t->slot, s = t->session;
+  uint32_t w = t->window;
   for (j = 0; j < n; j++) {
     branch_t *b = &st.br[j];
     int own = -1, free_blk = -1, cand = -1;
+    // only new bytes look up their block
+    if (range_held(&b->held[slot], t->lo, t->hi)) continue;
     for (i = 0; i < st.blocks; i++) {
       blk_t *k = &b->blk[i];
       if (!k->used) {
@@ -430,16 +577,16 @@ static void take_window(int slot, int s, uint32_t w, uint64_t cycle) {
         continue;
       }
       if (k->session == s && k->window == w) own = i;
-      else if (k->free_lo && k->free_lo <= cycle + RX_TAKE_SPAN &&
+      else if (k->free_lo && k->free_lo <= t->at &&
                (cand < 0 || k->free_lo < b->blk[cand].free_lo))
         cand = i;
-    }
-    // A block of the session waiting for its release is written again and
+    }    // A block of the session waiting for its release is written again and
     // kept, which takes the same count as a release and a new take.
     if (own >= 0) {
       blk_t *k = &b->blk[own];
       k->free_lo = 0;
       k->free_hi = 0;
+      k->discard = 0;
       k->frame = slot;
       continue;
     }
@@ -477,26 +624,80 @@ static void take_window(int slot, int s, uint32_t w, uint64_t cycle) {
   }
 }
 
-// Payload bytes [lo, hi) of a frame on xgmii_rx in a cycle
+// ---- Takes ----------------------------------------------------------------------------
+
+static int take_first(const take_t *a, const take_t *b) {
+  if (a->at != b->at) return a->at < b->at;
+  if (a->port != b->port) return a->port < b->port;
+  return a->order < b->order;
+}
+
+// Takes up to a cycle in cycle order, port 0 first within a cycle
+static void takes_run(uint64_t upto) {
+  for (;;) {
+    int i, m = -1, j;
+    take_t t;
+    for (i = 0; i < st.takes; i++)
+      if (st.take[i].at <= upto && (m < 0 || take_first(&st.take[i], &st.take[m]))) m = i;
+    if (m < 0) return;
+    t = st.take[m];
+    st.take[m] = st.take[--st.takes];
+    if (!st.f[t.slot].used || st.f[t.slot].id != t.id) continue;
+    for (j = 0; j < st.count; j++) releases_due(&st.br[j], t.at);
+    take_window(&t);
+    br_merge();
+    // beyond the limit the outcome is undecided, which fails the test
+    if (st.count > RX_OUTCOMES) {
+      st.overflow = 1;
+      st.count = RX_OUTCOMES;
+    }
+  }
+}
+
+// Every event of the store up to a cycle
+static void model_time(uint64_t now) {
+  discards_settle(now);
+  takes_run(now);
+}
+
+// Payload bytes [lo, hi) of a frame on xgmii_rx in a cycle. A store word
+// whose last byte in the segment is among them takes its block 3 cycles
+// later, or 4 when the beat is the segment's last and another word ended in
+// it.
 void gym_rx_bytes(uint64_t id, uint64_t cycle, uint32_t lo, uint32_t hi) {
-  int slot = frame_slot(id), j;
+  int slot = frame_slot(id);
   frame_t *f;
-  uint32_t w, w_last;
+  uint32_t base, at_word, word_end, last, from;
+  int spill;
+  model_time(cycle - 1);
   if (slot < 0) return;
   f = &st.f[slot];
-  if (seq_gt(f->from, lo)) lo = f->from;
+  if (st.busy[f->port] < cycle) st.busy[f->port] = cycle;
+  if (seq_gt(hi, f->end)) hi = f->end;
   if (!seq_gt(hi, lo)) return;
-  for (j = 0; j < st.count; j++) releases_due(&st.br[j], cycle);
-  w_last = window_of(f->session, hi - 1);
-  for (w = window_of(f->session, lo);; w = (w + 1) & 0xFFFFFFu) {
-    take_window(slot, f->session, w, cycle);
-    if (w == w_last) break;
-  }
-  br_merge();
-  // beyond the limit the outcome is undecided, which fails the test
-  if (st.count > RX_OUTCOMES) {
-    st.overflow = 1;
-    st.count = RX_OUTCOMES;
+  base = st.s[f->session].base;
+  spill = hi == f->end;
+  for (at_word = lo; seq_gt(hi, at_word); at_word = word_end) {
+    uint32_t word = at_word - ((base + at_word) & ((1u << RX_WORD_BITS) - 1u));
+    take_t *t;
+    word_end = word + (1u << RX_WORD_BITS);
+    last = seq_gt(word_end, f->end) ? f->end : word_end;
+    from = seq_gt(f->from, word) ? f->from : word;
+    if (seq_gt(last, hi) || !seq_gt(last, from)) continue;
+    if (st.takes == RX_TAKES) {
+      st.overflow = 1;
+      return;
+    }
+    t = &st.take[st.takes++];
+    t->at = cycle + (spill && seq_gt(word, lo) ? RX_TAKE_SPILL : RX_TAKE_AFTER);
+    t->port = f->port;
+    t->slot = slot;
+    t->id = id;
+    t->session = f->session;
+    t->window = window_of(f->session, from);
+    t->lo = from;
+    t->hi = last;
+    t->order = st.take_order++;
   }
 }
 
@@ -508,6 +709,7 @@ static int merge(branch_t *b, int s, uint32_t a, uint32_t e) {
   for (i = 0; i < r->count; i++)
     if (!seq_gt(r->start[i], a) && !seq_gt(e, r->end[i])) return GYM_RX_DROP_HELD;
   memset(&out, 0, sizeof(out));
+  out.discard_lo = r->discard_lo;
   for (i = 0; i < r->count && seq_gt(a, r->end[i]); i++) {
     out.start[out.count] = r->start[i];
     out.end[out.count++] = r->end[i];
@@ -528,29 +730,81 @@ static int merge(branch_t *b, int s, uint32_t a, uint32_t e) {
   return GYM_RX_STORED;
 }
 
-// Verdict of a frame in cycle t + 3, merged in t + 6. Returns the outcome
-// when every allowed outcome agrees, otherwise GYM_RX_EITHER.
 // Shortest and longest end over the outcomes of a first run that starts at
-// or below RCV.NXT, zero when none does
+// or below RCV.NXT and ends above it, zero when none does
 static int first_ends(int s, uint32_t *lo, uint32_t *hi) {
   store_sess_t *x = &st.s[s];
   int j, have = 0;
   for (j = 0; j < st.count; j++) {
     runs_t *r = &st.br[j].runs[s];
-    if (!r->count || seq_gt(r->start[0], x->nxt) || !seq_gt(r->end[0], x->nxt)) continue;
-    if (!have || seq_gt(*lo, r->end[0])) *lo = r->end[0];
-    if (!have || seq_gt(r->end[0], *hi)) *hi = r->end[0];
+    int n = passed_runs(s, r);
+    if (n == r->count || seq_gt(r->start[n], x->nxt)) continue;
+    if (!have || seq_gt(*lo, r->end[n])) *lo = r->end[n];
+    if (!have || seq_gt(r->end[n], *hi)) *hi = r->end[n];
     have = 1;
   }
   return have;
 }
 
+// A delivered segment that moves RCV.NXT to or past the end of the first
+// run leaves that run held until its discard
+static void pass_mark(int s, uint64_t verdict) {
+  int j, i, passed = 0;
+  for (j = 0; j < st.count; j++) {
+    branch_t *b = &st.br[j];
+    runs_t *r = &b->runs[s];
+    int n = passed_runs(s, r);
+    if (!n) continue;
+    passed = 1;
+    if (!r->discard_lo) r->discard_lo = verdict + RX_DISCARD_IDLE;
+    for (i = 0; i < st.blocks; i++) {
+      blk_t *k = &b->blk[i];
+      if (!k->used || k->session != s || k->frame >= 0 || window_in(s, r, n, k->window)) continue;
+      if (window_in(s, r, 0, k->window)) discard_wait(k, r->discard_lo);
+    }
+  }
+  if (passed && !st.s[s].pass_at) {
+    st.s[s].pass_at = verdict;
+    st.s[s].ahead = ready_on_port(s);
+  }
+}
+
+// A merge in cycle M of a session whose discard is due. The discard may have
+// come first only by M - 7, since the next merge of the port follows a
+// discard by at least 7 cycles. Where that changes the outcome, the
+// outcome is split, and the other keeps the passed runs until M or later.
+static void discard_or_merge(int s, int slot, uint64_t merge_at, uint32_t a, uint32_t e) {
+  int n = st.count, j;
+  for (j = 0; j < n; j++) {
+    branch_t *b = &st.br[j], *c, trial;
+    runs_t *r = &b->runs[s];
+    int keep, gone;
+    if (!r->discard_lo || b->failed[slot] || merge_at < r->discard_lo + RX_DISCARD_IDLE) continue;
+    trial = *b;
+    keep = merge(&trial, s, a, e);
+    discard_apply(&trial, s, 0, merge_at - RX_DISCARD_IDLE);
+    gone = merge(&trial, s, a, e);
+    if (keep == gone) continue;
+    c = br_add(b);
+    b = &st.br[j];
+    discard_apply(c, s, 0, merge_at - RX_DISCARD_IDLE);
+    b->runs[s].discard_lo = merge_at;
+    st.ambiguous++;
+  }
+}
+
+// Verdict of a frame in cycle t + 3, merged in t + 6. Returns the outcome
+// when every allowed outcome agrees, otherwise GYM_RX_EITHER.
 int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t len,
                    int delivered, int mac_fault, int csum_bad) {
   int slot = frame_slot(id), j, i, out = -1, o;
-  uint32_t end = off + len, window;
+  uint32_t end = off + len, window, from;
   store_sess_t *x = &st.s[s];
 
+  model_time(verdict - 1);
+  if (st.busy[x->port] < verdict) st.busy[x->port] = verdict;
+  // every take of the frame comes by the cycle after its verdict
+  takes_run(verdict + 1);
   if (!mac_fault && csum_bad) x->csum_err++;
   if (!x->open || len == 0) return GYM_RX_NONE;
   for (j = 0; j < st.count; j++) releases_due(&st.br[j], verdict);
@@ -559,11 +813,7 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
     window = 0xFFFFu << x->wscale;
     if (delivered) {
       nxt_move(s, end, verdict);
-      for (j = 0; j < st.count; j++) {
-        runs_t *r = &st.br[j].runs[s];
-        if (r->count && !seq_gt(r->end[0], x->nxt)) x->discard_due = 1;
-        discard_below(&st.br[j], s, verdict);
-      }
+      pass_mark(s, verdict);
       br_merge();
       return GYM_RX_DELIVERED;
     }
@@ -585,16 +835,13 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
       x->merge_hi[x->merge_head] = hi;
     }
   }
+  from = seq_gt(off, x->nxt) ? off : x->nxt;
+  if (!mac_fault && !csum_bad) discard_or_merge(s, slot, verdict + 3, from, end);
   for (j = 0; j < st.count; j++) {
     branch_t *b = &st.br[j];
-    if (mac_fault || csum_bad) {
-      o = GYM_RX_KILLED;
-    } else if (b->failed[slot]) {
-      o = GYM_RX_DROP_NO_BLOCK;
-    } else {
-      uint32_t a = seq_gt(off, x->nxt) ? off : x->nxt;
-      o = merge(b, s, a, end);
-    }
+    if (mac_fault || csum_bad) o = GYM_RX_KILLED;
+    else if (b->failed[slot]) o = GYM_RX_DROP_NO_BLOCK;
+    else o = merge(b, s, from, end);
     if (o == GYM_RX_STORED) b->stored[s]++;
     else if (o != GYM_RX_KILLED) b->drops[s]++;
     for (i = 0; i < st.blocks; i++) {
@@ -606,6 +853,7 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
       }
     }
     b->failed[slot] = 0;
+    memset(&b->held[slot], 0, sizeof(runs_t));
     release_request(b, s, verdict + 3);
     if (out < 0) out = o;
     else if (out != o) out = GYM_RX_EITHER;
@@ -617,21 +865,6 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
 
 // ---- Drain ----------------------------------------------------------------------------
 
-// The order in which ready sessions of a port are served is not relied on,
-// so only a discard pending in this session itself is known to have come
-// before the run started, 4 cycles before the first selection.
-static void discards_before(int s, uint64_t start) {
-  int j, i;
-  for (j = 0; j < st.count; j++)
-    for (i = 0; i < st.blocks; i++) {
-      blk_t *k = &st.br[j].blk[i];
-      if (!k->used || k->free_hi != RX_NEVER || k->hold || k->session != s ||
-          k->free_lo > start)
-        continue;
-      k->free_hi = start + (uint64_t)st.sessions + RX_FREE_SLACK;
-    }
-}
-
 // A drained segment begins. It starts a run unless a run of the session is
 // under way, which then goes on from the end of the segment before.
 void gym_rx_drain_start(int s, uint64_t cycle) {
@@ -639,9 +872,10 @@ void gym_rx_drain_start(int s, uint64_t cycle) {
   store_sess_t *x = &st.s[s];
   uint32_t lo, hi;
   int k;
+  model_time(cycle - 1);
   if (x->run_open) return;
-  x->discard_due = 0;
-  discards_before(s, cycle - 4);
+  // the discard of a passed first run comes before the next run of its session
+  discard_by(s, cycle);
   x->drain_head = (x->drain_head + 1) % RX_HIST;
   x->drain_from[x->drain_head] = cycle;
   x->drain_to[x->drain_head] = RX_NEVER;
@@ -690,11 +924,8 @@ static int run_ends_at(int s, uint32_t e) {
 // stay.
 static int run_end(int s, uint32_t a, uint32_t e, uint64_t d, char *err) {
   store_sess_t *x = &st.s[s];
-  int j, i, kept = 0, fault = 0;
-  for (j = 0; j < st.count; j++) {
-    releases_due(&st.br[j], d);
-    discard_below(&st.br[j], s, d);
-  }
+  int j, kept = 0, fault = 0;
+  for (j = 0; j < st.count; j++) releases_due(&st.br[j], d);
   if (a != x->nxt)
     fault = ERR("session %d: drained run starts at stream offset %u, RCV.NXT %u", s, a, x->nxt);
   else if (e - a > RX_RUN_MAX)
@@ -718,10 +949,6 @@ static int run_end(int s, uint32_t a, uint32_t e, uint64_t d, char *err) {
   for (j = 0; j < st.count; j++) {
     branch_t *b = &st.br[j];
     trim_below(&b->runs[s], e);
-    // a discard came before this run
-    for (i = 0; i < st.blocks; i++)
-      if (b->blk[i].used && b->blk[i].session == s && b->blk[i].free_hi == RX_NEVER)
-        b->blk[i].free_hi = d + (uint64_t)st.sessions + RX_FREE_SLACK;
     release_request(b, s, d - 1);
   }
   br_merge();
@@ -735,6 +962,7 @@ static int run_end(int s, uint32_t a, uint32_t e, uint64_t d, char *err) {
 int gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char *err) {
   store_sess_t *x = &st.s[s];
   int fault = 0;
+  model_time(d - 2);
   if (!x->run_open) gym_rx_drain_start(s, d > 7 ? d - 7 : 0);
   if (killed) {
     x->run_open = 0;
@@ -795,10 +1023,11 @@ int gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_ba
   out = gym_rx_verdict(id, s, st.clock + 200, off, len, delivered, mac_fault, csum_bad);
   if (!mac_fault && !csum_bad) gym_rx_accept_seg(s, off, len);
   st.clock += 400;
+  model_time(st.clock);
+  discard_by(s, st.clock);
   for (j = 0; j < 8; j++) {
     runs_t *r = &st.br[0].runs[s];
     uint32_t e, cut;
-    discard_below(&st.br[0], s, st.clock);
     if (!r->count || seq_gt(r->start[0], x->nxt)) break;
     // the run ends with the transfer that holds its 1,460th byte
     cut = ((x->base + x->nxt + RX_RUN_CUT - 1) | 7u) + 1u - x->base;
@@ -809,6 +1038,7 @@ int gym_rx_segment(int s, uint32_t off, uint32_t len, int mac_fault, int csum_ba
     gym_rx_accept_drained(s, e);
     st.clock += 400;
   }
+  model_time(st.clock);
   for (j = 0; j < st.count; j++) releases_due(&st.br[j], st.clock);
   return out;
 }
@@ -838,8 +1068,8 @@ uint32_t gym_rx_csum_errors(int s) { return st.s[s].csum_err; }
 uint32_t gym_rx_drain_due(int s) {
   runs_t *r = &st.br[0].runs[s];
   uint32_t due = st.s[s].drained;
-  if (r->count && !seq_gt(r->start[0], st.s[s].nxt) && seq_gt(r->end[0], st.s[s].nxt))
-    due += r->end[0] - st.s[s].nxt;
+  int n = passed_runs(s, r);
+  if (n < r->count && !seq_gt(r->start[n], st.s[s].nxt)) due += r->end[n] - st.s[s].nxt;
   return due;
 }
 
@@ -879,6 +1109,7 @@ uint32_t gym_rx_nxt(int s) { return st.s[s].nxt; }
 // current
 void gym_rx_advance(uint64_t cycle) {
   int j;
+  model_time(cycle);
   for (j = 0; j < st.count; j++) releases_due(&st.br[j], cycle);
   br_merge();
 }

@@ -410,59 +410,227 @@ static void test_rx_store(void) {
   CHECK(gym_rx_segment(0, 3072, 100, 0, 0) == GYM_RX_STORED, "block freed");
 }
 
-// Blocks taken in the cycle of each byte, port 0 first, and the release
-// range after a drained run. Session 2 holds 63 of the 64 blocks of the
-// large build in runs above a hole at offset 0.
-static void store_fill(void) {
+// Session 2 holds the given number of the 64 blocks of the large build in
+// runs above a hole at offset 0. Sessions 0 and 1 receive on ports 0 and 1.
+static void store_fill(int blocks) {
   int i;
   gym_init(0);
   for (i = 0; i < 3; i++) gym_rx_open(i, 0x100u * (uint32_t)(i + 1) * 0x10000u, 3);
-  for (i = 0; i < 63; i += 5)
-    CHECK(gym_rx_segment(2, 256 + 256 * (uint32_t)i, 256 * (uint32_t)(i + 5 > 63 ? 63 - i : 5),
-                         0, 0) == GYM_RX_STORED, "filler at block %d", i);
-  CHECK(gym_rx_blocks_used() == 63, "blocks %d", gym_rx_blocks_used());
+  gym_rx_port(1, 1);
+  for (i = 0; i < blocks; i += 5)
+    CHECK(gym_rx_segment(2, 256 + 256 * (uint32_t)i,
+                         256 * (uint32_t)(i + 5 > blocks ? blocks - i : 5), 0, 0) == GYM_RX_STORED,
+          "filler at block %d", i);
+  CHECK(gym_rx_blocks_used() == blocks, "blocks %d", gym_rx_blocks_used());
 }
 
+// Payload bytes of a frame on xgmii_rx from cycle c, the first in the given
+// lane and 8 bytes a cycle after it
+typedef struct {
+  uint64_t id;
+  uint64_t c;
+  int      lane;
+  uint32_t off;
+  uint32_t len;
+} beats_t;
+
+// The bytes of up to two frames in cycle order, as the ports deliver them
+static void beats_two(const beats_t *a, const beats_t *b) {
+  const beats_t *f[2] = {a, b};
+  uint64_t c = b && b->c < a->c ? b->c : a->c;
+  int left = 1, k;
+  for (; left; c++) {
+    left = 0;
+    for (k = 0; k < 2; k++) {
+      uint32_t lo, hi;
+      if (!f[k]) continue;
+      if (c < f[k]->c) {
+        left = 1;
+        continue;
+      }
+      lo = c == f[k]->c ? 0 : 8u - (uint32_t)f[k]->lane + 8u * (uint32_t)(c - f[k]->c - 1);
+      hi = 8u - (uint32_t)f[k]->lane + 8u * (uint32_t)(c - f[k]->c);
+      if (lo >= f[k]->len) continue;
+      if (hi > f[k]->len) hi = f[k]->len;
+      gym_rx_bytes(f[k]->id, c, f[k]->off + lo, f[k]->off + hi);
+      left = 1;
+    }
+  }
+}
+
+static void beats(uint64_t id, uint64_t c, int lane, uint32_t off, uint32_t len) {
+  beats_t a = {id, c, lane, off, len};
+  beats_two(&a, NULL);
+}
+
+// Take cycles of section 4.9.1: a store word takes its block 3 cycles after
+// the beat of its last byte, 4 for a word spilled by the last beat, the
+// earlier take gets the last free block and port 0 wins a tie. Untagged
+// frames start on lane 0 in cycle c, so payload byte j is on xgmii_rx in
+// cycle c + 7 + (6 + j) / 8.
 static void test_rx_store_timing(void) {
-  uint64_t c = 1000000;
+  uint64_t c = 1000000, d;
 
-  // equal start, port 1 ends first: port 0 took the block first
-  store_fill();
-  gym_rx_begin(0, 1, c, c + 8, 256, 300, 0, 0, err);
-  gym_rx_begin(1, 2, c, c + 8, 256, 60, 0, 0, err);
-  gym_rx_bytes(1, c + 8, 256, 264);
-  gym_rx_bytes(2, c + 8, 256, 264);
+  // equal starts: both first words take in c + 14 and port 0 gets the block
+  store_fill(63);
+  gym_rx_begin(0, 1, c, c + 7, 256, 200, 0, 0, err);
+  gym_rx_begin(1, 2, c, c + 7, 256, 60, 0, 0, err);
+  {
+    beats_t a = {1, c + 7, 6, 256, 200}, b = {2, c + 7, 6, 256, 60};
+    beats_two(&a, &b);
+  }
   CHECK(gym_rx_verdict(2, 1, c + 20, 256, 60, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK, "port 1 kept");
-  CHECK(gym_rx_verdict(1, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_STORED, "port 0 lost");
+  CHECK(gym_rx_verdict(1, 0, c + 40, 256, 200, 0, 0, 0) == GYM_RX_STORED, "port 0 lost");
 
-  // port 1 reaches its new window a cycle earlier
-  store_fill();
-  gym_rx_begin(0, 3, c, c + 8, 256, 300, 0, 0, err);
-  gym_rx_begin(1, 4, c, c + 8, 256, 60, 0, 0, err);
-  gym_rx_bytes(4, c + 8, 256, 264);
-  gym_rx_bytes(3, c + 9, 256, 264);
-  CHECK(gym_rx_verdict(4, 1, c + 20, 256, 60, 0, 0, 0) == GYM_RX_STORED, "port 1 lost");
-  CHECK(gym_rx_verdict(3, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK, "port 0 kept");
+  // port 1 starts a cycle earlier, so its word takes in c + 14 and port 0's
+  // in c + 15
+  store_fill(63);
+  gym_rx_begin(1, 3, c, c + 7, 256, 60, 0, 0, err);
+  gym_rx_begin(0, 4, c + 1, c + 8, 256, 200, 0, 0, err);
+  {
+    beats_t a = {4, c + 8, 6, 256, 200}, b = {3, c + 7, 6, 256, 60};
+    beats_two(&a, &b);
+  }
+  CHECK(gym_rx_verdict(3, 1, c + 20, 256, 60, 0, 0, 0) == GYM_RX_STORED, "port 1 lost");
+  CHECK(gym_rx_verdict(4, 0, c + 41, 256, 200, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK, "port 0 kept");
 
-  // a drained run of session 2 ends in cycle d: its blocks are free from
-  // d + 4 at the earliest and certainly from d + 72
-  store_fill();
+  // Port 1 reaches its next window with a byte in lane 7 of cycle c + 7 and
+  // port 0 with a byte in lane 0 of c + 8. Both words end in c + 11 and take
+  // in c + 14, where port 0 gets the block (Design review, NR-36).
+  store_fill(61);
+  CHECK(gym_rx_segment(0, 256, 254, 0, 0) == GYM_RX_STORED, "session 0 window");
+  CHECK(gym_rx_segment(1, 256, 255, 0, 0) == GYM_RX_STORED, "session 1 window");
+  CHECK(gym_rx_blocks_used() == 63, "blocks %d", gym_rx_blocks_used());
+  gym_rx_begin(0, 6, c, c + 7, 510, 100, 0, 0, err);
+  gym_rx_begin(1, 5, c, c + 7, 511, 100, 0, 0, err);
+  {
+    beats_t a = {6, c + 7, 6, 510, 100}, b = {5, c + 7, 6, 511, 100};
+    beats_two(&a, &b);
+  }
+  CHECK(gym_rx_verdict(5, 1, c + 24, 511, 100, 0, 0, 0) == GYM_RX_DROP_NO_BLOCK,
+        "port 1 took the block with its byte a cycle ahead");
+  CHECK(gym_rx_verdict(6, 0, c + 25, 510, 100, 0, 0, 0) == GYM_RX_STORED,
+        "port 0 lost the tie");
+
+  // A drained run of session 2 whose last transfer is in cycle d asks for a
+  // check in d - 1, so its blocks are free from d + 4 at the earliest and
+  // certainly from d + 71.
+  store_fill(63);
   c += 100000;
   gym_rx_segment(2, 0, 256, 0, 0);
-  gym_rx_begin(0, 5, c, c + 8, 256, 300, 0, 0, err);
-  gym_rx_bytes(5, c + 8, 256, 600);
-  CHECK(gym_rx_verdict(5, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_STORED, "freed long ago");
-  store_fill();
-  gym_rx_accept_open(2, 0x300u * 0x10000u, 3);
-  gym_rx_begin(2, 6, c, c + 8, 0, 256, 1, 0, err);
-  gym_rx_verdict(6, 2, c + 40, 0, 256, 1, 0, 0);
-  gym_rx_drain_start(2, c + 50);
-  CHECK(!gym_rx_drain_end(2, 256, 256 + 1460, c + 250, 0, err), "drained run: %s", err);
-  gym_rx_begin(0, 7, c + 240, c + 250, 256, 300, 0, 0, err);
-  gym_rx_bytes(7, c + 250, 256, 600);
-  CHECK(gym_rx_verdict(7, 0, c + 300, 256, 300, 0, 0, 0) == GYM_RX_EITHER,
-        "a take at the release's first cycle");
-  CHECK(gym_rx_outcomes() == 2, "outcomes %d", gym_rx_outcomes());
+  gym_rx_begin(0, 7, c, c + 7, 256, 300, 0, 0, err);
+  beats(7, c + 7, 6, 256, 300);
+  CHECK(gym_rx_verdict(7, 0, c + 50, 256, 300, 0, 0, 0) == GYM_RX_STORED, "freed long ago");
+  for (d = 0; d < 4; d++) {
+    // words of window 1 take the free block, and the first word of window 2
+    // takes in d + 3, d + 4, d + 71 or d + 4 as the spill of the last beat
+    static const uint64_t at[4] = {3, 4, 71, 4};
+    static const int want[4] = {GYM_RX_DROP_NO_BLOCK, GYM_RX_EITHER, GYM_RX_STORED,
+                                GYM_RX_EITHER};
+    uint64_t x = c + 250, id = 10 + d;
+    store_fill(63);
+    gym_rx_accept_open(2, 0x300u * 0x10000u, 3);
+    gym_rx_begin(2, 8, c, c + 8, 0, 256, 1, 0, err);
+    gym_rx_verdict(8, 2, c + 40, 0, 256, 1, 0, 0);
+    gym_rx_drain_start(2, c + 50);
+    CHECK(!gym_rx_drain_end(2, 256, 256 + 1460, x, 0, err), "drained run: %s", err);
+    if (d < 3) {
+      gym_rx_begin(0, id, x + at[d] - 14, x + at[d] - 7, 504, 40, 0, 0, err);
+      beats(id, x + at[d] - 7, 0, 504, 40);
+      CHECK(gym_rx_verdict(id, 0, x + at[d] + 2, 504, 40, 0, 0, 0) == want[d],
+            "a take %llu cycles after the run's last transfer", (unsigned long long)at[d]);
+    } else {
+      gym_rx_begin(0, id, x - 8, x - 1, 500, 16, 0, 0, err);
+      gym_rx_bytes(id, x - 1, 500, 508);
+      gym_rx_bytes(id, x, 508, 516);
+      CHECK(gym_rx_verdict(id, 0, x + 3, 500, 16, 0, 0, 0) == want[d],
+            "a word spilled by the last beat");
+    }
+    if (want[d] == GYM_RX_EITHER) CHECK(gym_rx_outcomes() == 2, "outcomes %d", gym_rx_outcomes());
+  }
+}
+
+// A first run that RCV.NXT has passed counts in later merges until its
+// discard, which writes the runs in V + 7 on an idle port (section 4.9.1,
+// table Discard of a passed first run)
+static void passed_runs(int other) {
+  static const uint32_t run[4] = {100, 300, 500, 700};
+  int i;
+  gym_init(0);
+  gym_rx_open(3, 0, 3);
+  gym_rx_accept_open(3, 0, 3);
+  for (i = 0; i < 4; i++)
+    CHECK(gym_rx_segment(3, run[i], 100, 0, 0) == GYM_RX_STORED, "run %d", i);
+  // another session of the port whose run is ready, so it can be ahead
+  if (other) {
+    gym_rx_open(4, 0x10000000u, 3);
+    gym_rx_accept_open(4, 0x10000000u, 3);
+    CHECK(gym_rx_segment(4, 100, 100, 0, 0) == GYM_RX_STORED, "other session");
+  }
+  gym_rx_begin(3, 1, 1000000, 1000007, 0, 250, 1, 0, err);
+  CHECK(gym_rx_verdict(1, 3, 1000020, 0, 250, 1, 0, 0) == GYM_RX_DELIVERED, "first run passed");
+  if (other) {
+    gym_rx_begin(4, 2, 1000000, 1000007, 0, 100, 1, 0, err);
+    gym_rx_verdict(2, 4, 1000010, 0, 100, 1, 0, 0);
+  }
+}
+
+static void test_rx_store_discard(void) {
+  uint64_t v = 1000020, c;
+
+  // a merge in V + 12 comes before the discard: the passed run is the fifth
+  passed_runs(0);
+  CHECK(gym_rx_runs(3) == 4, "runs %d after the verdict", gym_rx_runs(3));
+  c = v - 6;
+  gym_rx_begin(3, 3, c, c + 7, 900, 20, 0, 0, err);
+  beats(3, c + 7, 6, 900, 20);
+  CHECK(gym_rx_verdict(3, 3, v + 9, 900, 20, 0, 0, 0) == GYM_RX_DROP_RUNS,
+        "segment merged before the discard");
+
+  // on an idle port the discard writes in V + 7 and the segment is stored
+  passed_runs(0);
+  c = v + 100;
+  gym_rx_begin(3, 3, c, c + 7, 900, 20, 0, 0, err);
+  beats(3, c + 7, 6, 900, 20);
+  CHECK(gym_rx_verdict(3, 3, c + 14, 900, 20, 0, 0, 0) == GYM_RX_STORED,
+        "segment merged after the discard");
+  CHECK(gym_rx_runs(3) == 4, "runs %d", gym_rx_runs(3));
+
+  // the discard's blocks are freed from V + 12 to V + 7 + SESSIONS + 8
+  passed_runs(0);
+  gym_rx_advance(v + 6);
+  CHECK(gym_rx_runs(3) == 4 && gym_rx_blocks_used() == 4, "runs %d blocks %d before the discard",
+        gym_rx_runs(3), gym_rx_blocks_used());
+  gym_rx_advance(v + 7);
+  CHECK(gym_rx_runs(3) == 3, "runs %d after the discard", gym_rx_runs(3));
+  gym_rx_advance(v + 7 + 64 + 7);
+  CHECK(gym_rx_blocks_used() == 4, "blocks %d before the release bound", gym_rx_blocks_used());
+  gym_rx_advance(v + 7 + 64 + 8);
+  CHECK(gym_rx_blocks_used() == 3, "blocks %d after the release bound", gym_rx_blocks_used());
+
+  // a header at RCV.NXT while the discard is due meets no drain under way:
+  // the segment is delivered, or refused for record room and not stored
+  passed_runs(0);
+  CHECK(!gym_rx_begin(3, 3, v - 5, v + 2, 250, 10, 1, 0, err), "delivered: %s", err);
+  passed_runs(0);
+  gym_rx_begin(3, 3, v - 5, v + 2, 250, 10, 0, 0, err);
+  CHECK(gym_rx_verdict(3, 3, v + 6, 250, 10, 0, 0, 0) == GYM_RX_DROP_ROOM,
+        "segment at RCV.NXT taken into the store");
+
+  // with a run of another session ahead the discard may come as late as
+  // V + 14 + 397, so a merge in between has both outcomes
+  passed_runs(1);
+  c = v + 100;
+  gym_rx_begin(3, 3, c, c + 7, 900, 20, 0, 0, err);
+  beats(3, c + 7, 6, 900, 20);
+  CHECK(gym_rx_verdict(3, 3, c + 14, 900, 20, 0, 0, 0) == GYM_RX_EITHER,
+        "merge inside the discard range");
+  passed_runs(1);
+  c = v + 14 + 397;
+  gym_rx_begin(3, 3, c, c + 7, 900, 20, 0, 0, err);
+  beats(3, c + 7, 6, 900, 20);
+  CHECK(gym_rx_verdict(3, 3, c + 14, 900, 20, 0, 0, 0) == GYM_RX_STORED,
+        "merge after the discard range");
 }
 
 // A drained run reaches the stream as several segments, and RCV.NXT moves
@@ -856,7 +1024,8 @@ int main(int argc, char **argv) {
                {"model_rst", test_rst}, {"model_replay", test_replay},
                {"model_rx_store_timing", test_rx_store_timing},
                {"model_rx_store_run", test_rx_store_run},
-               {"model_rx_store_run_long", test_rx_store_run_long}};
+               {"model_rx_store_run_long", test_rx_store_run_long},
+               {"model_rx_store_discard", test_rx_store_discard}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
