@@ -439,51 +439,78 @@ the verdict of a segment delivered live and at the end of a drained run, as
 the specification states, and every drained run is checked against the runs
 that the model holds before RCV.NXT moves.
 
-Where the specification gives a range instead of a cycle, the model keeps
-every outcome that the range allows. A block that a release check frees is
-free at the earliest 5 cycles and at the latest SESSIONS + 8 cycles after the
-request (section 4.9.1). When a new byte needs a block while no block is
-certainly free and a release is inside its range, the model splits its state
-in two, one in which the release came first and the byte takes the block, and
-one in which the byte finds no block and its segment is dropped. Both are
-carried forward and checked against every later observation. A drained run
-removes every outcome that did not hold its bytes as the head of the
-session's first run, and an error is reported only when no outcome holds
-them. Outcomes that differ only in their drop counters are merged, keeping
-the lower count, and blocks are compared as a set, because the physical
-block that holds a window is not visible at the ports.
+Where the specification gives a cycle, the model uses it, and where it
+gives a range, the model keeps every outcome that the range allows. Each
+store word of a segment takes or finds its block in its take cycle (section
+4.9.1, table Header and block takes), 3 cycles after the beat that holds its
+last byte in the segment, or 4 for a word spilled by the last beat. Takes of
+both ports are applied in take-cycle order, port 0 first within a cycle, so
+a free block goes to the earlier take whatever the order of the bytes on
+``xgmii_rx``. A word takes no block when none of its bytes is new, that is
+when all of them are below RCV.NXT or held by the session at the header.
+
+A block that a release check frees is free at the earliest 5 cycles and at
+the latest SESSIONS + 8 cycles after the request. When a word needs a block
+while no block is certainly free and a release is inside its range, the
+model splits its state in two, one in which the release came first and the
+word takes the block, and one in which the word finds no block and its
+segment is dropped. Both are carried forward and checked against every later
+observation. A drained run removes every outcome that did not hold its bytes
+as the head of the session's first run, and an error is reported only when
+no outcome holds them. Outcomes that differ only in their drop counters are
+merged, keeping the lower count, and blocks are compared as a set, because
+the physical block that holds a window is not visible at the ports.
+
+A first run that RCV.NXT has passed stays one of the session's four runs and
+keeps its blocks until its discard writes the runs (section 4.9.1, table
+Discard of a passed first run). The discard is never a drain under way, so a
+header of the session meets it as any other header. The write falls from
+V + 7 on, where V is the verdict that passed the run. The model takes exactly
+V + 7 when the port has no frame or session reset after the verdict and no
+other session of the port is ready, draining or waiting for a discard.
+Otherwise it allows any cycle up to 14 + 397k cycles after the port's last
+frame or session reset, with k the number of such other sessions seen since
+the verdict, and a drained run of the session closes the range at its start.
+A merge of the session inside the range whose outcome the discard would
+change splits the state, with the discard at least 7 cycles before the merge
+in one outcome and no earlier than the merge in the other. The blocks of the
+discarded run are free from 5 cycles after the earliest write to
+SESSIONS + 8 cycles after the latest.
 
 The outcomes kept are the exact set the specification allows, with the
 simplifications listed in the table below. More than 1,024 outcomes at once
 leave the result undecided, which fails the test. The model reports the
 largest set and the number of splits in a ``MEASURE ... store_model`` line.
 
-.. table:: Points the specification leaves open and the model's choice
+.. table:: Simplifications of the model
 
    ================================== ==========================================
    Point                              Model
    ================================== ==========================================
-   Cycle in which a stored byte       Between its cycle on ``xgmii_rx`` and 5
-   takes its block                    cycles later, so a release due in that span
-                                      may come first or not. Two ports are
-                                      ordered by the cycle on ``xgmii_rx``, which
-                                      both pipelines keep, with port 0 first
-   Cycle in which the header is       Any cycle from the start character to the
-   parsed                             cycle after the first payload byte. RCV.NXT
-                                      and the drain state over that span decide
-                                      whether delivery or the store was allowed
-   Discard of a first run that ends   No upper bound. Its blocks may be free from
-   at or below RCV.NXT                5 cycles after RCV.NXT passed the run, and
-                                      are certainly free SESSIONS + 8 cycles
-                                      after a drained run of the session or of a
-                                      higher-numbered session of its port starts
-   Header of a segment of a session   May meet it as a drain under way, so
-   whose discard is still due         the segment may be taken into the store,
-                                      until the session drains or delivers a
-                                      segment again
+   Cycle in which the header is       The cycle after the first payload byte,
+   parsed                             which section 4.9.1 gives for a segment
+                                      without TCP options. The model is not
+                                      told the tag, the start lane or the
+                                      options, so where the first payload byte
+                                      comes later than s + 8 it allows both
+                                      s + 8 and s + 9. The venue peer sends no
+                                      option on a data segment
+   Discard of a passed first run      The specification bounds the write for
+   under traffic other than           an idle port and for minimum-size frames
+   minimum-size frames                only. The model keeps the range open
+                                      while frames arrive and closes it
+                                      14 + 397k cycles after the port's last
+                                      frame. Host frames and the store writes
+                                      of earlier frames are not seen
+   Two passed runs of one session     Discarded together, with one more run
+                                      ahead for each run after the first
    Later takes of a frame that has    Not split. The earliest release it could
    found no block                     have taken stays possible until its own
                                       blocks are released
+   A word that finds its own window's The block is kept in every outcome, which
+   block inside a release range       gives the same count as a release and a
+                                      new take. A take of the other port in
+                                      the same cycle is not raced against it
    ================================== ==========================================
 
 A segment that starts at or below RCV.NXT and delivers nothing, with no drain
@@ -510,6 +537,15 @@ progress, with the figure each checks.
                                 block 56 bytes into its segment, inside a held
                                 window, and port 1 gets it. Drop counters, the immediate ACKs and the
                                 drained bytes of both sessions are checked
+   ``store_tie``       large    One block free. Port 1 reaches its next window with
+                                a byte in lane 7 of cycle c and port 0 with a byte
+                                in lane 0 of c + 1, both from lane-0 starts in one
+                                cycle. Both store words take in c + 7, port 0
+                                gets the block (section 4.9.1), and port 1's
+                                segment is dropped and counted. The immediate
+                                ACKs, CNT_DROP, the held window and segment of
+                                port 0 on the stream, and port 1's retransmission
+                                stored once the store empties are checked
    ``drain_line_rate`` both     First wait and drain rate (section 4.9.2, Drain
                                 progress under minimum-size frames) under
                                 back-to-back 64-byte frames of other sessions at
@@ -543,8 +579,7 @@ of more than 1,467 bytes is reported. Where the kept outcomes differ in the
 end of the first run, the shortest end is taken, so a run that goes on past
 it is seen as a second run from the new RCV.NXT.
 
-The model does not rely on the order in which ready sessions are served, so
-a pending discard is bounded only by the start of a run of its own session.
+The model does not rely on the order in which ready sessions are served.
 RST and FIN acceptance move their RCV.NXT at the commit of every drained
 segment instead of at the end of the run. A segment is taken as delivered
 live when any of its bytes is in a live transfer, including bytes whose

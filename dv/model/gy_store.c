@@ -64,7 +64,7 @@ typedef struct {
 } blk_t;
 
 // Runs ending at or below RCV.NXT stay until their discard, which writes the
-// runs in a cycle from discard_lo to discard_hi (0 when none is due).
+// runs no earlier than discard_lo (0 when none is due).
 typedef struct {
   uint32_t start[RX_RUNS + 1];
   uint32_t end[RX_RUNS + 1];
@@ -79,6 +79,7 @@ typedef struct {
   runs_t   runs[GYM_SESSIONS];
   runs_t   held[RX_FRAMES];   // runs of the frame's session at its header
   uint8_t  failed[RX_FRAMES];
+  uint8_t  refused[RX_FRAMES]; // not taken into the store, no drain under way at its header
   uint32_t drops[GYM_SESSIONS];
   uint32_t stored[GYM_SESSIONS];
 } branch_t;
@@ -116,8 +117,10 @@ typedef struct {
   uint32_t hist_before[RX_HIST];
   int      hist_used[RX_HIST];
   int      hist_head;
-  uint64_t drain_from[RX_HIST];
+  uint64_t drain_from[RX_HIST];   // under way for certain from here
+  uint64_t drain_early[RX_HIST];  // earliest cycle it can be under way
   uint64_t drain_to[RX_HIST];
+  uint64_t ready_from;            // earliest cycle of readiness for the next run, 0 unknown
   int      drain_head;
   uint32_t csum_err;
   uint32_t drained;
@@ -210,7 +213,8 @@ static void br_merge(void) {
       branch_t *a = &st.br[i], *b = &st.br[j];
       if (memcmp(a->blk, b->blk, sizeof(a->blk)) || memcmp(a->runs, b->runs, sizeof(a->runs)) ||
           memcmp(a->held, b->held, sizeof(a->held)) ||
-          memcmp(a->failed, b->failed, sizeof(a->failed)))
+          memcmp(a->failed, b->failed, sizeof(a->failed)) ||
+          memcmp(a->refused, b->refused, sizeof(a->refused)))
         continue;
       for (s = 0; s < GYM_SESSIONS; s++) {
         if (b->drops[s] < a->drops[s]) a->drops[s] = b->drops[s];
@@ -310,12 +314,32 @@ static int drain_across(int s, uint64_t lo, uint64_t hi) {
   return 0;
 }
 
+// A drain under way in some cycle of [lo, hi]: 2 for certain, 1 when its
+// run may have started before the model's start of it
 static int drain_during(int s, uint64_t lo, uint64_t hi) {
   store_sess_t *x = &st.s[s];
-  int k;
-  for (k = 0; k < RX_HIST; k++)
-    if (x->drain_to[k] && x->drain_from[k] <= hi && x->drain_to[k] >= lo) return 1;
-  return 0;
+  int k, may = 0;
+  for (k = 0; k < RX_HIST; k++) {
+    if (!x->drain_to[k] || x->drain_to[k] < lo) continue;
+    if (x->drain_from[k] <= hi) return 2;
+    if (x->drain_early[k] <= hi) may = 1;
+  }
+  return may;
+}
+
+// Readiness for a run from a cycle on, when the session's first run that
+// RCV.NXT has not passed starts at or below RCV.NXT in some outcome
+static void ready_note(int s, uint64_t cycle) {
+  int j;
+  if (st.s[s].ready_from) return;
+  for (j = 0; j < st.count; j++) {
+    runs_t *r = &st.br[j].runs[s];
+    int n = passed_runs(s, r);
+    if (n < r->count && !seq_gt(r->start[n], st.s[s].nxt)) {
+      st.s[s].ready_from = cycle;
+      return;
+    }
+  }
 }
 
 // Every release that is certain by the cycle has happened
@@ -478,6 +502,7 @@ void gym_rx_reset(int s, uint64_t cycle) {
   for (i = 0; i < RX_FRAMES; i++)
     if (st.f[i].used && st.f[i].session == s) st.f[i].used = 0;
   st.s[s].pass_at = 0;
+  st.s[s].ready_from = 0;
   for (j = 0; j < st.count; j++) {
     branch_t *b = &st.br[j];
     memset(&b->runs[s], 0, sizeof(runs_t));
@@ -522,8 +547,10 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
   if (!x->open || len == 0 || no_payload) return 0;
   lo_nxt = nxt_in(s, lo_hdr);
   hi_nxt = nxt_in(s, hi_hdr);
-  // a due discard is never a drain under way
+  // A due discard is never a drain under way. A ready session's run may
+  // have started before the model sees its first transfer.
   draining = drain_during(s, lo_hdr, hi_hdr);
+  if (!draining && !x->run_open && x->ready_from && x->ready_from + 5 <= hi_hdr) draining = 1;
   if (delivered) {
     if (seq_gt(off, hi_nxt))
       return ERR("session %d: segment at stream offset %u delivered live above RCV.NXT %u", s,
@@ -535,8 +562,8 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
   }
   if (!seq_gt(end, hi_nxt)) return 0;
   if (off - lo_nxt >= (0xFFFFu << x->wscale) && off - hi_nxt >= (0xFFFFu << x->wscale)) return 0;
-  store = seq_gt(off, lo_nxt) || draining;
-  if (!store) return 0;
+  store = seq_gt(off, lo_nxt) || draining == 2;
+  if (!store && !draining) return 0;
   for (i = 0; i < RX_FRAMES; i++)
     if (!st.f[i].used) {
       slot = i;
@@ -555,7 +582,15 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
   f->from = seq_gt(off, lo_nxt) ? off : lo_nxt;
   for (i = 0; i < st.count; i++) {
     st.br[i].failed[slot] = 0;
+    st.br[i].refused[slot] = 0;
     st.br[i].held[slot] = st.br[i].runs[s];
+  }
+  // A run may have started before the header, so the segment is taken into
+  // the store in one outcome and refused for record room in the other.
+  if (!store) {
+    int n = st.count;
+    for (i = 0; i < n; i++) br_add(&st.br[i])->refused[slot] = 1;
+    st.ambiguous++;
   }
   return 0;
 }
@@ -569,7 +604,7 @@ static void take_window(const take_t *t) {
     branch_t *b = &st.br[j];
     int own = -1, free_blk = -1, cand = -1;
     // only new bytes look up their block
-    if (range_held(&b->held[slot], t->lo, t->hi)) continue;
+    if (b->refused[slot] || range_held(&b->held[slot], t->lo, t->hi)) continue;
     for (i = 0; i < st.blocks; i++) {
       blk_t *k = &b->blk[i];
       if (!k->used) {
@@ -779,7 +814,9 @@ static void discard_or_merge(int s, int slot, uint64_t merge_at, uint32_t a, uin
     branch_t *b = &st.br[j], *c, trial;
     runs_t *r = &b->runs[s];
     int keep, gone;
-    if (!r->discard_lo || b->failed[slot] || merge_at < r->discard_lo + RX_DISCARD_IDLE) continue;
+    if (!r->discard_lo || b->failed[slot] || b->refused[slot] ||
+        merge_at < r->discard_lo + RX_DISCARD_IDLE)
+      continue;
     trial = *b;
     keep = merge(&trial, s, a, e);
     discard_apply(&trial, s, 0, merge_at - RX_DISCARD_IDLE);
@@ -814,6 +851,7 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
     if (delivered) {
       nxt_move(s, end, verdict);
       pass_mark(s, verdict);
+      ready_note(s, verdict + 1);
       br_merge();
       return GYM_RX_DELIVERED;
     }
@@ -840,6 +878,7 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
   for (j = 0; j < st.count; j++) {
     branch_t *b = &st.br[j];
     if (mac_fault || csum_bad) o = GYM_RX_KILLED;
+    else if (b->refused[slot]) o = GYM_RX_DROP_ROOM;
     else if (b->failed[slot]) o = GYM_RX_DROP_NO_BLOCK;
     else o = merge(b, s, from, end);
     if (o == GYM_RX_STORED) b->stored[s]++;
@@ -853,12 +892,14 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
       }
     }
     b->failed[slot] = 0;
+    b->refused[slot] = 0;
     memset(&b->held[slot], 0, sizeof(runs_t));
     release_request(b, s, verdict + 3);
     if (out < 0) out = o;
     else if (out != o) out = GYM_RX_EITHER;
   }
   st.f[slot].used = 0;
+  ready_note(s, verdict + 4);
   br_merge();
   return out;
 }
@@ -878,6 +919,10 @@ void gym_rx_drain_start(int s, uint64_t cycle) {
   discard_by(s, cycle);
   x->drain_head = (x->drain_head + 1) % RX_HIST;
   x->drain_from[x->drain_head] = cycle;
+  // the run starts 4 cycles after readiness at the earliest
+  x->drain_early[x->drain_head] =
+      x->ready_from && x->ready_from + 5 < cycle ? x->ready_from + 5 : cycle;
+  x->ready_from = 0;
   x->drain_to[x->drain_head] = RX_NEVER;
   x->run_open = 1;
   x->run_start = x->nxt;
@@ -951,6 +996,7 @@ static int run_end(int s, uint32_t a, uint32_t e, uint64_t d, char *err) {
     trim_below(&b->runs[s], e);
     release_request(b, s, d - 1);
   }
+  ready_note(s, d);
   br_merge();
   return fault;
 }
@@ -965,6 +1011,7 @@ int gym_rx_drain_end(int s, uint32_t a, uint32_t e, uint64_t d, int killed, char
   model_time(d - 2);
   if (!x->run_open) gym_rx_drain_start(s, d > 7 ? d - 7 : 0);
   if (killed) {
+    x->ready_from = 0;
     x->run_open = 0;
     x->drain_to[x->drain_head] = d - 1;
     return 0;

@@ -101,6 +101,111 @@
     finish_test(RX_ALLOW);
   endtask
 
+  // ---- Two ports taking the last block in one cycle ---------------------------------------
+
+  // Start cycle and lane of the next frame on each receive port
+  longint tie_start_at[2];
+  int     tie_start_lane[2];
+
+  task automatic tie_watch_starts();
+    /*verilator no_inline_task*/
+    for (int p = 0; p < 2; p++) tie_start_at[p] = -1;
+    while (tie_start_at[0] < 0 || tie_start_at[1] < 0) begin
+      @(posedge clk);
+      for (int p = 0; p < 2; p++)
+        for (int lane = 0; lane < 8; lane++)
+          if (tie_start_at[p] < 0 && xgmii_rx_ctrl[p][lane] &&
+              xgmii_rx_data[p][8*lane+:8] == 8'hFB) begin
+            tie_start_at[p] = cycle;
+            tie_start_lane[p] = lane;
+          end
+    end
+  endtask
+
+  // Sessions 2 and 3 hold every block but one, and sessions 0 and 1 each
+  // hold the window where their segment starts, 2 and 1 bytes before its
+  // end. Both untagged segments start in cycle s on lane 0, so session 1 on
+  // port 1 reaches its next window with payload byte 1 in lane 7 of s + 7,
+  // and session 0 on port 0 with payload byte 2 in lane 0 of s + 8. Both
+  // store words end in s + 11 and take their block in s + 14, where port 0
+  // gets it (Interface Specification, section 4.9.1).
+  task automatic t_store_tie();
+    /*verilator no_inline_task*/
+    localparam int STORE_BLOCKS = 64;
+    localparam int TIE_LEN = 100;
+    int     hole[4], hole_len[4], race[2], held[4], lead[2];
+    longint drops[2], stored[2], acks[2];
+    if (PORTS < 2) begin
+      fail("the store tie needs two ports");
+      finish_test("");
+    end
+    max_cycles = 4_000_000;
+    gy_env_no_drain(0);
+    reset_and_wait();
+    for (int s = 0; s < 4; s++) rx_open(s, s % 2, 32'h7000_00FF + 32'(s) * 32'h0100_0000);
+    for (int s = 0; s < 4; s++) rx_manual(s, s < 2 ? 8 : 60);
+
+    // every block but one held
+    lead[0] = 2;
+    lead[1] = 1;
+    held[2] = STORE_BLOCKS / 2 - 3;
+    held[3] = STORE_BLOCKS / 2;
+    for (int s = 2; s < 4; s++) rx_hold_blocks(s, held[s], hole[s], hole_len[s]);
+    for (int s = 0; s < 2; s++) begin
+      rx_hole_to_block(s, hole[s], hole_len[s]);
+      rx_new(s, 256 - lead[s]);
+    end
+    if (gy_env_model_query(0, MODEL_RX_BLOCKS) != STORE_BLOCKS - 1)
+      fail($sformatf("the model holds %0d blocks before the tie, %0d intended",
+                     gy_env_model_query(0, MODEL_RX_BLOCKS), STORE_BLOCKS - 1));
+    for (int s = 0; s < 4; s++) rx_check_counters(s, "with the store filled");
+
+    // both segments start together on lane 0
+    for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 12, 12, 0);
+    wait_cycles(100);
+    for (int s = 0; s < 2; s++) begin
+      race[s] = rx_next_off(s);
+      drops[s] = gy_env_model_query(s, MODEL_RX_DROPS);
+      stored[s] = gy_env_model_query(s, MODEL_RX_STORED);
+      acks[s] = gy_env_peer_query(s, PEER_ENG_ACKS);
+    end
+    fork
+      tie_watch_starts();
+    join_none
+    for (int s = 0; s < 2; s++)
+      if (gy_env_peer_segment(s, TIE_LEN, SEG_GOOD) != TIE_LEN)
+        fail($sformatf("session %0d: the venue could not send the tie segment", s));
+    wait_cycles(RX_SETTLE);
+    $display("MEASURE %s tie start0=%0d lane0=%0d start1=%0d lane1=%0d", run_name,
+             tie_start_at[0], tie_start_lane[0], tie_start_at[1], tie_start_lane[1]);
+    if (tie_start_at[0] != tie_start_at[1] || tie_start_lane[0] != 0 || tie_start_lane[1] != 0)
+      fail("the tie segments did not start in one cycle on lane 0");
+
+    // port 0's segment held and port 1's dropped and counted, both
+    // acknowledged at once with the old RCV.NXT
+    if (gy_env_model_query(0, MODEL_RX_STORED) != stored[0] + 1 ||
+        gy_env_model_query(1, MODEL_RX_DROPS) != drops[1] + 1)
+      fail("the model does not hold port 0's tie segment and drop port 1's");
+    for (int s = 0; s < 2; s++) begin
+      rx_expect_dup_ack(s, acks[s], "the tie segment");
+      rx_check_counters(s, "after the tie");
+    end
+    for (int p = 0; p < 2; p++) gy_env_peer(p, PEER_SET_RX_GAP, 5, 16, 500);
+
+    // the fillers drain, port 1's retransmission is held, and both sessions
+    // drain their held window and the tie segment
+    for (int s = 2; s < 4; s++) rx_fill(s, hole[s], hole_len[s], 256 * held[s], 5 * RX_SETTLE);
+    rx_again_dup(1, race[1], TIE_LEN);
+    if (gy_env_model_query(1, MODEL_RX_STORED) != stored[1] + 1)
+      fail("the model drops the retransmission after the store emptied");
+    rx_check_counters(1, "after the retransmission");
+    for (int s = 0; s < 2; s++) rx_fill(s, hole[s], hole_len[s], 256 - lead[s] + TIE_LEN);
+
+    for (int s = 0; s < 4; s++) gy_env_peer(s, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    for (int s = 0; s < 4; s++) rx_finish(s);
+    finish_test(RX_ALLOW);
+  endtask
+
   // ---- Drain under minimum-size frames -------------------------------------------------------
 
   // Figures of the Interface Specification, section 4.9.2, table Drain
@@ -374,6 +479,7 @@
     found = 1'b1;
     case (name)
       "store_race":      t_store_race();
+      "store_tie":       t_store_tie();
       "drain_line_rate": t_drain_line_rate();
       "drain_many":      t_drain_many();
       default:           found = 1'b0;

@@ -71,6 +71,7 @@ TOP_LARGE     += replay_early cut_on_close replay_reorder
 TOP_SV        += dv/top/tb_tests_store.svh
 TOP_SMALL     += drain_line_rate drain_many
 TOP_LARGE     += store_race drain_line_rate drain_many
+TOP_LARGE     += store_tie
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
