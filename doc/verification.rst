@@ -569,8 +569,12 @@ against the rotation of section 4.9.2.
 
 A drained run reaches the stream as one or more drained segments. The model
 takes a drained segment of a session with no run under way as the start of a
-run, under way from 6 cycles before its first transfer, which is the latest
-start that section 4.9.2 allows. Later segments of the session continue the
+run, under way for certain from 6 cycles before its first transfer, which is
+the latest start that section 4.9.2 allows, and possibly from 5 cycles after
+the session became ready. A segment at or below RCV.NXT that is not
+delivered, with its header in that span or while its session is ready and
+no run of it has been seen yet, is taken into the store in one outcome and
+refused for record room in the other. Later segments of the session continue the
 run, and each must start where the one before it ended. The run ends with
 the segment that reaches the end of the first run as it stood at the start,
 the segment that brings the run to 1,460 bytes or more, or a killed segment,
