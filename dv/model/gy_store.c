@@ -811,7 +811,8 @@ static void pass_mark(int s, uint64_t verdict) {
 static void discard_or_merge(int s, int slot, uint64_t merge_at, uint32_t a, uint32_t e) {
   int n = st.count, j;
   for (j = 0; j < n; j++) {
-    branch_t *b = &st.br[j], *c, trial;
+    static branch_t trial;
+    branch_t *b = &st.br[j], *c;
     runs_t *r = &b->runs[s];
     int keep, gone;
     if (!r->discard_lo || b->failed[slot] || b->refused[slot] ||
@@ -819,6 +820,7 @@ static void discard_or_merge(int s, int slot, uint64_t merge_at, uint32_t a, uin
       continue;
     trial = *b;
     keep = merge(&trial, s, a, e);
+    trial = *b;
     discard_apply(&trial, s, 0, merge_at - RX_DISCARD_IDLE);
     gone = merge(&trial, s, a, e);
     if (keep == gone) continue;

@@ -625,6 +625,14 @@ static void test_rx_store_discard(void) {
   beats(3, c + 7, 6, 900, 20);
   CHECK(gym_rx_verdict(3, 3, c + 14, 900, 20, 0, 0, 0) == GYM_RX_EITHER,
         "merge inside the discard range");
+  // a segment that the passed run does not push past four runs is stored
+  // whether or not the discard came first, so nothing is split
+  passed_runs(1);
+  c = v + 100;
+  gym_rx_begin(3, 3, c, c + 7, 800, 20, 0, 0, err);
+  beats(3, c + 7, 6, 800, 20);
+  CHECK(gym_rx_verdict(3, 3, c + 14, 800, 20, 0, 0, 0) == GYM_RX_STORED && gym_rx_outcomes() == 1,
+        "merge joining the last run, outcomes %d", gym_rx_outcomes());
   passed_runs(1);
   c = v + 14 + 397;
   gym_rx_begin(3, 3, c, c + 7, 900, 20, 0, 0, err);
