@@ -180,6 +180,9 @@
              tie_start_at[0], tie_start_lane[0], tie_start_at[1], tie_start_lane[1]);
     if (tie_start_at[0] != tie_start_at[1] || tie_start_lane[0] != 0 || tie_start_lane[1] != 0)
       fail("the tie segments did not start in one cycle on lane 0");
+    for (int s = 0; s < 2; s++)
+      if (gy_env_peer_query(s, PEER_SEG_START_AT) != tie_start_at[s])
+        fail($sformatf("session %0d: its tie segment is not the first frame on port %0d", s, s));
 
     // port 0's segment held and port 1's dropped and counted, both
     // acknowledged at once with the old RCV.NXT
