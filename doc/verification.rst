@@ -638,3 +638,10 @@ CNT_DROP.
 In the random store tests the model kept at most 320 outcomes at once, in
 ``top_large_rx_ooo_random_s4``, with up to 1,443 splits per run
 (``MEASURE ... store_model``), and every run ended with one outcome.
+
+A print added to the model for one run and not kept in the tree counted 3
+passed first runs in each of ``top_large_rx_ooo_random`` seeds 1 and 2.
+Each discard was settled by the idle rule (V + 7) or, with one session
+ahead, by its load bound, and no merge fell inside a discard range, so the
+split of a merge against a due discard is checked by
+``model_rx_store_discard`` alone.
