@@ -123,8 +123,8 @@
   endtask
 
   // Sessions 2 and 3 hold every block but one, and sessions 0 and 1 each
-  // hold the window where their segment starts, 2 and 1 bytes before its
-  // end. Both untagged segments start in cycle s on lane 0, so session 1 on
+  // hold the window where their segment starts, 2 and 1 bytes before the
+  // window ends. Both untagged segments start in cycle s on lane 0, so session 1 on
   // port 1 reaches its next window with payload byte 1 in lane 7 of s + 7,
   // and session 0 on port 0 with payload byte 2 in lane 0 of s + 8. Both
   // store words end in s + 11 and take their block in s + 14, where port 0
@@ -140,6 +140,7 @@
       finish_test("");
     end
     max_cycles = 4_000_000;
+    // the environment's in-order check is set by test name, and this test drains
     gy_env_no_drain(0);
     reset_and_wait();
     for (int s = 0; s < 4; s++) rx_open(s, s % 2, 32'h7000_00FF + 32'(s) * 32'h0100_0000);
