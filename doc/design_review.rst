@@ -786,10 +786,9 @@ and V the verdict of a frame.
      - Specified in section 4.9.1: the take cycle of a store word and of a
        byte, the order of two ports by take cycle, and the header cycle
        (s + 8 for an untagged frame from lane 0, s + 9 otherwise). The
-       model is to follow.
-     - ``top_large_rx_ooo_last_block`` and ``top_large_store_race`` race
-       two ports for the last block where the take order and the byte
-       order agree. No test builds the case
+       store model now takes each word at its take cycle and orders two
+       ports by it, port 0 first on a tie.
+     - ``top_large_store_tie`` (the case above), ``model_rx_store_timing``
    * - NR-37
      - minor
      - Session A holds four runs, and a live segment moves RCV.NXT past the
@@ -806,8 +805,11 @@ and V the verdict of a frame.
      - Specified in section 4.9.1: the passed run counts until the discard
        writes the runs, a discard is never under way, and its write falls
        in V + 7 on an idle port and by V + 14 + 397k under the minimum-size
-       frames of section 4.9.2 with k runs ahead. The model is to follow.
-     - No test
+       frames of section 4.9.2 with k runs ahead. The store model now
+       keeps the passed run until its discard and frees its blocks within
+       that range.
+     - ``model_rx_store_discard`` (model alone). No top-level test builds
+       the merge against a due discard
 
 The cases below were worked through the RTL and hold as the specification
 states. Each gives the signals that decide it and the tests read for this
