@@ -641,6 +641,36 @@ module tb_gy_frame_smoke #(
     end
   endtask
 
+  // ---- Watchdog --------------------------------------------------------------
+  // The count restarts whenever test_name changes, so every test of a whole
+  // run gets a budget of its own. +max_cycles=N raises the budget.
+
+  localparam int unsigned MAX_CYCLES = 30000;
+
+  int unsigned max_cycles;
+  int unsigned test_start;
+  string       watched_test;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = MAX_CYCLES;
+    end
+    test_start   = 0;
+    watched_test = "";
+  end
+
+  always @(negedge clk) begin
+    if (test_name != watched_test) begin
+      watched_test = test_name;
+      test_start   = cycle;
+    end
+    if (cycle - test_start >= max_cycles) begin
+      $display("FAIL: %s (watchdog at cycle %0d, %0d cycles into the test)",
+               (test_name != "") ? test_name : "start-up", cycle, cycle - test_start);
+      $finish;
+    end
+  end
+
   string only;
   string suite;
 
@@ -654,6 +684,7 @@ module tb_gy_frame_smoke #(
   endtask
 
   task automatic end_test();
+    $display("INFO: %s: %0d cycles", test_name, cycle - test_start);
     check_records("end");
     check_room("end");
     if (errors == 0) begin

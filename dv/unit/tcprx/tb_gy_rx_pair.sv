@@ -484,6 +484,36 @@ module tb_gy_rx_pair;
     if (kills != 0) fail($sformatf("%s: %0d frames killed", what, kills));
   endtask
 
+  // ---- Watchdog --------------------------------------------------------------
+  // The count restarts whenever test_name changes, so every test of a whole
+  // run gets a budget of its own. +max_cycles=N raises the budget.
+
+  localparam int unsigned MAX_CYCLES = 15000;
+
+  int unsigned max_cycles;
+  int unsigned test_start;
+  string       watched_test;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = MAX_CYCLES;
+    end
+    test_start   = 0;
+    watched_test = "";
+  end
+
+  always @(negedge clk) begin
+    if (test_name != watched_test) begin
+      watched_test = test_name;
+      test_start   = cycle;
+    end
+    if (cycle - test_start >= max_cycles) begin
+      $display("FAIL: %s (watchdog at cycle %0d, %0d cycles into the test)",
+               (test_name != "") ? test_name : "start-up", cycle, cycle - test_start);
+      $finish;
+    end
+  end
+
   // ---- Tests -----------------------------------------------------------------
 
   string only;
@@ -494,6 +524,7 @@ module tb_gy_rx_pair;
   endfunction
 
   task automatic end_test();
+    $display("INFO: %s: %0d cycles", test_name, cycle - test_start);
     if (errors == 0) begin
       $display("PASS: %s", test_name);
     end else begin

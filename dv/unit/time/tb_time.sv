@@ -329,6 +329,29 @@ module tb_time;
     end
   endtask
 
+  // ---- Watchdog ----------------------------------------------------------------------
+  // Counts every clock from the start of reset. +max_cycles=N raises the budget.
+
+  localparam int MaxCycles = 3200000;
+
+  int max_cycles;
+  int clocks;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = MaxCycles;
+    end
+    clocks = 0;
+  end
+
+  always @(negedge clk) begin
+    clocks <= clocks + 1;
+    if (clocks >= max_cycles) begin
+      $display("FAIL: %s (watchdog at cycle %0d)", test_name, clocks);
+      $finish;
+    end
+  end
+
   // ---- Sequencing --------------------------------------------------------------------
 
   initial begin
@@ -414,6 +437,7 @@ module tb_time;
       if (cycle == run_cycles) begin
         $display("INFO: %0d receive and %0d transmit stamps, %0d us and %0d ms ticks", rx_count,
                  tx_count, us_count, ms_count);
+        $display("INFO: %s: %0d cycles", test_name, clocks);
         if (test_id != TimeStamps && ms_count != 2) begin
           error($sformatf("%0d millisecond ticks in two milliseconds", ms_count));
         end
