@@ -229,10 +229,11 @@ so no test needs a watchdog of its own in ``dv/top/test.mk``, and the
 wall-clock limit of 3,000 s (``TOP_TIME``) only guards a stuck machine.
 The unit testbenches of gy_mac, gy_rxparse, gy_frame, gy_csr, gy_ordtab, gy_rtx,
 gy_tx, gy_txsched, gy_session and the RAM wrappers end on watchdogs of their
-own (a cycle count or a simulated-time limit). Those of
-gy_tcprx, the frame smoke tests, the receive pair and gy_time have none, so
-a wait that never ends there stops only at the wall-clock limit of the
-fragment (120 s to 300 s).
+own (a cycle count or a simulated-time limit). Those of gy_tcprx, the frame
+smoke tests, the receive pair and gy_time end a test that runs past 4,000,
+30,000, 15,000 and 3,200,000 cycles, about four times their longest passing
+test, and ``+max_cycles=<n>`` raises the limit. A hung copy of one test of
+each bench ended on its watchdog with a FAIL line.
 
 1.6 Mutants
 -----------
