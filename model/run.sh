@@ -7,7 +7,9 @@ set -u
 
 model_dir=$(cd "$(dirname "$0")" && pwd)
 build_dir=${1:-$model_dir/../build/model}
-time_limit=300
+# A guard against a stuck run. The largest run takes about 135 s alone and
+# more than 300 s on a machine shared with layout runs.
+time_limit=1200
 
 # ---- Runs -------------------------------------------------------------------
 # Name, model, switch constant, its value, and the expected outcome. A run
