@@ -132,6 +132,8 @@ typedef struct {
   uint32_t run_at;
   uint32_t run_end[2 * RX_HIST + 2];  // ends the first run may have had at the start
   int      run_ends;
+  uint64_t behind_at;    // RCV.NXT may be behind the model's from here, 0 when not
+  uint32_t nxt_least;    // lowest RCV.NXT the engine may have meanwhile
   uint64_t merge_at[RX_HIST];         // first run ends before each merge
   uint32_t merge_lo[RX_HIST];
   uint32_t merge_hi[RX_HIST];
@@ -503,6 +505,7 @@ void gym_rx_reset(int s, uint64_t cycle) {
     if (st.f[i].used && st.f[i].session == s) st.f[i].used = 0;
   st.s[s].pass_at = 0;
   st.s[s].ready_from = 0;
+  st.s[s].behind_at = 0;
   for (j = 0; j < st.count; j++) {
     branch_t *b = &st.br[j];
     memset(&b->runs[s], 0, sizeof(runs_t));
@@ -551,6 +554,9 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
   // have started before the model sees its first transfer.
   draining = drain_during(s, lo_hdr, hi_hdr);
   if (!draining && !x->run_open && x->ready_from && x->ready_from + 5 <= hi_hdr) draining = 1;
+  // After a run end chosen among several, the engine's RCV.NXT may be lower
+  // and its session ready or draining, so the segment may be stored.
+  if (!draining && x->behind_at && x->behind_at <= hi_hdr) draining = 1;
   if (delivered) {
     if (seq_gt(off, hi_nxt))
       return ERR("session %d: segment at stream offset %u delivered live above RCV.NXT %u", s,
@@ -851,7 +857,9 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
     if (mac_fault || csum_bad) return GYM_RX_KILLED;
     window = 0xFFFFu << x->wscale;
     if (delivered) {
+      if (x->behind_at && seq_gt(end, x->nxt_least)) x->nxt_least = end;
       nxt_move(s, end, verdict);
+      if (x->behind_at && !seq_gt(x->nxt, x->nxt_least)) x->behind_at = 0;
       pass_mark(s, verdict);
       ready_note(s, verdict + 1);
       br_merge();
@@ -1003,17 +1011,26 @@ static int run_end(int s, uint32_t a, uint32_t e, uint64_t d, char *err) {
   return fault;
 }
 
-// The latest end in [lo, hi] that the run may have: an end the first run
-// may have had at the start, or the end of the transfer that brings the run
-// to 1,460 bytes where that comes first
-static int run_end_within(int s, uint32_t lo, uint32_t hi, uint32_t *e) {
+// End of the transfer that brings a run from an offset to 1,460 bytes
+static uint32_t run_cut(int s, uint32_t from) {
+  return ((st.s[s].base + from + RX_RUN_CUT - 1) | 7u) + 1u - st.s[s].base;
+}
+
+// The latest and earliest end in [lo, hi] that the run may have: an end the
+// first run may have had at the start, or the end of the transfer that
+// brings the run to 1,460 bytes where that comes first. While RCV.NXT may
+// be behind, the run may have started at the lowest RCV.NXT and its cut
+// from there counts too.
+static int run_end_within(int s, uint32_t lo, uint32_t hi, uint32_t *e, uint32_t *least) {
   store_sess_t *x = &st.s[s];
-  uint32_t cut = ((x->base + x->run_start + RX_RUN_CUT - 1) | 7u) + 1u - x->base;
-  int k, found = 0;
-  for (k = 0; k < x->run_ends; k++) {
-    uint32_t end = seq_gt(x->run_end[k], cut) ? cut : x->run_end[k];
-    if (seq_gt(lo, end) || seq_gt(end, hi) || (found && !seq_gt(end, *e))) continue;
-    *e = end;
+  uint32_t cut = run_cut(s, x->run_start), ends[2 * RX_HIST + 3];
+  int k, n = 0, found = 0;
+  for (k = 0; k < x->run_ends; k++) ends[n++] = seq_gt(x->run_end[k], cut) ? cut : x->run_end[k];
+  if (x->behind_at) ends[n++] = run_cut(s, x->nxt_least);
+  for (k = 0; k < n; k++) {
+    if (seq_gt(lo, ends[k]) || seq_gt(ends[k], hi)) continue;
+    if (!found || seq_gt(ends[k], *e)) *e = ends[k];
+    if (!found || seq_gt(*least, ends[k])) *least = ends[k];
     found = 1;
   }
   return found;
@@ -1026,11 +1043,13 @@ static int run_end_within(int s, uint32_t lo, uint32_t hi, uint32_t *e) {
 // start, at 1,460 bytes or more, or at a kill, whose run end is cancelled.
 // Where the range holds more than one end the latest is taken, so RCV.NXT
 // is never behind the engine's, and a run that went on is seen as a second
-// run from there.
+// run from there. The engine's RCV.NXT may then be lower, down to the
+// earliest end or the run's start, until the next run end, and its session
+// may be ready or draining meanwhile.
 int gym_rx_drain_range(int s, uint32_t a_lo, uint32_t a_hi, uint32_t e_lo, uint32_t e_hi,
                        uint64_t d, int killed, char *err) {
   store_sess_t *x = &st.s[s];
-  uint32_t e = 0;
+  uint32_t e = 0, least = 0, from;
   int fault = 0;
   model_time(d - 2);
   if (!x->run_open) gym_rx_drain_start(s, d > 7 ? d - 7 : 0);
@@ -1040,7 +1059,8 @@ int gym_rx_drain_range(int s, uint32_t a_lo, uint32_t a_hi, uint32_t e_lo, uint3
     x->drain_to[x->drain_head] = d - 1;
     return 0;
   }
-  if (seq_gt(a_lo, x->run_at) || seq_gt(x->run_at, a_hi)) {
+  from = x->behind_at && seq_gt(x->run_at, x->nxt_least) ? x->nxt_least : x->run_at;
+  if (seq_gt(a_lo, x->run_at) || seq_gt(from, a_hi)) {
     if (a_lo == a_hi)
       fault = ERR("session %d: drained segment starts at stream offset %u, the run before it "
                   "ended at %u", s, a_lo, x->run_at);
@@ -1050,18 +1070,25 @@ int gym_rx_drain_range(int s, uint32_t a_lo, uint32_t a_hi, uint32_t e_lo, uint3
   }
   if (seq_gt(x->run_at, e_lo)) e_lo = x->run_at;
   if (seq_gt(e_lo, e_hi)) e_hi = e_lo;
-  if (!run_end_within(s, e_lo, e_hi, &e)) {
+  if (!run_end_within(s, e_lo, e_hi, &e, &least)) {
     if (e_lo - x->run_start < RX_RUN_CUT && !run_ends_at(s, e_lo)) {
       x->run_at = e_lo;
       return fault;
     }
-    e = e_lo;
+    e = least = e_lo;
   }
+  if (seq_gt(e, e_lo) && e_lo - x->run_start < RX_RUN_CUT)
+    least = x->behind_at && seq_gt(x->run_start, x->nxt_least) ? x->nxt_least : x->run_start;
   x->run_at = e;
   x->run_open = 0;
   x->drain_to[x->drain_head] = d - 1;
   if (!seq_gt(x->run_at, x->run_start)) return fault;
   if (run_end(s, x->run_start, x->run_at, d, err)) fault = 1;
+  x->behind_at = 0;
+  if (seq_gt(e, least)) {
+    x->behind_at = d;
+    x->nxt_least = least;
+  }
   return fault;
 }
 

@@ -713,6 +713,40 @@ static void test_rx_store_run(void) {
   gym_rx_drain_start(3, c);
   CHECK(gym_rx_drain_range(3, 2172, 2179, 2180, 2190, c + 20, 0, err),
         "a start range without RCV.NXT not reported");
+
+  // a range that holds two run ends moves RCV.NXT to the later one, so a
+  // segment above the earlier one whose header reads RCV.NXT at the end may
+  // be stored, until a run end that is certain
+  c += 400;
+  gym_rx_open(4, 0, 3);
+  gym_rx_accept_open(4, 0, 3);
+  gym_rx_begin(4, 9, c, c + 8, 20, 30, 0, 0, err);
+  gym_rx_bytes(9, c + 8, 20, 50);
+  gym_rx_verdict(9, 4, c + 20, 20, 30, 0, 0, 0);
+  c += 100;
+  gym_rx_begin(4, 10, c, c + 8, 0, 20, 1, 0, err);
+  gym_rx_verdict(10, 4, c + 12, 0, 20, 1, 0, 0);
+  c += 100;
+  gym_rx_begin(4, 11, c, c + 8, 50, 10, 0, 0, err);
+  gym_rx_bytes(11, c + 8, 50, 60);
+  gym_rx_verdict(11, 4, c + 12, 50, 10, 0, 0, 0);
+  c += 20;
+  gym_rx_drain_start(4, c);
+  CHECK(!gym_rx_drain_range(4, 20, 20, 40, 64, c + 20, 0, err), "two ends in range: %s", err);
+  CHECK(gym_rx_nxt(4) == 60, "RCV.NXT %u after a range holding two ends", gym_rx_nxt(4));
+  CHECK(!gym_rx_begin(4, 12, c + 11, c + 19, 60, 20, 0, 0, err), "behind: %s", err);
+  gym_rx_bytes(12, c + 19, 60, 80);
+  CHECK(gym_rx_verdict(12, 4, c + 24, 60, 20, 0, 0, 0) == GYM_RX_EITHER,
+        "segment at RCV.NXT after an uncertain run end not kept both ways");
+  c += 100;
+  gym_rx_drain_start(4, c);
+  CHECK(!gym_rx_drain_end(4, 60, 80, c + 20, 0, err), "run of the kept segment: %s", err);
+  CHECK(gym_rx_nxt(4) == 80, "RCV.NXT %u after the kept segment", gym_rx_nxt(4));
+  c += 100;
+  gym_rx_begin(4, 13, c, c + 8, 80, 20, 0, 0, err);
+  gym_rx_bytes(13, c + 8, 80, 100);
+  CHECK(gym_rx_verdict(13, 4, c + 14, 80, 20, 0, 0, 0) == GYM_RX_DROP_ROOM,
+        "segment at RCV.NXT after a certain run end taken into the store");
 }
 
 // A run that goes past 1,467 bytes is a fault
