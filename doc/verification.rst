@@ -621,7 +621,13 @@ narrows the range of each earlier segment of the same stretch whose end
 still waits for the store model. The store model takes a segment end as
 that range and ends the run at the latest end that the first run may have
 had inside it, so its RCV.NXT is never behind the engine's. A run that went
-on is seen as a second run, as above. A drained transfer whose lanes are
+on is seen as a second run, as above. The engine's RCV.NXT can then be
+lower until the next run end, down to the earliest end in the range, or to
+the start of the run when the segment may have ended without ending the
+run, and its session can be ready or draining. In that span a segment that
+delivers nothing is taken into the store in one outcome and refused for
+record room in the other, and a drained segment may start anywhere from
+that lowest RCV.NXT to the model's. A drained transfer whose lanes are
 all duplicates is checked only through that range, so one that is lost or
 added inside a stretch of duplicates is not detected. The known-issues list
 records this.
@@ -668,10 +674,23 @@ included.
    ``top_large_rx_ooo_random``        5 pass
    ``top_small_tx_loss_random``,      Passed     Seed 1 only
    ``top_large_tx_loss_random``
-   ``top_small_replay_reorder``,      Passed     Two drained segments placed by a
-   ``top_large_replay_reorder``                  kept byte after duplicates in each
-                                                 build
+   ``top_small_replay_reorder``,      Seeds 1 to Two drained segments placed by a
+   ``top_large_replay_reorder``       4 pass     kept byte after duplicates in each
+                                                 build and seed
    ================================== ========== ================================
+
+Before the model kept a lower RCV.NXT after a run end chosen among several,
+``top_large_replay_reorder`` failed in its third round. A drained segment
+among duplicates ended somewhere from stream offset 79 to 103, which held
+two ends that the model allowed for the first run, 92 and 97. The model
+moved RCV.NXT to 97. The next live segment started at 97 and its header came
+in the cycle of that drained segment's last transfer, so the model allowed
+only live delivery or refusal for record room. The design had ended the run
+at 92, the only end that section 4.9.2 allows because the run started before
+the merge that reached 97 was written. It stored the segment (section 4.9.1)
+and drained it in its next run, which no outcome of the model held.
+``model_rx_store_run`` now includes this case and fails on the earlier
+model with the same message.
 
 Linked against the earlier store model, which ordered two ports by the
 cycle of the byte on ``xgmii_rx`` and gave the block to port 1, the
