@@ -188,7 +188,10 @@ module gy_mac_tx
           stream_data[i] = body_data[8*i+:8];
           stream_ctrl[i] = 1'b0;
         end else if (offset < rel_t'(4)) begin
-          stream_data[i] = fcs_source[8*offset[1:0]+:8];
+          // The base is a concatenation because the synthesis frontend
+          // sign-extends a part-select of a signed variable, which lost FCS
+          // bytes 2 and 3 in the netlist.
+          stream_data[i] = fcs_source[{offset[1:0], 3'b000}+:8];
           stream_ctrl[i] = 1'b0;
           stream_fcs[i]  = 1'b1;
         end else if (offset == rel_t'(4)) begin
