@@ -297,22 +297,53 @@ gate-gy_toe_small:
 	@grep -q "^PASS" $(GATE_DIR)/gy_toe_small.log && ! grep -q "FAIL" $(GATE_DIR)/gy_toe_small.log
 
 # gate-top_small_TEST runs one top-level test on the same netlist in
-# Verilator, with the ASAP7 cell models (their tables included) in place of
-# the RTL. The netlist has no SMALL parameter, so the testbench's override
-# of it is let pass, and the cells' specify blocks are ignored.
-GATE_TOP_TESTS := order_idle rx_deframe
-GATE_TOP_SIM   := $(GATE_DIR)/sim_top_small
+# Verilator. Verilator does not finish translating the ASAP7 cell models at
+# this size, so gate-flat-small first has syn/gate_flat.tcl replace every
+# cell by the gates of its liberty function and flatten the netlist. The
+# macros stay instances and take their simulation models. Every flop starts
+# from a random value, so reset has to bring the design up. The netlist has
+# no SMALL parameter, so the testbench's override of it is let pass.
+# Verilator only translates, and its C++ is compiled file by file in a
+# second step. With --build-jobs it would group the C++ into two units of
+# about 70 files each and hold its own memory while gcc runs.
+# GATE_TOE_NETLIST=FILE runs another netlist of the small build.
+GATE_TOP_TESTS  := order_idle rx_deframe
+GATE_FLAT       := $(GATE_DIR)/gy_toe_small_flat.v
+GATE_TOP_SIM    := $(GATE_DIR)/sim_top_small
+GATE_TOP_VFLAGS := $(subst --binary,--main --exe,$(subst --build-jobs 2,,$(subst \
+                   --x-assign fast,--x-assign unique,$(TOP_VFLAGS))))
 
-$(GATE_TOP_SIM): $(TOP_LIB) $(TOP_SV) $(GATE_TOE_NETLIST)
+.PHONY: gate-flat-small
+
+gate-flat-small: $(GATE_FLAT)
+
+$(GATE_FLAT): $(GATE_TOE_NETLIST) syn/gate_flat.tcl
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -s $(GATE_TOE_NETLIST) || { echo "no gy_toe netlist, run make synth-small first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@rm -f $@ $(GATE_DIR)/gy_toe_small_flat.*
+	GY_LIBS="$$($(call orfs_make,small) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	GY_MACRO_LIBS="$$($(call orfs_make,small) print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: //p')" \
+	GY_TOP=gy_toe GY_NETLIST=$(abspath $(GATE_TOE_NETLIST)) GY_FLAT=$@.tmp \
+	GY_COUNTS=$(GATE_DIR)/gy_toe_small_flat.counts \
+	  $(YOSYS) -q -l $(GATE_DIR)/gy_toe_small_flat.log -c syn/gate_flat.tcl \
+	  > $(GATE_DIR)/gy_toe_small_flat.quiet 2>&1 \
+	  || { tail -n 5 $(GATE_DIR)/gy_toe_small_flat.log; exit 1; }
+	mv $@.tmp $@
+	@cat $(GATE_DIR)/gy_toe_small_flat.counts
+
+$(GATE_TOP_SIM): $(TOP_LIB) $(TOP_SV) $(GATE_FLAT) $(MACRO_MODELS)
 	@mkdir -p $(GATE_DIR) $(TOP_DIR)/pcap
-	@rm -f $@
-	$(VERILATOR) $(TOP_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
-	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	@rm -f $@ $(GATE_DIR)/obj_top_small/Vtb_top
+	$(VERILATOR) $(GATE_TOP_VFLAGS) -Wno-PINNOTFOUND \
 	  --top-module tb_top -GSMALL=1 -Idv/top -Mdir $(GATE_DIR)/obj_top_small \
 	  -LDFLAGS "$(abspath $(TOP_LIB)) -lz" \
-	  rtl/gy_pkg.sv $(MACRO_MODELS) $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
-	  $(GATE_TOE_NETLIST) dv/top/tb_top.sv \
+	  rtl/gy_pkg.sv $(MACRO_MODELS) $(GATE_FLAT) dv/top/tb_top.sv \
 	  > $(GATE_DIR)/build_top_small.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/build_top_small.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(GATE_DIR)/obj_top_small -f Vtb_top.mk -j2 \
+	  OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
+	  >> $(GATE_DIR)/build_top_small.log 2>&1 \
 	  || { tail -n 20 $(GATE_DIR)/build_top_small.log; exit 1; }
 	cp $(GATE_DIR)/obj_top_small/Vtb_top $@
 
