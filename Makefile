@@ -297,16 +297,17 @@ gate-gy_toe_small:
 	@grep -q "^PASS" $(GATE_DIR)/gy_toe_small.log && ! grep -q "FAIL" $(GATE_DIR)/gy_toe_small.log
 
 # gate-top_small_TEST runs one top-level test on the same netlist in
-# Verilator. Verilator does not finish translating the ASAP7 cell models at
-# this size, so gate-flat-small first has syn/gate_flat.tcl replace every
-# cell by the gates of its liberty function and flatten the netlist. The
-# macros stay instances and take their simulation models. Every flop starts
-# from a random value, so reset has to bring the design up. The netlist has
-# no SMALL parameter, so the testbench's override of it is let pass.
-# Verilator only translates, and its C++ is compiled file by file in a
-# second step. With --build-jobs it would group the C++ into two units of
-# about 70 files each and hold its own memory while gcc runs.
-# GATE_TOE_NETLIST=FILE runs another netlist of the small build.
+# Verilator. With the ASAP7 cell models Verilator did not finish translating
+# this netlist in 39 minutes, so gate-flat-small first has syn/gate_flat.tcl
+# replace every cell by the gates of its liberty function and flatten the
+# netlist. The macros stay instances and take their simulation models. Every
+# flop starts from a random value, so reset has to bring the design up. The
+# netlist has no SMALL parameter, so the testbench's override of it is let
+# pass. GATE_TOE_NETLIST=FILE runs another netlist of the small build.
+#
+# Verilator only translates, and its C++ is compiled file by file in a second
+# step. With --build-jobs it would group the C++ into two units of about 70
+# files each and hold its own memory while gcc runs.
 GATE_TOP_TESTS  := order_idle rx_deframe
 GATE_FLAT       := $(GATE_DIR)/gy_toe_small_flat.v
 GATE_TOP_SIM    := $(GATE_DIR)/sim_top_small
