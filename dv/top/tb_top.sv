@@ -930,6 +930,7 @@ module tb_top;
   `include "tb_tests_plan.svh"
   `include "tb_tests_replay.svh"
   `include "tb_tests_store.svh"
+  `include "tb_tests_release.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -977,6 +978,7 @@ module tb_top;
                            test_name == "reset_traffic" || test_name == "session_cmds" ||
                            test_name == "tx_loss_random" || test_name == "tx_rto_chain" ||
                            test_name == "replay_reorder" || test_name == "store_race" ||
+                           test_name == "release_burst" ||
                            test_name.substr(0, 5) == "drain_")));
     begin
       bit found;
@@ -984,6 +986,7 @@ module tb_top;
       if (!found) run_plan_test(test_name, found);
       if (!found) run_replay_test(test_name, found);
       if (!found) run_store_test(test_name, found);
+      if (!found) run_release_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");

@@ -70,6 +70,9 @@ TOP_LARGE     += replay_early cut_on_close replay_reorder
 TOP_SV        += dv/top/tb_tests_store.svh
 TOP_SMALL     += drain_line_rate drain_many drain_rotation
 TOP_LARGE     += store_race drain_line_rate drain_many drain_rotation
+TOP_SV        += dv/top/tb_tests_release.svh
+TOP_SMALL     += release_burst
+TOP_LARGE     += release_burst
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
