@@ -532,6 +532,19 @@ progress, with the figure each checks.
                                 lowest-first and from the order of readiness.
                                 Each wait is at most the first wait plus one run
                                 ahead per run that the rotation puts ahead of it
+   ``release_burst``   both     A killed segment of session SESSIONS - 1 takes the
+                                last free block, and its merge asks for the
+                                release check in cycle E. A segment of session
+                                SESSIONS - 2 that needs a new block takes it in
+                                E + 4 (large build), where it must be dropped and
+                                counted, in E + 5 (large) or E + 6 (small), where
+                                either outcome is allowed, and in E + SESSIONS + 8,
+                                where it must be held and later drained. The races
+                                are repeated with SESSION_CMD resets of every
+                                session that has no other part, written back to
+                                back from 2 or 3 cycles before E, and in the
+                                large build with killed duplicates of the two
+                                filling sessions every 10 cycles on both ports
    =================== ======== ====================================================
 
 The drain figures are those of the Interface Specification, section 4.9.2,
@@ -544,6 +557,46 @@ under a lowest-first pick. ``drain_rotation`` works out its expected order
 from the rule of section 4.9.2 and fails when the stimulus would give the
 lowest-first order as well. Its sessions are chosen so that the search wraps
 from session SESSIONS - 1 to session 0 on port 0.
+
+In ``release_burst`` the cycle E is the terminate of the killed frame on
+``xgmii_rx`` plus 6, its verdict coming 3 cycles after the terminate and its
+merge 3 cycles after the verdict. The racer's take is placed from its start
+character and lane by the table Header and block takes of section 4.9.1, and
+every frame is checked to end where a 54-byte header without options puts
+it. The outcome is read from CNT_DROP of the racer. Its bytes are then sent
+again, which holds them or drops them as a duplicate, so the counters agree
+with the model either way, and the drain after its hole is filled is
+checked. The sessions that hold the store are below the killed frame's
+session, so their killed duplicates are requests that its check waits for.
+The AXI4-Lite port took the back-to-back SESSION_CMD writes one every 3
+cycles. The outcomes of ``make top_large_release_burst`` and ``make
+top_small_release_burst`` are listed below.
+
+.. table:: Takes of the racer and their outcomes
+
+   ========= ====== ================ ========== ==============================
+   Build     Take   Burst            Outcome    Specification
+   ========= ====== ================ ========== ==============================
+   Large     E + 4  none             Dropped    Dropped
+   Large     E + 5  none             Held       Either
+   Large     E + 72 none             Held       Held
+   Large     E + 4  from E - 2       Dropped    Dropped
+   Large     E + 5  from E - 2       Held       Either
+   Large     E + 6  from E - 3       Held       Either
+   Large     E + 7  from E - 3       Held       Either
+   Large     E + 72 from E - 2, E    Held       Held
+   Small     E + 6  none             Held       Either
+   Small     E + 16 none             Held       Held
+   Small     E + 16 from E - 2       Held       Held
+   ========= ====== ================ ========== ==============================
+
+The bound held in every round, and in the burst rounds from E + 5 on the
+block was already free at the take. A burst that exceeds the bound needs a
+request of a lower session waiting in every cycle for about SESSIONS
+cycles, which SESSION_CMD at one write per 3 cycles cannot give. Session
+resets from timer expiries can, and the case in which the rule of section
+4.9.1 then frees blocks past the bound is listed with the known issues. No
+test drives it.
 
 A drained run reaches the stream as one or more drained segments. The model
 takes a drained segment of a session with no run under way as the start of a

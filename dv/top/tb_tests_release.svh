@@ -212,9 +212,10 @@
   // cycles after the verdict (cycle E) asks for the check that frees it.
   // The racer's frame starts so that its store word takes a block in
   // E + target. With burst set, SESSION_CMD resets of every burst session
-  // are written back to back from cycle E - lead on, and killed duplicates
-  // of the fillers follow on both ports, each a further request of a
-  // session below the victim. Returns the offset seen and whether the
+  // are written back to back from cycle E - lead on. Killed duplicates of
+  // the fillers, each a request of a session below the victim, follow the
+  // victim's frame on its port and precede the racer's on the other, the
+  // first ending with the victim's. Returns the offset seen and whether the
   // racer's segment was stored.
   task automatic release_race(input int target, input bit burst, input int lead,
                               output int seen, output bit stored);
@@ -251,7 +252,7 @@
     if (burst && vport == rport) extra[vport] = start_gap / 10 - 1;
     else if (burst) begin
       extra[vport] = 7;
-      extra[rport] = (start_gap - 10) / 10;
+      extra[rport] = start_gap / 10;
     end
     wait_cycles(100);
     release_frames[0].delete();
@@ -353,9 +354,11 @@
   // A killed frame of the highest session takes the last free block and its
   // merge asks for its release in cycle E. A segment of another session that
   // needs a block must find none with its take in E + 4 and must find the
-  // freed one with its take in E + SESSIONS + 8, also when every other
-  // session asks for a check in the same cycles through a burst of
-  // SESSION_CMD resets and killed duplicates of the fillers.
+  // freed one with its take in E + SESSIONS + 8, also when the other
+  // sessions ask for checks in the same cycles through a burst of
+  // SESSION_CMD resets and killed duplicates of the fillers. Takes in
+  // between may go either way and are only reported. One port cannot put
+  // the racer's take before E + 6, so the small build has no E + 4 round.
   task automatic t_release_burst();
     /*verilator no_inline_task*/
     int targets[$], leads[$], seen;
@@ -399,10 +402,10 @@
       bursts  = '{1'b0, 1'b0, 1'b1};
       leads   = '{0, 0, 2};
     end else begin
-      targets = '{4, RELEASE_FIRST, RELEASE_LATEST, 4, RELEASE_LATEST, RELEASE_LATEST,
-                  RELEASE_LATEST + 40};
-      bursts  = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
-      leads   = '{0, 0, 0, 2, 2, 0, 2};
+      targets = '{4, RELEASE_FIRST, RELEASE_LATEST, 4, RELEASE_FIRST, 6, 7, RELEASE_LATEST,
+                  RELEASE_LATEST};
+      bursts  = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1};
+      leads   = '{0, 0, 0, 2, 2, 3, 3, 2, 0};
     end
     foreach (targets[k]) begin
       release_race(targets[k], bursts[k], leads[k], seen, stored);
