@@ -196,8 +196,6 @@
 
   // Results per round, for the summary
   typedef struct {
-    int     target;
-    int     seen;
     bit     burst;
     bit     stored;
     longint release_at;
@@ -328,8 +326,6 @@
     if (seen >= RELEASE_LATEST && !stored)
       fail($sformatf("%s: the racer's take in E + %0d found no block, free by E + %0d", what,
                      seen, RELEASE_LATEST));
-    r.target = target;
-    r.seen = seen;
     r.burst = burst;
     r.stored = stored;
     r.release_at = e;
@@ -428,10 +424,13 @@
     rx_finish(release_racer);
     for (int p = 0; p < PORTS; p++)
       if (p == 0 || release_filler[p] != release_filler[0]) rx_finish(release_filler[p]);
-    foreach (release_rounds[k])
-      $display("MEASURE %s summary round%0d burst=%0d take=E+%0d stored=%0d bound=E+%0d",
-               run_name, k, release_rounds[k].burst, release_rounds[k].seen,
-               release_rounds[k].stored, RELEASE_LATEST);
+    foreach (release_rounds[k]) begin
+      release_round_t r = release_rounds[k];
+      $write("MEASURE %s summary round%0d E=%0d take=E+%0d stored=%0d bound=E+%0d ", run_name,
+             k, r.release_at, r.take_at - r.release_at, r.stored, RELEASE_LATEST);
+      if (r.burst) $display("writes_from_E=%0d writes_to_E=%0d", r.cmd_first, r.cmd_last);
+      else $display("no_burst");
+    end
     finish_test({RX_ALLOW, ",same ports,reset"});
   endtask
 
