@@ -810,6 +810,24 @@ and V the verdict of a frame.
        that range.
      - ``model_rx_store_discard`` (model alone). No top-level test builds
        the merge against a due discard
+   * - NR-38
+     - minor
+     - Section 4.9.1 checks the lowest-numbered requesting session each
+       cycle and bounds every release at SESSIONS + 8 cycles after its
+       request E. Timer expiries are served one per pick (section 5.3), so
+       FIN-WAIT-2 expiries of 58 lower sessions at one tick can close them
+       in E to E + 57, E being the merge of a killed segment of session 63.
+       Killed segments of two other lower sessions every 10 cycles on both
+       ports add 15 merge requests by E + 70. Session 63 is then checked in
+       E + 74 and its blocks are free from E + 78, past E + 72. A segment
+       that needs a block in between is dropped and recovered by the
+       venue's retransmission.
+     - Open. Found by reasoning while the burst test was written. Either
+       the bound is restated for request storms or the check serves
+       sessions in rotation.
+     - ``top_large_release_burst`` holds the bound under the burst it can
+       build (SESSION_CMD resets one per 3 cycles), which does not reach
+       the case
 
 The cases below were worked through the RTL and hold as the specification
 states. Each gives the signals that decide it and the tests read for this
