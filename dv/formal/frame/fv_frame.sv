@@ -11,7 +11,10 @@ module fv_frame
     parameter int unsigned MSG_MAX  = 12,
     // Let a live segment's verdict come with its first beat in the close
     // cycle of a drained run
-    parameter bit          DRAIN_VERDICT = 1'b0
+    parameter bit          DRAIN_VERDICT = 1'b0,
+    // Let a LOGIN_ACCEPT name a replay number above the next expected one,
+    // a framing error that leaves its session dead until the next clear
+    parameter bit          REPLAY_AHEAD = 1'b1
 ) (
     input logic clk,
 
@@ -92,12 +95,18 @@ module fv_frame
   // count of sequenced messages since reset and the count of session
   // messages since the session's clear. The committed copy moves only at a
   // commit, so a killed segment is decoded again from where the last
-  // committed one ended. Every LOGIN_ACCEPT names the next sequence number,
-  // so no message is a duplicate here.
+  // committed one ended. A LOGIN_ACCEPT names any replay number R, and the
+  // reference keeps the count of duplicates still to drop, whether the open
+  // message is one of them, whether its first byte ended a transfer and
+  // still waits for its length, and whether a framing error was found.
 
   localparam int unsigned SesMax = 4;
 
   typedef struct packed {
+    logic                       err;
+    logic                       pend;
+    logic                       hide;
+    gy_vseq_t                   dup;
     logic [3:0]                 off;
     logic [3:0]                 len;
     logic [7:0]                 mtype;
@@ -133,6 +142,11 @@ module fv_frame
   function automatic logic type_ok(input logic [3:0] len, input logic [7:0] mtype);
     return (mtype != 8'h00)
         && ((mtype == len_type({4'd0, len}, 1'b0)) || (mtype == len_type({4'd0, len}, 1'b1)));
+  endfunction
+
+  // Length field of a sequenced type. No session type has such a length.
+  function automatic logic seq_len(input logic [7:0] len);
+    return (len_type(len, 1'b0) == GY_VMSG_REJECT) || (len_type(len, 1'b0) == GY_VMSG_ACK);
   endfunction
 
   function automatic logic [63:0] field_be(input logic [FieldBytes-1:0][7:0] field,
@@ -203,6 +217,8 @@ module fv_frame
   logic     close;
   logic     commit;
   logic [2:0] seg_budget_q;
+  logic       seg_dead_q;
+  logic       seg_cut_q;
 
   assign beat_first  = tcprx_frame_beat.valid && tcprx_frame_beat.first;
   assign verdict_seg = rxparse_verdict.valid && seg_open_q && !seg_drained_q;
@@ -394,35 +410,88 @@ module fv_frame
 
   assign start_state = tcprx_frame_beat.first ? committed_q[tcprx_frame_beat.session] : work_q;
 
+  // A message whose first byte ends a transfer is judged when its second
+  // length byte is in the next cycle's transfer of the segment, and is
+  // otherwise taken as a duplicate while duplicates remain
+  logic beat_follows;
+  assign beat_follows = tcprx_frame_beat.valid && !tcprx_frame_beat.first
+                     && tcprx_frame_beat.keep[0];
+
+  // A duplicate is never open
+  function automatic logic is_open(input ref_t r);
+    return (r.off != 4'd0) && !r.hide;
+  endfunction
+
+  function automatic ref_t judge_unknown(input ref_t r);
+    ref_t q;
+    q = r;
+    if (r.pend) begin
+      q.hide = (r.dup != '0);
+      q.pend = 1'b0;
+    end
+    return q;
+  endfunction
+
+  // Lanes delivered (before duplicates are dropped), lanes of duplicates,
+  // and the lane of a first byte that waits for its length
+  logic [7:0] exp_lanes;
+  logic [7:0] exp_hidden;
+  logic [7:0] exp_pend;
+  logic       err_beat;
+  logic       ahead;
+
   always_comb begin
-    ref_t     st;
-    ref_end_t e;
+    ref_t       st;
+    ref_end_t   e;
     logic [7:0] b;
-    st        = start_state;
-    exp_start = '0;
-    exp_end   = '0;
-    exp_type  = '0;
-    ends      = '0;
-    bytes_ok  = 1'b1;
-    ses_ends  = '0;
-    app_ends  = 1'b0;
-    seq_ends  = 1'b0;
-    ses_recs  = '0;
-    app_rec   = '0;
+    logic       l0_here;
+    logic [2:0] l0_lane;
+    gy_vseq_t   next_seq;
+    gy_vseq_t   replay;
+    st         = start_state;
+    exp_start  = '0;
+    exp_end    = '0;
+    exp_type   = '0;
+    exp_lanes  = '0;
+    exp_hidden = '0;
+    exp_pend   = '0;
+    err_beat   = 1'b0;
+    ahead      = 1'b0;
+    ends       = '0;
+    bytes_ok   = 1'b1;
+    ses_ends   = '0;
+    app_ends   = 1'b0;
+    seq_ends   = 1'b0;
+    ses_recs   = '0;
+    app_rec    = '0;
+    l0_here    = 1'b0;
+    l0_lane    = '0;
     for (int i = 0; i < Lanes; i++) begin
       b = tcprx_frame_beat.data[8*i+:8];
-      if (tcprx_frame_beat.keep[i]) begin
+      if (tcprx_frame_beat.keep[i] && !st.err) begin
+        exp_lanes[i] = 1'b1;
         st.tail      = {st.tail[1:0], b};
         exp_start[i] = (st.off == 4'd0);
         unique case (st.off)
           4'd0: begin
             bytes_ok = bytes_ok && (b == 8'h00);
             st.off   = 4'd1;
+            st.pend  = 1'b1;
+            st.hide  = 1'b0;
+            l0_here  = 1'b1;
+            l0_lane  = 3'(i);
           end
           4'd1: begin
             bytes_ok = bytes_ok && (len_type(b, 1'b0) != 8'h00);
             st.len   = b[3:0];
             st.off   = 4'd2;
+            if (st.pend) begin
+              st.hide = (st.dup != '0) && seq_len(b);
+              st.pend = 1'b0;
+              if (l0_here) begin
+                exp_hidden[l0_lane] = st.hide;
+              end
+            end
           end
           4'd2: begin
             bytes_ok = bytes_ok && type_ok(st.len, b);
@@ -434,29 +503,55 @@ module fv_frame
             st.off = st.off + 4'd1;
           end
         endcase
+        exp_hidden[i] = exp_hidden[i] || ((st.off != 4'd1) && st.hide);
         if ((st.off >= 4'd3) && (st.off == st.len + 4'd2)) begin
-          if (st.mtype == GY_VMSG_LOGIN_ACCEPT) begin
-            bytes_ok = bytes_ok && (GY_VSEQ_W'(field_be(st.field, 7, 4)) == st.vseq + 1'b1);
+          // R > N is a framing error at the last byte, and nothing from it
+          // on is delivered
+          next_seq = st.vseq + 1'b1;
+          replay   = GY_VSEQ_W'(field_be(st.field, 7, 4));
+          if ((st.mtype == GY_VMSG_LOGIN_ACCEPT) && (replay > next_seq)) begin
+            ahead         = 1'b1;
+            err_beat      = 1'b1;
+            st.err        = 1'b1;
+            exp_lanes[i]  = 1'b0;
+            exp_start[i]  = 1'b0;
+            exp_hidden[i] = 1'b0;
+          end else begin
+            e = end_of(st, tcprx_frame_beat.session);
+            // A duplicate makes no record and is not counted. A session
+            // message taken as one still makes its record.
+            if (st.hide && e.seq) begin
+              e      = '0;
+              st.dup = st.dup - 1'b1;
+            end
+            if (st.mtype == GY_VMSG_LOGIN_ACCEPT) begin
+              st.dup = (replay < next_seq) ? (next_seq - replay) : '0;
+            end
+            exp_end[i]     = 1'b1;
+            exp_type[ends] = st.hide ? 8'h00 : st.mtype;
+            ends           = ends + 2'd1;
+            if (e.ses) begin
+              ses_recs[2'(ses_ends)] = e;
+              ses_ends = ses_ends + 3'd1;
+            end
+            if (e.app) begin
+              app_rec  = e;
+              app_ends = 1'b1;
+            end
+            seq_ends = seq_ends || e.seq;
+            st.off   = 4'd0;
+            st.hide  = 1'b0;
+            st.vseq  = st.vseq + GY_VSEQ_W'(e.seq);
+            st.ses   = st.ses + 3'(e.ses);
           end
-          e              = end_of(st, tcprx_frame_beat.session);
-          exp_end[i]     = 1'b1;
-          exp_type[ends] = st.mtype;
-          ends           = ends + 2'd1;
-          if (e.ses) begin
-            ses_recs[2'(ses_ends)] = e;
-            ses_ends = ses_ends + 3'd1;
-          end
-          if (e.app) begin
-            app_rec  = e;
-            app_ends = 1'b1;
-          end
-          seq_ends = seq_ends || e.seq;
-          st.off   = 4'd0;
-          st.vseq  = st.vseq + GY_VSEQ_W'(e.seq);
-          st.ses   = st.ses + 3'(e.ses);
         end
       end
     end
+    if (st.pend && l0_here) begin
+      exp_pend[l0_lane] = 1'b1;
+    end
+    exp_start = exp_start & ~exp_hidden;
+    exp_end   = exp_end & ~exp_hidden;
     state_after = st;
   end
 
@@ -469,6 +564,7 @@ module fv_frame
   always_comb begin
     if (rst_n && tcprx_frame_beat.valid) begin
       assume (bytes_ok);
+      assume (REPLAY_AHEAD || !ahead);
       assume ({1'b0, seg_ses_before} + {1'b0, ses_ends}
               <= {1'b0, (tcprx_frame_beat.first ? seg_ses_budget : seg_budget_q)});
       assume ({1'b0, start_state.ses} + {1'b0, ses_ends} <= 4'(SesMax));
@@ -482,6 +578,8 @@ module fv_frame
       work_q <= '0;
     end else if (tcprx_frame_beat.valid) begin
       work_q <= state_after;
+    end else begin
+      work_q <= judge_unknown(work_q);
     end
   end
 
@@ -493,7 +591,8 @@ module fv_frame
     end
   end
 
-  // Committed state per session: a commit takes the segment's state, a clear
+  // Committed state per session: a commit takes the segment's state unless
+  // the session is dead, a clear
   // makes the session idle but for its sequenced message count and comes
   // after a commit in the same cycle. A clear that finds a message open owes
   // a cut mark to the session's next segment, and a commit pays it.
@@ -508,18 +607,35 @@ module fv_frame
         ref_t base;
         logic base_cut;
         logic take;
-        take     = close && commit && (seg_session_q == gy_sess_t'(s));
-        base     = take ? work_q : committed_q[s];
+        take     = close && commit && !seg_dead_q && (seg_session_q == gy_sess_t'(s));
+        base     = take ? judge_unknown(work_q) : committed_q[s];
         base_cut = !take && cut_q[s];
         if (tcprx_frame_clear_valid && (tcprx_frame_clear_session == gy_sess_t'(s))) begin
           committed_q[s]      <= '0;
           committed_q[s].vseq <= base.vseq;
-          cut_q[s]            <= base_cut || (base.off != 4'd0);
+          cut_q[s]            <= base_cut || is_open(base);
         end else if (take) begin
-          committed_q[s] <= work_q;
+          committed_q[s] <= base;
           cut_q[s]       <= 1'b0;
         end
       end
+    end
+  end
+
+  // A session whose committed state holds a framing error is dead, and its
+  // segments deliver nothing, not even a mark, until it is cleared
+  logic beat_dead;
+
+  assign beat_dead = tcprx_frame_beat.first ? committed_q[tcprx_frame_beat.session].err
+                                            : seg_dead_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_dead_q <= 1'b0;
+      seg_cut_q  <= 1'b0;
+    end else if (beat_first) begin
+      seg_dead_q <= beat_dead;
+      seg_cut_q  <= cut_q[tcprx_frame_beat.session];
     end
   end
 
@@ -533,6 +649,12 @@ module fv_frame
     gy_sess_t        session;
     logic            drained;
     logic [7:0]      keep;
+    logic [7:0]      in_keep;
+    logic [7:0]      lanes;
+    logic [7:0]      pend;
+    logic            err;
+    logic            dead;
+    logic            any_end;
     logic [63:0]     data;
     logic [7:0]      start;
     logic [7:0]      ends;
@@ -560,15 +682,28 @@ module fv_frame
   logic       pre_any_end;
   logic [7:0] pre_seq_count;
   logic [2:0] pre_ses;
+  // Framing error found so far, dead session, and any lane delivered
+  logic       pre_err_q;
+  logic       pre_dead_q;
+  logic       pre_lanes_q;
+  logic       pre_err;
+  logic       pre_dead;
+  logic       pre_lanes;
 
   always_comb begin
     pre_any_end   = pre_any_end_q;
     pre_seq_count = pre_seq_count_q;
     pre_ses       = pre_ses_q;
+    pre_err       = pre_err_q;
+    pre_dead      = pre_dead_q;
+    pre_lanes     = pre_lanes_q;
     if (exp_q1.valid) begin
-      pre_any_end   = (!exp_q1.first && pre_any_end_q) || (exp_q1.ends != '0);
+      pre_any_end   = (!exp_q1.first && pre_any_end_q) || exp_q1.any_end;
       pre_seq_count = (exp_q1.first ? 8'd0 : pre_seq_count_q) + 8'(exp_q1.seq);
       pre_ses       = (exp_q1.first ? 3'd0 : pre_ses_q) + exp_q1.ses;
+      pre_err       = (!exp_q1.first && pre_err_q) || exp_q1.err;
+      pre_dead      = exp_q1.dead;
+      pre_lanes     = (!exp_q1.first && pre_lanes_q) || (exp_q1.lanes != '0);
     end
   end
 
@@ -577,15 +712,32 @@ module fv_frame
       pre_any_end_q   <= 1'b0;
       pre_seq_count_q <= '0;
       pre_ses_q       <= '0;
+      pre_err_q       <= 1'b0;
+      pre_dead_q      <= 1'b0;
+      pre_lanes_q     <= 1'b0;
     end else begin
       pre_any_end_q   <= pre_any_end;
       pre_seq_count_q <= pre_seq_count;
       pre_ses_q       <= pre_ses;
+      pre_err_q       <= pre_err;
+      pre_dead_q      <= pre_dead;
+      pre_lanes_q     <= pre_lanes;
     end
   end
 
+  // The first byte of a message in the last lane of the staged beat is
+  // dropped once the next cycle shows its length, or shows no next transfer
+  logic pend_hide;
+  assign pend_hide = work_q.pend && (work_q.dup != '0)
+                  && (!beat_follows || seq_len(tcprx_frame_beat.data[7:0]));
+
   logic      close_any_end_q1;
   logic [7:0] close_seq_count_q1;
+  logic      close_err_q1;
+  logic      close_dead_q1;
+  logic      close_dead_q2;
+  logic      close_cut_q1;
+  logic      close_lanes_q1;
   gy_ts_t    seg_ts_q1;
 
   always_ff @(posedge clk) begin
@@ -600,13 +752,20 @@ module fv_frame
       close_q1     <= close;
       close_q2     <= close_q1;
     end
+    close_dead_q2      <= close_dead_q1;
     commit_q2          <= commit_q1;
     exp_q1.first       <= tcprx_frame_beat.first;
     exp_q1.last        <= tcprx_frame_beat.last;
     exp_q2.last        <= exp_q1.last;
     exp_q1.session     <= tcprx_frame_beat.session;
     exp_q1.drained     <= tcprx_frame_beat.drained;
-    exp_q1.keep        <= tcprx_frame_beat.keep;
+    exp_q1.keep        <= exp_lanes & ~exp_hidden;
+    exp_q1.in_keep     <= tcprx_frame_beat.keep;
+    exp_q1.lanes       <= exp_lanes;
+    exp_q1.pend        <= exp_pend;
+    exp_q1.err         <= err_beat;
+    exp_q1.dead        <= beat_dead;
+    exp_q1.any_end     <= (ends != '0);
     exp_q1.data        <= tcprx_frame_beat.data;
     exp_q1.start       <= exp_start;
     exp_q1.ends        <= exp_end;
@@ -626,9 +785,12 @@ module fv_frame
     exp_q2.first       <= exp_q1.first;
     exp_q2.session     <= exp_q1.session;
     exp_q2.drained     <= exp_q1.drained;
-    exp_q2.keep        <= exp_q1.keep;
+    exp_q2.keep        <= exp_q1.keep & ~(pend_hide ? exp_q1.pend : 8'h00);
+    exp_q2.lanes       <= exp_q1.lanes;
+    exp_q2.err         <= pre_err;
+    exp_q2.dead        <= pre_dead;
     exp_q2.data        <= exp_q1.data;
-    exp_q2.start       <= exp_q1.start;
+    exp_q2.start       <= exp_q1.start & ~(pend_hide ? exp_q1.pend : 8'h00);
     exp_q2.ends        <= exp_q1.ends;
     exp_q2.types       <= exp_q1.types;
     exp_q2.cut         <= exp_q1.cut;
@@ -637,6 +799,10 @@ module fv_frame
     close_drained_q1   <= seg_drained_q;
     close_any_end_q1   <= pre_any_end;
     close_seq_count_q1 <= pre_seq_count;
+    close_err_q1       <= pre_err;
+    close_dead_q1      <= pre_dead;
+    close_cut_q1       <= seg_cut_q;
+    close_lanes_q1     <= pre_lanes;
     seg_ts_q1          <= seg_ts_q;
   end
 
@@ -648,8 +814,15 @@ module fv_frame
     return mask;
   endfunction
 
-  logic data_due;
-  assign data_due = exp_q2.valid && (exp_q2.keep != '0);
+  // A beat is due on the stream when it holds a lane that no framing error
+  // took, even when every such lane is a dropped duplicate
+  logic       data_due;
+  logic [7:0] dup_lanes;
+  logic       mark_due;
+
+  assign data_due  = exp_q2.valid && (exp_q2.lanes != '0);
+  assign dup_lanes = exp_q2.lanes & ~exp_q2.keep;
+  assign mark_due  = close_q1 && !close_dead_q1;
 
   always @(posedge clk) begin
     if (rst_n && reset_done_q) begin
@@ -667,29 +840,42 @@ module fv_frame
         f_data_cut : assert (dec_tuser.cut == exp_q2.cut);
         f_data_drained : assert (dec_tuser.drained == exp_q2.drained);
         f_data_ts : assert (dec_tuser.ts == (exp_q2.drained ? '0 : seg_ts_q1));
+        f_data_err : assert (dec_tuser.frame_err == exp_q2.err);
+
+        // Replayed duplicates keep their transfer but no lane, start or end
+        f_data_dup_lanes : assert (((dec_tkeep | dec_tuser.msg_start | dec_tuser.msg_end)
+                                    & dup_lanes) == '0);
+        f_data_dup_empty : assert ((exp_q2.keep != '0) || (dec_tkeep == '0));
       end
 
-      // No other transfer but the mark
-      f_no_extra_transfer : assert (!dec_tvalid || data_due || close_q1);
-      f_no_error : assert (!dec_tvalid || !dec_tuser.frame_err);
+      // No other transfer but the mark, and none of a dead session
+      f_no_extra_transfer : assert (!dec_tvalid || data_due || mark_due);
 
-      // The mark follows the close, with the outcome of the reference
-      f_mark : assert ((dec_tvalid && dec_tlast) == close_q1);
-      if (close_q1) begin
+      // The mark follows the close, with the outcome of the reference. A
+      // null mark is the segment's first transfer when a framing error took
+      // every lane before it.
+      f_mark : assert ((dec_tvalid && dec_tlast) == mark_due);
+      if (mark_due) begin
         f_mark_commit : assert (dec_tuser.commit == commit_q1);
         f_mark_kill : assert (dec_tuser.kill == !commit_q1);
         f_mark_session : assert (dec_tuser.session == close_session_q1);
         f_mark_drained : assert (dec_tuser.drained == close_drained_q1);
-        f_mark_cut : assert (data_due || !dec_tuser.cut);
+        f_mark_err : assert (dec_tuser.frame_err == close_err_q1);
+        if (!data_due) begin
+          f_mark_first : assert (dec_tuser.seg_first == !close_lanes_q1);
+          f_mark_cut : assert (dec_tuser.cut == (!close_lanes_q1 && close_cut_q1));
+        end
       end
 
-      // Commit summary
-      f_summary : assert (frame_session_commit.valid == (close_q1 && commit_q1));
-      if (frame_session_commit.valid) begin
+      // Commit summary. The summary of a dead session's segment is left free.
+      if (!(close_q1 && close_dead_q1)) begin
+        f_summary : assert (frame_session_commit.valid == (close_q1 && commit_q1));
+      end
+      if (frame_session_commit.valid && !close_dead_q1) begin
         f_summary_session : assert (frame_session_commit.session == close_session_q1);
         f_summary_activity : assert (frame_session_commit.activity == close_any_end_q1);
         f_summary_seq : assert (frame_session_commit.seq_count == close_seq_count_q1);
-        f_summary_error : assert (!frame_session_commit.frame_err);
+        f_summary_error : assert (frame_session_commit.frame_err == close_err_q1);
       end
     end
   end
@@ -869,7 +1055,8 @@ module fv_frame
   // The state RAMs are written after the start-up sweep only by the
   // write-back of a committed segment, two cycles after its close. A clear of
   // its session in those cycles leaves the session cleared. A killed segment
-  // leaves its session's state as it was.
+  // leaves its session's state as it was, and a dead session's segment
+  // leaves it dead.
 
   logic     ram_q1;
   logic     ram_q2;
@@ -886,7 +1073,7 @@ module fv_frame
       ram_q1 <= 1'b0;
       ram_q2 <= 1'b0;
     end else begin
-      ram_q1 <= close && commit;
+      ram_q1 <= close && commit && !seg_dead_q;
       ram_q2 <= ram_q1;
     end
   end
@@ -898,7 +1085,7 @@ module fv_frame
       wb_session_q1 <= '0;
       wb_session_q2 <= '0;
     end else begin
-      wb_q1 <= close && commit
+      wb_q1 <= close && commit && !seg_dead_q
             && !(wb_clear && (tcprx_frame_clear_session == seg_session_q));
       wb_q2 <= wb_q1 && !(wb_clear && (tcprx_frame_clear_session == wb_session_q1));
       wb_session_q1 <= seg_session_q;
@@ -925,19 +1112,22 @@ module fv_frame
 
   function automatic logic carry_ok(input ref_t r, input gy_frame_pkg::gy_fr_carry_t c);
     logic ok;
-    ok = !c.err && (c.vseq == r.vseq) && (c.ses == gy_frame_pkg::gy_fr_ses_t'(r.ses))
-      && (c.tail == r.tail) && (c.dup == '0) && !c.hide && (c.open == (r.off != 4'd0));
-    unique case (r.off)
-      4'd0: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_NONE);
-      4'd1: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_L0) && (c.len_hi == 8'd0);
-      4'd2: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_LEN) && !c.len_bad
-                    && (c.len == gy_frame_pkg::GY_FR_LEN_W'(r.len))
-                    && (c.rem == gy_frame_pkg::GY_FR_REM_W'(r.len));
-      default: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_BODY)
-                    && (c.len == gy_frame_pkg::GY_FR_LEN_W'(r.len)) && (c.mtype == r.mtype)
-                    && (c.rem == gy_frame_pkg::GY_FR_REM_W'(r.len) + gy_frame_pkg::GY_FR_REM_W'(2)
-                                 - gy_frame_pkg::GY_FR_REM_W'(r.off));
-    endcase
+    ok = (c.err == r.err) && (c.vseq == r.vseq) && (c.ses == gy_frame_pkg::gy_fr_ses_t'(r.ses))
+      && (c.open == is_open(r));
+    if (!r.err) begin
+      ok = ok && (c.tail == r.tail) && (c.dup == r.dup) && (c.hide == r.hide);
+      unique case (r.off)
+        4'd0: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_NONE);
+        4'd1: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_L0) && (c.len_hi == 8'd0);
+        4'd2: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_LEN) && !c.len_bad
+                      && (c.len == gy_frame_pkg::GY_FR_LEN_W'(r.len))
+                      && (c.rem == gy_frame_pkg::GY_FR_REM_W'(r.len));
+        default: ok = ok && (c.hdr == gy_frame_pkg::GY_FR_HDR_BODY)
+                      && (c.len == gy_frame_pkg::GY_FR_LEN_W'(r.len)) && (c.mtype == r.mtype)
+                      && (c.rem == gy_frame_pkg::GY_FR_REM_W'(r.len) + gy_frame_pkg::GY_FR_REM_W'(2)
+                                   - gy_frame_pkg::GY_FR_REM_W'(r.off));
+      endcase
+    end
     return ok;
   endfunction
 
@@ -954,17 +1144,27 @@ module fv_frame
       end
     end
     return (r.ses <= 3'(SesMax)) && tail_ok
-        && ((r.off <= 4'd1)
-            || ((r.off == 4'd2) && legal)
-            || (legal && type_ok(r.len, r.mtype) && (r.off <= r.len + 4'd1)));
+        && (!r.pend || (r.off == 4'd1))
+        && (!r.hide || ((r.off != 4'd0) && (r.dup != '0)))
+        && (r.err ? ((r.mtype == GY_VMSG_LOGIN_ACCEPT) && (r.len == 4'd9) && (r.off == 4'd11))
+                  : ((r.off <= 4'd1)
+                     || ((r.off == 4'd2) && legal)
+                     || (legal && type_ok(r.len, r.mtype) && (r.off <= r.len + 4'd1))));
+  endfunction
+
+  // A first byte that ended its segment, or a transfer with no next one in
+  // the following cycle, was judged without its length
+  function automatic logic judged_ok(input ref_t r);
+    return (r.off != 4'd1) || r.pend || (r.hide == (r.dup != '0));
   endfunction
 
   // Field bytes already taken at offsets 3 and up
   function automatic logic field_ok(input ref_t r, input gy_frame_pkg::gy_fr_field_t f);
     logic ok;
     ok = 1'b1;
+    // A dead session's field bytes are never used again
     for (int k = 0; k < FieldBytes; k++) begin
-      if ((r.off > 4'(k + 3)) && (f[k] != r.field[k])) begin
+      if (!r.err && (r.off > 4'(k + 3)) && (f[k] != r.field[k])) begin
         ok = 1'b0;
       end
     end
@@ -993,6 +1193,8 @@ module fv_frame
     end else begin
       if (exp_q1.valid) begin
         ref_carry_q       <= work_q;
+        ref_carry_q.hide  <= work_q.pend ? pend_hide : work_q.hide;
+        ref_carry_q.pend  <= 1'b0;
         ref_carry_valid_q <= 1'b1;
       end
       if (exp_q2.valid) begin
@@ -1014,12 +1216,15 @@ module fv_frame
 
     always @(posedge clk) begin
       if (rst_n && reset_done_q) begin
-        f_lemma_ref_committed : assert (ref_ok(committed_q[s]));
+        f_lemma_ref_committed : assert (ref_ok(committed_q[s]) && judged_ok(committed_q[s])
+                                        && !committed_q[s].pend);
       end
       if (rst_n && reset_done_q && frame_init_done && !wb_pending[s]) begin
         if (u_frame.cleared_q[s]) begin
           f_lemma_cleared : assert ((committed_q[s].off == 4'd0) && (committed_q[s].ses == 3'd0)
-                                    && (committed_q[s].tail == '0));
+                                    && (committed_q[s].tail == '0) && (committed_q[s].dup == '0)
+                                    && !committed_q[s].err && !committed_q[s].hide
+                                    && !committed_q[s].pend);
           f_lemma_cleared_vseq : assert (ram_state.vseq == committed_q[s].vseq);
           f_lemma_cleared_cut : assert (ram_state.open == cut_q[s]);
         end else begin
@@ -1039,12 +1244,13 @@ module fv_frame
         f_lemma_pre : assert ((u_frame.pre_q.first == exp_q1.first)
                               && (u_frame.pre_q.last == exp_q1.last)
                               && (u_frame.pre_q.session == exp_q1.session)
-                              && (u_frame.pre_q.keep == exp_q1.keep)
+                              && (u_frame.pre_q.keep == exp_q1.in_keep)
                               && (u_frame.pre_q.data == exp_q1.data));
       end
       f_lemma_last : assert (u_frame.last_done_q == (seg_open_q && seg_last_q
                                                      && !(exp_q1.valid && exp_q1.last)));
-      f_lemma_emitted : assert (!seg_open_q || (exp_q1.valid && exp_q1.first) || u_frame.emitted_q);
+      f_lemma_emitted : assert (!seg_open_q || (exp_q1.valid && exp_q1.first)
+                                || (u_frame.emitted_q == pre_lanes_q));
       f_lemma_summary : assert ((u_frame.activity_q == pre_any_end_q)
                                 && (u_frame.seq_count_q == pre_seq_count_q)
                                 && (u_frame.ses_seen_q == pre_ses_q));
@@ -1053,13 +1259,16 @@ module fv_frame
 
       // Close pipeline and write-back data
       f_lemma_close : assert ((u_frame.close_q1 == close_q1) && (u_frame.close_q2 == close_q2)
-                              && (u_frame.live_q1 == close_q1) && (u_frame.live_q2 == close_q2)
+                              && (u_frame.live_q1 == (close_q1 && !close_dead_q1))
+                              && (u_frame.live_q2 == (close_q2 && !close_dead_q2))
                               && (u_frame.commit_q1 == (close_q1 && commit_q1))
                               && (u_frame.commit_q2 == (close_q2 && commit_q2)));
-      f_lemma_wb1 : assert (wb_q1 == (u_frame.close_q1 && u_frame.commit_q1 && !u_frame.drop_q1));
-      f_lemma_wb2 : assert (wb_q2 == (u_frame.close_q2 && u_frame.commit_q2 && !u_frame.drop_q2));
-      f_lemma_ram1 : assert (ram_q1 == (u_frame.close_q1 && u_frame.commit_q1));
-      f_lemma_ram2 : assert (ram_q2 == (u_frame.close_q2 && u_frame.commit_q2));
+      f_lemma_wb1 : assert (wb_q1 == (u_frame.close_q1 && u_frame.commit_q1 && u_frame.live_q1
+                                      && !u_frame.drop_q1));
+      f_lemma_wb2 : assert (wb_q2 == (u_frame.close_q2 && u_frame.commit_q2 && u_frame.live_q2
+                                      && !u_frame.drop_q2));
+      f_lemma_ram1 : assert (ram_q1 == (u_frame.close_q1 && u_frame.commit_q1 && u_frame.live_q1));
+      f_lemma_ram2 : assert (ram_q2 == (u_frame.close_q2 && u_frame.commit_q2 && u_frame.live_q2));
       if (ram_q1) begin
         f_lemma_ram_vseq1 : assert (u_frame.wb_carry_q1.vseq == committed_q[wb_session_q1].vseq);
       end
@@ -1090,7 +1299,7 @@ module fv_frame
       f_lemma_ref_session : assert ((seg_session_q < gy_sess_t'(SESSIONS))
                                     && (wb_session_q1 < gy_sess_t'(SESSIONS))
                                     && (wb_session_q2 < gy_sess_t'(SESSIONS)));
-      f_lemma_ref_work : assert (ref_ok(work_q));
+      f_lemma_ref_work : assert (ref_ok(work_q) && judged_ok(work_q));
       f_lemma_ref_since1 : assert (!ram_q1 || (since_close_q[wb_session_q1] == 2'd0));
       f_lemma_ref_since2 : assert (!ram_q2 || (since_close_q[wb_session_q2] == 2'd1));
       f_lemma_ref_wb1 : assert (!wb_q1 || ram_q1);
@@ -1144,7 +1353,19 @@ module fv_frame
       f_lemma_good : assert (!u_frame.verdict_valid_q || (u_frame.verdict_good_q == seg_good_q));
       f_lemma_session : assert (!seg_open_q || (u_frame.seg_session_q == seg_session_q));
       f_lemma_drained : assert (!seg_open_q || (u_frame.seg_drained_q == seg_drained_q));
-      f_lemma_clean : assert (!u_frame.dead_q && !u_frame.nofit_q && !u_frame.frame_err_q);
+      f_lemma_clean : assert (!u_frame.nofit_q);
+      f_lemma_ref_lanes : assert (!data_due || pre_lanes_q);
+      // A segment whose beats so far delivered nothing holds a framing error
+      f_lemma_ref_lanes_err : assert (!seg_open_q || (exp_q1.valid && exp_q1.first)
+                                      || pre_lanes_q || ref_carry_q.err);
+      f_lemma_cut_seg : assert ((exp_q1.valid && exp_q1.first) || (u_frame.seg_cut_q == seg_cut_q));
+      if (exp_q1.valid && exp_q1.first) begin
+        f_lemma_cut_read : assert ((u_frame.cleared_rd_q && u_frame.state_rdata.open) == exp_q1.cut);
+      end
+      f_lemma_ref_dead : assert (!seg_dead_q || work_q.err);
+      f_lemma_ref_dead_q1 : assert (!exp_q1.valid || (exp_q1.dead == seg_dead_q));
+      f_lemma_ref_dead_pre : assert ((exp_q1.valid && exp_q1.first) || (pre_dead_q == seg_dead_q));
+      f_lemma_dead : assert ((u_frame.dead_q == pre_dead_q) && (u_frame.frame_err_q == pre_err_q));
     end
   end
 

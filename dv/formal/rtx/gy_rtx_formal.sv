@@ -51,10 +51,29 @@ module gy_rtx_formal
 
   // Constants picked by the solver: registers that hold their initial value
   gy_seq_t [SESSIONS-1:0] iss;
+  gy_seq_t [SESSIONS-1:0] preload;
 
   always_ff @(posedge clk) begin
-    iss <= iss;
+    iss     <= iss;
+    preload <= preload;
   end
+
+`ifdef RTX_PRELOAD
+  // The read-back proof starts with up to GY_RING_LIMIT bytes of each session
+  // committed and appended before reset, in ring flops of any content, and
+  // sends no new data. This stands for any history of appends, which the
+  // ring proofs check, and brings the staging reads within reach of the depth.
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      assume (preload[s] <= gy_seq_t'(GY_RING_LIMIT));
+    end
+    assume (!env_start);
+  end
+`else
+  always_comb begin
+    assume (preload == '0);
+  end
+`endif
 
   // ---- Session model ---------------------------------------------------------
   // SND.NXT moves by the length of each committed new-data frame. SND.UNA moves
@@ -187,9 +206,11 @@ module gy_rtx_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      una_q   <= iss;
-      nxt_q   <= iss;
-      shown_q <= iss;
+      for (int s = 0; s < SESSIONS; s++) begin
+        una_q[s]   <= iss[s];
+        nxt_q[s]   <= iss[s] + preload[s];
+        shown_q[s] <= iss[s] + preload[s];
+      end
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
         if (decide && commit.commit && !frame_rtx_q && (32'(frame_session_q) == s)) begin
@@ -250,7 +271,9 @@ module gy_rtx_formal
 
   // ---- Retransmit commands ---------------------------------------------------
   // A command is held until taken and spans at most GY_RING_LIMIT bytes, as
-  // gy_session issues it.
+  // gy_session issues it. It starts between SND.UNA and the SND.NXT that the
+  // session shows when it is first offered, because the sequencer clips it
+  // to the window with comparisons modulo 2^32 that only hold within 2^31.
   gy_rtx_cmd_t cmd_q;
   logic        cmd_wait_q;
   logic        cmd_ready;
@@ -270,6 +293,11 @@ module gy_rtx_formal
       assume (!env_cmd.valid || (32'(env_cmd.session) < SESSIONS));
       assume (!env_cmd.valid || ((env_cmd.stop - env_cmd.start) <= gy_seq_t'(GY_RING_LIMIT)));
       assume (!cmd_wait_q || (env_cmd == cmd_q));
+      if (env_cmd.valid && !cmd_wait_q) begin
+        assume ((env_cmd.start - una_q[env_cmd.session[SESS_IDX_W-1:0]])
+                <= (shown_q[env_cmd.session[SESS_IDX_W-1:0]]
+                    - una_q[env_cmd.session[SESS_IDX_W-1:0]]));
+      end
       assume (!env_tpl_wr.valid || (32'(env_tpl_wr.session) < SESSIONS));
     end
   end
@@ -353,6 +381,74 @@ module gy_rtx_formal
   assert property (@(posedge clk)
     !rst_n || !(settled && shadow_valid && watch_live)
     || ((watch_word[8*watch_seq[OffW-1:0]+:8] == shadow_data) && (shadow_data == 8'd1)));
+`endif
+
+`ifdef RTX_PRELOAD
+  // ---- Read-back of preloaded bytes ------------------------------------------
+  // The checker shadows only bytes appended after reset, so its f_ring_read
+  // is replaced here by the same check against a shadow that also holds the
+  // watched byte's preloaded value, taken from the ring flops in step 0.
+  localparam int unsigned PreWordBytes = GY_RING_WORD_BYTES;
+  localparam int unsigned PreRingWords = GY_RING_BYTES / GY_RING_WORD_BYTES;
+  localparam int unsigned PreOffW = $clog2(PreWordBytes);
+  localparam int unsigned PreWordIdxW = $clog2(PreRingWords);
+
+  logic [SESS_IDX_W+PreWordIdxW-1:0] pre_addr;
+  logic [PreWordBytes*8-1:0]         pre_word;
+  logic [7:0]                        pre_byte;
+  logic                              pre_held;
+  logic                              pre_valid;
+  logic                              shadow_hit;
+  logic [7:0]                        shadow_byte;
+
+  assign pre_addr  = {watch_session[SESS_IDX_W-1:0], watch_seq[PreOffW+:PreWordIdxW]};
+  assign pre_word  = u_rtx.u_ring.g_flop.mem_q[pre_addr];
+  assign pre_held  = (watch_seq - iss[watch_session[SESS_IDX_W-1:0]])
+                   < preload[watch_session[SESS_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    pre_byte <= pre_byte;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (pre_byte == pre_word[8*watch_seq[PreOffW-1:0]+:8]);
+    end
+  end
+
+  assign shadow_hit  = u_rtx.u_rtx_chk.shadow_q[0].valid
+                    && (u_rtx.u_rtx_chk.shadow_q[0].seq == watch_seq);
+  assign pre_valid   = pre_held && !shadow_hit;
+  assign shadow_byte = shadow_hit ? u_rtx.u_rtx_chk.shadow_q[0].data : pre_byte;
+
+  logic                read_check;
+  gy_sess_t            read_session;
+  gy_seq_t             read_seq;
+  logic signed [12:0]  read_room;
+  logic        [63:0]  read_data;
+  logic        [ 7:0]  read_ok;
+
+  assign read_check   = u_rtx.u_rtx_chk.g_port[0].read_check_q;
+  assign read_session = u_rtx.u_rtx_chk.g_port[0].read_session_q;
+  assign read_seq     = u_rtx.u_rtx_chk.g_port[0].read_seq_q;
+  assign read_room    = u_rtx.u_rtx_chk.g_port[0].read_room_q;
+  assign read_data    = u_rtx.rtx_txspec_rd_data[0];
+
+  always_comb begin
+    for (int l = 0; l < 8; l++) begin
+      gy_seq_t lane_seq;
+      logic    live;
+
+      lane_seq   = read_seq + gy_seq_t'(l);
+      live       = $signed(lane_seq - una_q[read_session[SESS_IDX_W-1:0]]) >= 0;
+      read_ok[l] = !(read_check && (read_room > 13'(l)) && live && (read_session == watch_session)
+                     && (lane_seq == watch_seq))
+                 || ((shadow_hit || pre_valid) && (shadow_byte == read_data[8*l+:8]));
+    end
+  end
+
+  f_stage_read_back :
+  assert property (@(posedge clk) !rst_n || (&read_ok));
 `endif
 
 endmodule
