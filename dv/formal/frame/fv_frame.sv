@@ -12,8 +12,10 @@ module fv_frame
     // Let a live segment's verdict come with its first beat in the close
     // cycle of a drained run
     parameter bit          DRAIN_VERDICT = 1'b0,
-    // Let a LOGIN_ACCEPT name a replay number above the next expected one,
-    // a framing error that leaves its session dead until the next clear
+    // Let a LOGIN_ACCEPT name a replay number below the next expected one,
+    // and with REPLAY_AHEAD above it, a framing error that leaves its
+    // session dead until the next clear
+    parameter bit          REPLAY       = 1'b1,
     parameter bit          REPLAY_AHEAD = 1'b1
 ) (
     input logic clk,
@@ -439,6 +441,7 @@ module fv_frame
   logic [7:0] exp_pend;
   logic       err_beat;
   logic       ahead;
+  logic       behind;
 
   always_comb begin
     ref_t       st;
@@ -457,6 +460,7 @@ module fv_frame
     exp_pend   = '0;
     err_beat   = 1'b0;
     ahead      = 1'b0;
+    behind     = 1'b0;
     ends       = '0;
     bytes_ok   = 1'b1;
     ses_ends   = '0;
@@ -525,7 +529,8 @@ module fv_frame
               st.dup = st.dup - 1'b1;
             end
             if (st.mtype == GY_VMSG_LOGIN_ACCEPT) begin
-              st.dup = (replay < next_seq) ? (next_seq - replay) : '0;
+              behind = (replay < next_seq);
+              st.dup = behind ? (next_seq - replay) : '0;
             end
             exp_end[i]     = 1'b1;
             exp_type[ends] = st.hide ? 8'h00 : st.mtype;
@@ -564,7 +569,8 @@ module fv_frame
   always_comb begin
     if (rst_n && tcprx_frame_beat.valid) begin
       assume (bytes_ok);
-      assume (REPLAY_AHEAD || !ahead);
+      assume ((REPLAY && REPLAY_AHEAD) || !ahead);
+      assume (REPLAY || !behind);
       assume ({1'b0, seg_ses_before} + {1'b0, ses_ends}
               <= {1'b0, (tcprx_frame_beat.first ? seg_ses_budget : seg_budget_q)});
       assume ({1'b0, start_state.ses} + {1'b0, ses_ends} <= 4'(SesMax));
@@ -1144,6 +1150,8 @@ module fv_frame
       end
     end
     return (r.ses <= 3'(SesMax)) && tail_ok
+        && (REPLAY || ((r.dup == '0) && !r.hide))
+        && ((REPLAY && REPLAY_AHEAD) || !r.err)
         && (!r.pend || (r.off == 4'd1))
         && (!r.hide || ((r.off != 4'd0) && (r.dup != '0)))
         && (r.err ? ((r.mtype == GY_VMSG_LOGIN_ACCEPT) && (r.len == 4'd9) && (r.off == 4'd11))
@@ -1355,6 +1363,20 @@ module fv_frame
       f_lemma_drained : assert (!seg_open_q || (u_frame.seg_drained_q == seg_drained_q));
       f_lemma_clean : assert (!u_frame.nofit_q);
       f_lemma_ref_lanes : assert (!data_due || pre_lanes_q);
+      // Expected lanes in the stage registers
+      if (exp_q1.valid) begin
+        f_lemma_exp_lanes1 : assert ((((exp_q1.keep | exp_q1.pend) & ~exp_q1.lanes) == '0)
+                                     && ((exp_q1.lanes & ~exp_q1.in_keep) == '0)
+                                     && (((exp_q1.start | exp_q1.ends) & ~exp_q1.keep) == '0)
+                                     && ((exp_q1.pend & (exp_q1.pend - 8'd1)) == '0)
+                                     && ((exp_q1.pend == '0) || work_q.pend)
+                                     && (!exp_q1.dead || (exp_q1.lanes == '0)));
+      end
+      if (exp_q2.valid) begin
+        f_lemma_exp_lanes2 : assert (((exp_q2.keep & ~exp_q2.lanes) == '0)
+                                     && (((exp_q2.start | exp_q2.ends) & ~exp_q2.keep) == '0)
+                                     && (!exp_q2.dead || (exp_q2.lanes == '0)));
+      end
       // A segment whose beats so far delivered nothing holds a framing error
       f_lemma_ref_lanes_err : assert (!seg_open_q || (exp_q1.valid && exp_q1.first)
                                       || pre_lanes_q || ref_carry_q.err);
@@ -1366,6 +1388,8 @@ module fv_frame
       f_lemma_ref_dead_q1 : assert (!exp_q1.valid || (exp_q1.dead == seg_dead_q));
       f_lemma_ref_dead_pre : assert ((exp_q1.valid && exp_q1.first) || (pre_dead_q == seg_dead_q));
       f_lemma_dead : assert ((u_frame.dead_q == pre_dead_q) && (u_frame.frame_err_q == pre_err_q));
+      f_lemma_ref_err : assert (!ref_carry_valid_q || (exp_q1.valid && exp_q1.first)
+                                || (ref_carry_q.err == (pre_err_q || pre_dead_q)));
     end
   end
 

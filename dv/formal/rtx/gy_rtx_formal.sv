@@ -449,6 +449,16 @@ module gy_rtx_formal
 
   f_stage_read_back :
   assert property (@(posedge clk) !rst_n || (&read_ok));
+
+  // The watched byte is read back through staging
+  logic watched_read;
+
+  assign watched_read = read_check && (read_session == watch_session)
+                     && ((watch_seq - read_seq) < 32'd8)
+                     && (read_room > 13'(watch_seq - read_seq));
+
+  c_stage_read_back :
+  cover property (@(posedge clk) rst_n && watched_read);
 `endif
 
 endmodule
