@@ -11,16 +11,18 @@ FRAME_FV_SOURCES := $(FRAME_FV_SBY) dv/formal/frame/fv_frame.sv dv/formal/frame/
 
 # Proof name, sby task and time limit in seconds
 FRAME_FV_CI      := formal_frame formal_frame_records formal_frame_drain_verdict
-FRAME_FV_REGRESS := formal_frame_records_deep
+FRAME_FV_REGRESS := formal_frame_records_deep formal_frame_replay
 
 frame_fv_task_formal_frame               := prove
 frame_fv_task_formal_frame_records       := records
 frame_fv_task_formal_frame_records_deep  := records_deep
+frame_fv_task_formal_frame_replay        := replay
 frame_fv_task_formal_frame_drain_verdict := drain_verdict
 
 frame_fv_time_formal_frame               := 600
 frame_fv_time_formal_frame_records       := 600
 frame_fv_time_formal_frame_records_deep  := 3600
+frame_fv_time_formal_frame_replay        := 1800
 frame_fv_time_formal_frame_drain_verdict := 600
 
 FORMAL_TARGETS         += $(FRAME_FV_CI)

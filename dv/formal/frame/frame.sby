@@ -3,14 +3,15 @@
 # =============================================================================
 
 [tasks]
-prove
+prove ind
+replay ind
 records rec
 records_deep rec
 drain_verdict
 
 [options]
-prove: mode prove
-prove: depth 4
+ind: mode prove
+ind: depth 4
 records: mode bmc
 records: depth 9
 records_deep: mode bmc
@@ -23,14 +24,19 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
+# Every task but prove offers any replay number in a LOGIN_ACCEPT. prove
+# keeps R = N, so that the CI induction stays within its time, and replay
+# proves the same properties with duplicates and R > N.
 rec: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -f files.f
-~rec: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -G DRAIN_VERDICT=1 -f files.f
+prove: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -G DRAIN_VERDICT=1 -G REPLAY=0 -f files.f
+replay: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -G DRAIN_VERDICT=1 -f files.f
+drain_verdict: read_slang -D FORMAL -U SYNTHESIS --top fv_frame -G SESSIONS=2 -G MSG_MAX=12 -G DRAIN_VERDICT=1 -f files.f
 prep -flatten -top fv_frame
 
 # The induction proves the stream, summary and state properties with their
 # lemmas. The record runs take those as proved and check the record
 # properties to their depth.
-prove: chformal -assert -remove n:*f_ses_* n:*f_app_*
+ind: chformal -assert -remove n:*f_ses_* n:*f_app_*
 rec: chformal -assert -assert2assume n:*f_data_* n:*f_mark* n:*f_summary* n:*f_no_* n:*f_state_* n:*f_close n:*f_lemma_* n:*f_kill_*
 
 [files]

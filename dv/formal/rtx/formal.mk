@@ -25,9 +25,9 @@ formal_rtx_ring:
 	@mkdir -p $(FORMAL_DIR)
 	@$(RUN_TEST) $@ $(RESULT_DIR) 7200 bash -c '$(call sby_run,dv/formal/rtx/rtx.sby,rtx_ring64,ring64,$@)'
 
-# The read-back proof starts from preloaded rings and sends no new data, so
-# its first staged read falls in step 16. Depth 19 ends within its limit on
-# one core.
+# The read-back proof starts from preloaded rings and sends no new data.
+# The first staged read of the watched byte is in step 17 (cover
+# c_stage_read_back), and depth 19 ends well within the limit on one core.
 formal_rtx_stage:
 	@mkdir -p $(FORMAL_DIR)
 	@$(RUN_TEST) $@ $(RESULT_DIR) 1200 bash -c '$(call sby_run,dv/formal/rtx/rtx.sby,rtx_stage64,stage64,$@)'
