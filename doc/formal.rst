@@ -29,12 +29,15 @@ timed-out run fails the target.
 The deframer gy_frame is proved with SymbiYosys at two sessions. The
 harness ``fv_frame`` drives the unit's inputs freely within the rules of
 section 1.2 and compares every output with a reference written from the interface
-specification (sections 4.2 to 4.5, 4.7 and 5). The reference keeps, for
+specification (sections 4.2 to 4.5, 4.7, 5 and 5.2). The reference keeps, for
 each session, the position of the committed byte stream inside its current
 message, with the length, type, the field bytes from offset 3, the last
 three bytes, the count of sequenced messages since reset, which a clear
 keeps, the count of session records since the session's clear and whether
-a cut mark is owed. A segment is decoded from a working copy that replaces the committed
+a cut mark is owed. For replay it also keeps the count of duplicates still
+to drop, whether the open message is one of them, whether its first byte
+ended a transfer and waits for its length, and whether a framing error was
+found. A segment is decoded from a working copy that replaces the committed
 one only when the segment commits, so every killed segment leaves the
 reference where it was. Retransmitted bytes may differ from the
 killed ones, which covers more than the venue can send.
@@ -43,8 +46,38 @@ The venue stream holds HEARTBEAT and LOGOUT (3 bytes), LOGIN_REJECT
 (4 bytes), LOGIN_ACCEPT (11 bytes) and REJECT (12 bytes). REJECT is the
 shortest application message, so the stream covers application records,
 sequenced messages and messages that span three beats. Every byte from
-offset 3 is free, except that a LOGIN_ACCEPT names the next sequence
-number (R = N), so no message is a duplicate.
+offset 3 is free, so a LOGIN_ACCEPT names any replay number R against the
+next expected number N (SESSION_IN_VSEQ + 1 as the deframer counts it).
+R < N makes the next N - R sequenced messages duplicates, and R > N is a
+framing error at the LOGIN_ACCEPT's last byte, after which the session is
+dead until it is cleared.
+
+The reference applies the replay rules as follows.
+
+* A message is judged at its second length byte. While duplicates remain,
+  a message of a sequenced length is dropped. A message whose first byte is
+  the last byte of its transfer is judged when the segment's next transfer,
+  holding its second byte, follows in the next cycle. Otherwise (segment
+  end, a gap, or an empty last beat) it is dropped while duplicates remain,
+  whatever it proves to be.
+* A dropped message has TKEEP, ``msg_start`` and ``msg_end`` clear in its
+  lanes and a zero ``end_type`` element in its place. A dropped sequenced
+  message makes no record, is not counted and takes one from the count. A
+  dropped session message makes its record and takes nothing. A dropped
+  message is never open, so a clear that finds one owes no cut mark.
+* A transfer whose lanes are all dropped is still delivered, with TKEEP
+  zero.
+* From a framing error on, no byte of the segment is delivered and the
+  LOGIN_ACCEPT makes no record. ``frame_err`` is set on every transfer from
+  the one covering the error lane, the mark included, and in the commit
+  summary. When every lane of the segment is lost, the mark is a null
+  transfer that is also the segment's first, with ``seg_first`` and any owed
+  cut mark.
+* A dead session's segments deliver no transfer and no mark, make no
+  record and leave the session's state as it was. Their commit summary is
+  not checked.
+* A dropped message's end counts as a message end in the activity flag of
+  the commit summary.
 
 At two sessions every array of the unit elaborates as it does in the
 product. The state and field RAMs are flops, the session commit FIFO is a
@@ -76,6 +109,7 @@ The inputs follow the rules of the acceptance lane that feeds the unit:
 * A connection makes at most 4 session records (LOGIN_ACCEPT,
   LOGIN_REJECT, LOGOUT), counted from the clear of its session over
   committed segments. A killed segment's records do not count.
+* A LOGIN_ACCEPT names any R. ``REPLAY_AHEAD`` set to 0 leaves out R > N.
 * The record ready inputs are free.
 
 A live segment's verdict may come with its first beat in the cycle in which
@@ -98,21 +132,31 @@ it.
      - Statement
      - Run
    * - ``f_data_*``
-     - Every accepted byte is on the stream two cycles after it is taken,
-       once, in its lane, with its session, first-transfer flag, cut mark,
-       drained flag, timestamp, message start and end marks and end types
-       as the reference decodes them.
+     - Every accepted byte before a framing error is on the stream two
+       cycles after it is taken, once, in its lane, with its session,
+       first-transfer flag, cut mark, drained flag, timestamp, framing error
+       flag, message start and end marks and end types as the reference
+       decodes them. The lanes of dropped duplicates are delivered with
+       TKEEP and marks clear.
      - ``formal_frame``
-   * - ``f_no_extra_transfer``, ``f_no_error``, ``f_mark*``, ``f_close``
-     - No other transfer is made and no framing error is flagged. The
-       segment closes when the reference closes it, and the commit or kill
-       mark follows one cycle later with the reference outcome: commit for
-       a good verdict or a drained run, kill for a bad verdict or a clear
-       no later than the verdict. A null mark transfer has no cut mark.
+   * - ``f_data_dup_lanes``, ``f_data_dup_empty``
+     - No lane of a dropped duplicate has TKEEP, ``msg_start`` or
+       ``msg_end`` set, and a transfer whose lanes are all dropped is
+       delivered with TKEEP zero.
+     - ``formal_frame``
+   * - ``f_no_extra_transfer``, ``f_mark*``, ``f_close``
+     - No other transfer is made. The segment closes when the reference
+       closes it, and the commit or kill mark follows one cycle later with
+       the reference outcome: commit for a good verdict or a drained run,
+       kill for a bad verdict or a clear no later than the verdict. The mark
+       carries the segment's framing error flag. A null mark has
+       ``seg_first`` and the owed cut mark only when no lane of the segment
+       was delivered. A dead session's segment has no mark.
      - ``formal_frame``
    * - ``f_summary*``
      - The commit summary is posted for committed segments only, with the
-       session, the activity flag and the count of sequenced messages.
+       session, the activity flag, the count of sequenced messages, which
+       leaves out duplicates, and the framing error flag.
      - ``formal_frame``
    * - ``f_state_write``, ``f_state_release``, ``f_state_session``,
        ``f_state_write_commit`` (checker)
@@ -129,9 +173,11 @@ it.
      - ``formal_frame``
    * - ``f_lemma_*``
      - The design state matches the reference: segment tracking, carried
-       state with its session record count, state and field RAM words,
-       field buffer, close pipeline, write-back data and the records built
-       in the record stage.
+       state with its session record count, duplicate count and framing
+       error, state and field RAM words, field buffer, close pipeline,
+       write-back data, the dead-session and error flags of the segment
+       and the records built in the record stage, so no duplicate reaches
+       a commit FIFO.
      - ``formal_frame``
    * - ``f_ses_after_commit``, ``f_app_after_commit``
      - No record is popped before its segment commits (harness), and no
@@ -154,13 +200,16 @@ it.
 --------
 
 ``formal_frame`` proves every property except the record properties by
-k-induction at depth 4 (smtbmc with bitwuzla). The lemmas make the
-properties inductive, so the result holds for any number of segments,
-any interleaving of the two sessions and any kills. The record runs take
-those properties as proved and check the record properties by bounded model
-checking. ``formal_frame_drain_verdict`` checks every property, the record
-properties included, to depth 8 with a verdict allowed at the close of a
-drained run.
+k-induction at depth 4 (smtbmc with bitwuzla, state kept as bit-vectors
+with ``--stbv``), with every LOGIN_ACCEPT naming R = N. ``formal_frame_replay`` proves the same properties by the
+same induction with any R, so with dropped duplicates, messages judged at
+a transfer end, the framing error of R > N and dead sessions. The lemmas
+make the properties inductive, so the result holds for any number of
+segments, any interleaving of the two sessions and any kills. The record
+runs take those properties as proved and check the record properties by
+bounded model checking, with any R. ``formal_frame_drain_verdict`` checks
+every property, the record properties included, to depth 8 with a verdict
+allowed at the close of a drained run and any R.
 
 Reset takes step 0 and the state sweep steps 1 and 2, so the first beat is
 in step 3. A session record can be popped 3 cycles after its segment closes
@@ -172,6 +221,15 @@ session 0 sends a message in two segments with a killed segment of session 1
 between them: the first part in step 3, the killed segment in step 4, the
 second part in step 7, its close in step 8 and the pop of its record in
 step 11.
+
+A LOGIN_ACCEPT with R < N that ends in the second beat of a segment makes
+the next REJECT a duplicate, whose first lanes reach the stream in step 7,
+and a LOGIN_ACCEPT with R > N sets ``frame_err`` on the stream in step 7.
+Two bounded runs of a copy of the harness, each with an added assertion
+that no dropped lane, or no framing error, reaches the stream, failed in
+step 7, so both cases lie within the depth of the CI record runs. A record
+popped after a dropped duplicate needs a LOGIN_ACCEPT and two REJECTs,
+35 bytes, and cannot be popped before step 12.
 
 The runs below were measured on an 8-core machine shared with other builds,
 the three runs of ``make formal`` one after another. CPU time is the process
@@ -232,15 +290,22 @@ the ``formal_frame`` properties.
 1.5 Limits
 ----------
 
-The stream is always well formed, so framing errors, the fifth session
-record of a connection and dead sessions are not covered by the proofs.
-Every LOGIN_ACCEPT names R = N, so the drop of replayed duplicates and the
-framing error of R > N are not covered either. The unit testbench covers
-them (``frame_replay``, ``frame_replay_bytes`` and ``frame_replay_ahead``).
-Message types of 16 bytes and more (ACK, FILL, CANCEL_ACK, BULLETIN) are not
-offered, although the harness can offer ACK (``MSG_MAX`` of 16), which was
-not run. The application FIFO never comes near full within the depth of the
-record runs, and the record properties are bounded.
+The only framing error offered is the LOGIN_ACCEPT with R > N. Length and
+type errors and the fifth session record of a connection are not covered
+by the proofs, and neither is a framing error in the middle of a message
+other than at a LOGIN_ACCEPT's last byte. The unit testbench covers them.
+The harness takes a dead session's segments to deliver no mark, which
+section 4.4 of the specification implies by "delivers nothing" but does not
+state for the mark, and leaves their commit summary free. Message types of
+16 bytes and more (ACK, FILL, CANCEL_ACK, BULLETIN) are not offered, so
+every duplicate is a REJECT, although the harness can offer ACK
+(``MSG_MAX`` of 16), which was not run. The application FIFO never comes
+near full within the depth of the record runs, and the record properties
+are bounded. A record popped after a dropped duplicate needs more than
+depth 12 (section 1.4), so the record runs do not reach one, and the
+absence of duplicate records rests on the record-stage lemmas of
+``formal_frame_replay``, which runs in ``make formal-regress`` only. In
+``make formal`` the replay rules are checked to depth 9 alone.
 
 2 Retransmit rings
 ==================
@@ -289,9 +354,24 @@ specification.
    ``session_hot``            Shows SND.NXT after any delay
    Sequence numbers           Start at any value in each session
    Retransmit command         Held until taken, spans at most the ring limit
-                              (``stage64`` only, none in the other tasks)
+                              and starts in [SND.UNA, SND.NXT] as the session
+                              shows them when first offered (``stage64`` only,
+                              none in the other tasks)
    Header template writes     Any (``stage64`` only)
+   Preloaded rings            ``stage64`` only: each session starts with up to
+                              the ring limit of bytes committed and appended
+                              before reset (SND.NXT above SND.UNA), the ring
+                              flops hold any bytes, and no new-data frame is
+                              sent
    ========================== ===================================================
+
+The start of a retransmit command is bounded because gy_rtx_stage clips
+the command to the window with comparisons modulo 2^32, which order two
+sequence numbers only when they lie within 2^31 of each other. Without the
+bound a command starting 2^31 away from SND.UNA is staged outside the
+window and reads bytes that were never appended. gy_session issues commands
+from its own SND.UNA, so the bound is the environment's and not a design
+fault.
 
 2.3 Properties
 --------------
@@ -334,6 +414,10 @@ instead.
                                   the byte last appended at its sequence number
    f_stage_len                    Staged segment length and hold, with
                                   f_rtx_commit_held and f_held_stage_low
+   f_stage_read_back              As f_ring_read, against a shadow that also
+                                  holds the watched byte's preloaded value
+                                  (harness, ``stage64`` in place of
+                                  f_ring_read)
    ============================== ==============================================
 
 2.4 Runs
@@ -344,20 +428,23 @@ sequencer without commands and holds the properties of the appends, and the
 regression proofs add the ring contents and the read-back through staging.
 The runs are listed below. CPU time is the process time that sby reports,
 measured on a shared machine, and it is the figure that counts against the
-budget of CI.
+budget of CI. The figures of this tree are in Gauley-TOE Verification,
+section 1.8.
 
 .. table:: Retransmit ring runs
 
-   ================= ======== ================== ======== ===== ======== ==========
-   Make target       Task     Properties         Engine   Depth CPU time Result
-   ================= ======== ================== ======== ===== ======== ==========
-   formal_rtx        append64 Appends, merge     abc bmc3 24    96 s     pass
+   ================= ======== ================== ========== ===== ==========
+   Make target       Task     Properties         Engine     Depth Result
+   ================= ======== ================== ========== ===== ==========
+   formal_rtx        append64 Appends, merge     abc bmc3   24    pass
                               queue, aborts
-   formal_rtx_ring   ring64   Also               abc bmc3 15    122 s    no failure
-                              f_ring_holds_byte                 (solver) to depth 15
-   formal_rtx_stage  stage64  Also f_ring_read   smtbmc   28    not run  not run
-                                                 yices
-   ================= ======== ================== ======== ===== ======== ==========
+   formal_rtx_ring   ring64   Also               abc bmc3   15    pass
+                              f_ring_holds_byte
+   formal_rtx_stage  stage64  Also               smtbmc     19    pass
+                              f_stage_read_back  bitwuzla
+                              from preloaded
+                              rings
+   ================= ======== ================== ========== ===== ==========
 
 A frame commits 8 cycles after its grant at the earliest, and the next
 frame is granted one cycle later. Depth 24 therefore holds two frames with
@@ -369,14 +456,37 @@ ring limit is 32 bytes, so a frame longer than that always aborts. The
 abort of a long frame is therefore covered, and the append of a committed
 frame is at most 4 beats long. The ring contents become observable in cycle
 13, after the first append has been written, and depth 15 holds one frame
-and its append. The solver time of ``formal_rtx_ring`` grows steeply past
-that depth: depth 15 took 122 s in abc bmc3 (frames 0 to 14, taken from its
-log), and a run to depth 16 had not finished after 20 minutes.
-``formal_rtx_ring`` and ``formal_rtx_stage`` have not been run through make,
-and ``formal_rtx_stage`` has not been run at all. Appends of more than two
-frames, committed frames longer than 32 bytes and rings of the shipped size
-are covered by simulation only, where the checker shadows every ring byte
-and ``f_ring_read`` compares every byte that the assembler reads back.
+and its append. The solver time grows steeply past that depth, and a run of
+``ring64`` to depth 16 had not finished after 20 minutes.
+
+``stage64`` ran from empty rings to depth 28 with smtbmc yices until this
+tree and never finished. A byte appended by a frame reaches the ring in
+step 13 at the earliest, and staging it for a retransmission takes about
+ten more cycles, hence the depth. The solver time grows steeply from the
+step in which the first append reaches the ring, as in ``ring64``: yices
+reached step 15 after 6 minutes, and abc bmc3 finished step 15 after
+3.5 minutes and had not finished step 16 eight minutes later. The cost
+comes from the appends and the merge, not from staging. ``stage64``
+therefore starts from preloaded rings: each session has up to the ring
+limit of bytes committed and appended before reset, the ring flops hold any
+bytes, and no new-data frame is sent. The harness checks every staged read
+of the watched byte against its preloaded value (``f_stage_read_back``).
+Retransmitted frames, their commits and aborts, cumulative ACKs and
+template writes stay free. With preloaded rings but new data still
+allowed, abc bmc3 needed 263 s to finish step 15, no faster than from
+empty rings, so the preload alone does not help. The first staged read of the watched byte is in
+step 17 (cover ``c_stage_read_back``), and depth 19 checks the reads of
+steps 17 and 18. Step 19 had not finished 8 minutes after step 18.
+
+The first preloaded run failed ``f_stage_read_back`` in step 17 on a
+retransmit command whose start lay 2^31 bytes from SND.UNA. The sequencer
+ordered it after SND.UNA and staged bytes outside the window. The harness
+now starts each command inside the window, as gy_session issues it
+(section 2.2). Appends during staging, the wait of the sequencer for
+pending appends, appends of more than two frames, committed frames longer
+than 32 bytes and rings of the shipped size are covered by simulation only,
+where the checker shadows every ring byte and ``f_ring_read`` compares
+every byte that the assembler reads back.
 
 Planted faults, each applied to a copy of the design, show that the
 properties can fail. With the rollback of the payload buffer removed from

@@ -21,7 +21,10 @@ drain_verdict: depth 8
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+# The induction runs faster with the state kept as bit-vectors, the
+# bounded runs without
+ind: smtbmc --stbv bitwuzla
+~ind: smtbmc bitwuzla
 
 [script]
 # Every task but prove offers any replay number in a LOGIN_ACCEPT. prove

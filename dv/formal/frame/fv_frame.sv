@@ -428,7 +428,7 @@ module fv_frame
     ref_t q;
     q = r;
     if (r.pend) begin
-      q.hide = (r.dup != '0);
+      q.hide = REPLAY && (r.dup != '0);
       q.pend = 1'b0;
     end
     return q;
@@ -480,7 +480,7 @@ module fv_frame
           4'd0: begin
             bytes_ok = bytes_ok && (b == 8'h00);
             st.off   = 4'd1;
-            st.pend  = 1'b1;
+            st.pend  = REPLAY;
             st.hide  = 1'b0;
             l0_here  = 1'b1;
             l0_lane  = 3'(i);
@@ -490,7 +490,7 @@ module fv_frame
             st.len   = b[3:0];
             st.off   = 4'd2;
             if (st.pend) begin
-              st.hide = (st.dup != '0) && seq_len(b);
+              st.hide = REPLAY && (st.dup != '0) && seq_len(b);
               st.pend = 1'b0;
               if (l0_here) begin
                 exp_hidden[l0_lane] = st.hide;
@@ -513,8 +513,9 @@ module fv_frame
           // on is delivered
           next_seq = st.vseq + 1'b1;
           replay   = GY_VSEQ_W'(field_be(st.field, 7, 4));
-          if ((st.mtype == GY_VMSG_LOGIN_ACCEPT) && (replay > next_seq)) begin
-            ahead         = 1'b1;
+          ahead    = ahead || ((st.mtype == GY_VMSG_LOGIN_ACCEPT) && (replay > next_seq));
+          if (REPLAY && REPLAY_AHEAD && (st.mtype == GY_VMSG_LOGIN_ACCEPT)
+              && (replay > next_seq)) begin
             err_beat      = 1'b1;
             st.err        = 1'b1;
             exp_lanes[i]  = 1'b0;
@@ -530,7 +531,7 @@ module fv_frame
             end
             if (st.mtype == GY_VMSG_LOGIN_ACCEPT) begin
               behind = (replay < next_seq);
-              st.dup = behind ? (next_seq - replay) : '0;
+              st.dup = (REPLAY && behind) ? (next_seq - replay) : '0;
             end
             exp_end[i]     = 1'b1;
             exp_type[ends] = st.hide ? 8'h00 : st.mtype;
@@ -734,7 +735,7 @@ module fv_frame
   // The first byte of a message in the last lane of the staged beat is
   // dropped once the next cycle shows its length, or shows no next transfer
   logic pend_hide;
-  assign pend_hide = work_q.pend && (work_q.dup != '0)
+  assign pend_hide = REPLAY && work_q.pend && (work_q.dup != '0)
                   && (!beat_follows || seq_len(tcprx_frame_beat.data[7:0]));
 
   logic      close_any_end_q1;

@@ -208,8 +208,8 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Timer latency at the worst event rate | at most 672 cycles in the large build with no flag of the session ahead (section 5.3) | 618 cycles at most over 62 sessions, measured to the heartbeat's start character | `top_large_event_worst` |
 | Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.7 % of lines and 93.8 % of branches, large build 95.1 % and 92.9 %, no exclusion | `make COVERAGE=1 coverage` |
 | Cover points of the test plan | every point hit | 63 of 63, over the CI tests of both builds | `make COVERAGE=1 coverage` |
-| Deframer proof at two sessions | every committed message delivered once, in order and intact, nothing released before its commit, a killed segment leaves its state | proved by k-induction (stream and state), records bounded at depth 9 in CI and 12 in regress | `make formal`, `make formal-regress` |
-| Retransmit ring proof | appends only on go, none from an aborted frame, frees only on ACK | bounded at depth 24 on a 64-byte ring, contents to depth 15 | `make formal` |
+| Deframer proof at two sessions | every committed message delivered once, in order and intact, nothing released before its commit, a killed segment leaves its state, replayed duplicates dropped | proved by k-induction (stream and state) with R = N in CI and with any replay number in regress, records bounded at depth 9 in CI and 12 in regress | `make formal`, `make formal-regress` |
+| Retransmit ring proof | appends only on go, none from an aborted frame, frees only on ACK | bounded at depth 24 on a 64-byte ring, contents to depth 15, staged read-back from preloaded rings to depth 19 in regress | `make formal`, `make formal-regress` |
 | Arm wait proof | start exactly 4 cycles after an arm on an idle port, within 40 on a busy one | bounded at depth 64 in CI and 96 in regress | `make formal` |
 | Mutant table | every live row killed, at most two waived | 33 killed, M28 proved equivalent by eqy, no row waived | `make mutants` |
 
@@ -259,7 +259,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 |---|---|
 | Failing tests | `top_small_replay_reorder` and `top_large_replay_reorder` in CI, from a traced fault of the reference model with all-duplicate drained transfers (`dv/known_issues.txt`). |
 | Drain order | Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`). The orders seen in `drain_many` fit rotation but do not tell it from lowest session first. |
-| Replay at a transfer end | A message whose first length byte ends a transfer while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer no replay, which the unit testbench covers. |
+| Replay at a transfer end | A message whose first length byte ends a transfer while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer this case; the CI induction keeps R = N and proves replay only in regress. |
 | Store model | The specification leaves the cycle in which a stored byte takes its block, the cycle of the header parse and the wait of a discard open, and the reference model keeps every outcome those ranges allow (Gauley-TOE Verification, section 3). The model also moves the RCV.NXT that accepts an RST or FIN at every drained segment's commit instead of at the end of the run, orders a session reset after the bytes of its own cycle, and lets a byte take its block at most 5 cycles after it arrives where the design can take 6. |
 | Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
 | Store restructure | The held-run table, ready bits and release check of the out-of-order store were restructured without a design review of their own (NR-32). |
@@ -273,7 +273,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Capture order | A pure ACK that starts within a few cycles of a venue segment's terminate can be written to the capture after that segment. |
 | Model of closing states | The model learns that a session is CLOSED only from an RST, not from a FIN-WAIT-2 or TIME-WAIT expiry. |
 | Unit watchdogs | The gy_tcprx, deframer smoke, receive pair and gy_time unit testbenches have no cycle watchdog, so a hang there ends only at the wall-clock limit. |
-| Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the arm wait is bounded at depth 64, and no proof covers store ownership. |
+| Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
 | Synthesis | `make synth-small` ran on the tree before the out-of-order store restructure, the drain in free cycles, the replay changes and the send-side close fix, so its figures are not of this tree. The large build has not been synthesized. gy_tcprx_ooo alone at the large size now maps in 15 minutes to 276,114 cells, with a worst setup slack of -17.3 ps on a path from its input `ooo_beat`, given 768 ps of input delay, through the block tag lookup (`make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64 OOO_BYTES 16384"`). gy_tcprx at the small size is 76,055 cells (`make pnr-synth-gy_tcprx`), past the 40,000 cells up to which a unit is laid out. |
