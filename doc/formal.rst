@@ -201,9 +201,10 @@ it.
 
 ``formal_frame`` proves every property except the record properties by
 k-induction at depth 4 (smtbmc with bitwuzla, state kept as bit-vectors
-with ``--stbv``), with every LOGIN_ACCEPT naming R = N. ``formal_frame_replay`` proves the same properties by the
-same induction with any R, so with dropped duplicates, messages judged at
-a transfer end, the framing error of R > N and dead sessions. The lemmas
+with ``--stbv``), with every LOGIN_ACCEPT naming R = N.
+``formal_frame_replay`` proves the same properties by the same induction
+with any R, so with dropped duplicates, messages judged at a transfer end,
+the framing error of R > N and dead sessions. The lemmas
 make the properties inductive, so the result holds for any number of
 segments, any interleaving of the two sessions and any kills. The record
 runs take those properties as proved and check the record properties by
@@ -222,20 +223,19 @@ between them: the first part in step 3, the killed segment in step 4, the
 second part in step 7, its close in step 8 and the pop of its record in
 step 11.
 
-A LOGIN_ACCEPT with R < N that ends in the second beat of a segment makes
-the next REJECT a duplicate, whose first lanes reach the stream in step 7,
-and a LOGIN_ACCEPT with R > N sets ``frame_err`` on the stream in step 7.
-Two bounded runs of a copy of the harness, each with an added assertion
-that no dropped lane, or no framing error, reaches the stream, failed in
-step 7, so both cases lie within the depth of the CI record runs. A record
-popped after a dropped duplicate needs a LOGIN_ACCEPT and two REJECTs,
-35 bytes, and cannot be popped before step 12.
+A LOGIN_ACCEPT with R < N makes the next REJECT a duplicate, whose first
+lanes reach the stream in step 7 at the earliest, and a LOGIN_ACCEPT with
+R > N sets ``frame_err`` on the stream in step 7. Two bounded runs of a
+copy of the harness, each with an added assertion that no dropped lane, or
+no framing error, reaches the stream, failed in step 7, so both cases lie
+within the depth of ``formal_frame_drain_verdict``. A record popped after a
+dropped duplicate needs a LOGIN_ACCEPT and two REJECTs, 35 bytes, and
+cannot be popped before step 12.
 
-The runs below were measured on an 8-core machine shared with other builds,
-the three runs of ``make formal`` one after another. CPU time is the process
-time that sby reports, and wall time is the time the make target took.
-``formal_frame_records_deep`` was not run on the current harness, and its
-row gives the run before the replay fields were added.
+The runs below were measured on this tree on an 8-core machine shared with
+synthesis and layout runs (load about 13), ``make formal`` with one job and
+``make formal-regress`` with two. CPU time is the process time that sby
+reports, and wall time is the time the make target took.
 
 .. list-table:: Deframer runs
    :header-rows: 1
@@ -251,41 +251,59 @@ row gives the run before the replay fields were added.
    * - ``formal_frame``
      - k-induction
      - 4
-     - smtbmc bitwuzla
+     - smtbmc --stbv bitwuzla
      - pass
-     - 112 s
-     - 212 s
+     - 149 s
+     - 181 s
    * - ``formal_frame_records``
      - bounded
      - 9
      - smtbmc bitwuzla
      - pass
-     - 36 s
-     - 63 s
+     - 49 s
+     - 52 s
    * - ``formal_frame_drain_verdict``
      - bounded
      - 8
      - smtbmc bitwuzla
      - pass
-     - 65 s
-     - 132 s
+     - 133 s
+     - 168 s
+   * - ``formal_frame_replay``
+     - k-induction
+     - 4
+     - smtbmc --stbv bitwuzla
+     - REPLAY_RESULT
+     - REPLAY_CPU
+     - REPLAY_WALL
    * - ``formal_frame_records_deep``
      - bounded
      - 12
      - smtbmc bitwuzla
-     - pass
-     - 357 s
-     - 366 s
+     - DEEP_RESULT
+     - DEEP_CPU
+     - DEEP_WALL
 
 ``formal_frame``, ``formal_frame_records`` and
-``formal_frame_drain_verdict`` run in ``make formal``, about 3.6 minutes of
-CPU together. ``formal_frame_records_deep`` runs in ``make formal-regress``.
+``formal_frame_drain_verdict`` run in ``make formal``, about 5.5 minutes of
+CPU together. ``formal_frame_records_deep`` and ``formal_frame_replay`` run
+in ``make formal-regress``. The figures given here before replay was
+offered were 112 s, 36 s and 65 s of CPU. Run side by side with the harness before
+the change, ``formal_frame`` took 132 s against 117 s, and 161 s without
+``--stbv``. ``formal_frame_drain_verdict`` doubled, because its bounded run
+now carries the duplicate count, framing errors and dead sessions.
 
 Two faults planted in copies of the unit show that the properties can fail.
 A write-back of killed segments fails ``f_state_write`` and
 ``f_state_write_commit`` at step 7, and a REJECT reason taken from offset 10
 instead of 11 fails ``f_lemma_rec_app`` at step 7, each in a bounded run of
-the ``formal_frame`` properties.
+the ``formal_frame`` properties. Two more were planted for the replay rules,
+each in a copy of gy_frame_chain. With the framing error of R > N removed,
+the ``drain_verdict`` task fails ``f_data_keep``, ``f_data_starts``,
+``f_data_ends`` and ``f_data_types`` at step 7. With the end type of a
+dropped duplicate left in place of zero, the ``drain_verdict`` task passes,
+because the duplicate's end reaches the stream in step 8 at the earliest,
+and the induction of the ``replay`` task fails ``f_data_types``.
 
 1.5 Limits
 ----------
@@ -294,7 +312,10 @@ The only framing error offered is the LOGIN_ACCEPT with R > N. Length and
 type errors and the fifth session record of a connection are not covered
 by the proofs, and neither is a framing error in the middle of a message
 other than at a LOGIN_ACCEPT's last byte. The unit testbench covers them.
-The harness takes a dead session's segments to deliver no mark, which
+The harness lets a live segment pause between beats, which the receive
+path does not do, and judges a message whose first byte ends the transfer
+before such a pause as it judges one in a drained segment, without its
+length. The harness takes a dead session's segments to deliver no mark, which
 section 4.4 of the specification implies by "delivers nothing" but does not
 state for the mark, and leaves their commit summary free. Message types of
 16 bytes and more (ACK, FILL, CANCEL_ACK, BULLETIN) are not offered, so
@@ -305,7 +326,10 @@ are bounded. A record popped after a dropped duplicate needs more than
 depth 12 (section 1.4), so the record runs do not reach one, and the
 absence of duplicate records rests on the record-stage lemmas of
 ``formal_frame_replay``, which runs in ``make formal-regress`` only. In
-``make formal`` the replay rules are checked to depth 9 alone.
+``make formal`` the replay rules on the stream are checked by
+``formal_frame_drain_verdict`` to depth 8 alone, which reaches the first
+dropped lanes and the framing error of R > N but not the end of a dropped
+duplicate.
 
 2 Retransmit rings
 ==================
