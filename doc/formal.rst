@@ -46,7 +46,7 @@ The venue stream holds HEARTBEAT and LOGOUT (3 bytes), LOGIN_REJECT
 (4 bytes), LOGIN_ACCEPT (11 bytes) and REJECT (12 bytes). REJECT is the
 shortest application message, so the stream covers application records,
 sequenced messages and messages that span three beats. Every byte from
-offset 3 is free, so a LOGIN_ACCEPT names any replay number R against the
+offset 3 is free, so a LOGIN_ACCEPT can name any replay number R against the
 next expected number N (SESSION_IN_VSEQ + 1 as the deframer counts it).
 R < N makes the next N - R sequenced messages duplicates, and R > N is a
 framing error at the LOGIN_ACCEPT's last byte, after which the session is
@@ -54,12 +54,13 @@ dead until it is cleared.
 
 The reference applies the replay rules as follows.
 
-* A message is judged at its second length byte. While duplicates remain,
-  a message of a sequenced length is dropped. A message whose first byte is
-  the last byte of its transfer is judged when the segment's next transfer,
-  holding its second byte, follows in the next cycle. Otherwise (segment
-  end, a gap, or an empty last beat) it is dropped while duplicates remain,
-  whatever it proves to be.
+* A message is judged from its length field and dropped from its first
+  byte on. While duplicates remain, a message of a sequenced length is
+  dropped. A message whose first byte is the last byte of its transfer is
+  judged when the segment's next transfer, holding its second byte,
+  follows in the next cycle. Otherwise (segment end, a gap, or an empty
+  last beat) it is dropped while duplicates remain, whatever it proves to
+  be.
 * A dropped message has TKEEP, ``msg_start`` and ``msg_end`` clear in its
   lanes and a zero ``end_type`` element in its place. A dropped sequenced
   message makes no record, is not counted and takes one from the count. A
@@ -109,7 +110,9 @@ The inputs follow the rules of the acceptance lane that feeds the unit:
 * A connection makes at most 4 session records (LOGIN_ACCEPT,
   LOGIN_REJECT, LOGOUT), counted from the clear of its session over
   committed segments. A killed segment's records do not count.
-* A LOGIN_ACCEPT names any R. ``REPLAY_AHEAD`` set to 0 leaves out R > N.
+* A LOGIN_ACCEPT names any R, except in ``formal_frame``, which sets
+  ``REPLAY`` to 0 and keeps R = N. ``REPLAY_AHEAD`` set to 0 leaves out
+  R > N alone.
 * The record ready inputs are free.
 
 A live segment's verdict may come with its first beat in the cycle in which
@@ -273,16 +276,16 @@ reports, and wall time is the time the make target took.
      - k-induction
      - 4
      - smtbmc --stbv bitwuzla
-     - REPLAY_RESULT
-     - REPLAY_CPU
-     - REPLAY_WALL
+     - pass
+     - 320 s
+     - 338 s
    * - ``formal_frame_records_deep``
      - bounded
      - 12
      - smtbmc bitwuzla
-     - DEEP_RESULT
-     - DEEP_CPU
-     - DEEP_WALL
+     - pass
+     - 439 s
+     - 470 s
 
 ``formal_frame``, ``formal_frame_records`` and
 ``formal_frame_drain_verdict`` run in ``make formal``, about 5.5 minutes of

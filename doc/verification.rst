@@ -319,11 +319,11 @@ undecided proof and a time-out fail their target.
    ``formal_frame_records``         formal           pass       49 s     52 s
    ``formal_frame_drain_verdict``   formal           pass       133 s    168 s
    ``formal_rtx``                   formal           pass       64 s     61 s
-   ``formal_arm_deep``              formal-regress   ARMD_R     ARMD_C   ARMD_W
-   ``formal_frame_records_deep``    formal-regress   DEEP_R     DEEP_C   DEEP_W
-   ``formal_frame_replay``          formal-regress   REP_R      REP_C    REP_W
-   ``formal_rtx_ring``              formal-regress   RING_R     RING_C   RING_W
-   ``formal_rtx_stage``             formal-regress   STAGE_R    STAGE_C  STAGE_W
+   ``formal_arm_deep``              formal-regress   pass       58 s     60 s
+   ``formal_frame_records_deep``    formal-regress   pass       439 s    470 s
+   ``formal_frame_replay``          formal-regress   pass       320 s    338 s
+   ``formal_rtx_ring``              formal-regress   pass       65 s     68 s
+   ``formal_rtx_stage``             formal-regress   pass       613 s    807 s
    ================================ ================ ========== ======== ========
 
 ``make formal`` took 456 s of CPU in all, within the 480 s reserved for it
@@ -338,8 +338,10 @@ finished step 16 after 12 minutes, because the solver time grows steeply
 once the first append reaches the ring, while the first staged read of an
 appended byte lies near step 28. The target now starts from preloaded rings
 and sends no new data, so its first staged read of the watched byte is in
-step 17, and it proves the read-back to depth 19. Staged reads that meet
-new appends are left to simulation.
+step 17, and it proves the read-back to depth 19, which took 807 s of the
+1,200 s that its target allows on the loaded machine. Staged reads that
+meet new appends are left to simulation. ``make formal-regress`` took
+1,273 s of wall time with two jobs.
 
 2 Coverage
 ==========

@@ -27,7 +27,7 @@ formal_rtx_ring:
 
 # The read-back proof starts from preloaded rings and sends no new data.
 # The first staged read of the watched byte is in step 17 (cover
-# c_stage_read_back), and depth 19 ends well within the limit on one core.
+# c_stage_read_back). Depth 19 took about 10 minutes of CPU on one core.
 formal_rtx_stage:
 	@mkdir -p $(FORMAL_DIR)
 	@$(RUN_TEST) $@ $(RESULT_DIR) 1200 bash -c '$(call sby_run,dv/formal/rtx/rtx.sby,rtx_stage64,stage64,$@)'
