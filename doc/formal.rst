@@ -490,10 +490,11 @@ and its append. The solver time grows steeply past that depth, and a run of
 tree and never finished. A byte appended by a frame reaches the ring in
 step 13 at the earliest, and staging it for a retransmission takes about
 ten more cycles, hence the depth. The solver time grows steeply from the
-step in which the first append reaches the ring, as in ``ring64``: yices
-reached step 15 after 6 minutes, and abc bmc3 finished step 15 after
-3.5 minutes and had not finished step 16 eight minutes later. The cost
-comes from the appends and the merge, not from staging. ``stage64``
+step in which the first append reaches the ring, as in ``ring64``. yices
+took 2 minutes for step 14 alone and was still in step 15 when it was
+stopped after 7 minutes. abc bmc3 took 209 s of solver time to finish
+step 15 and had not finished step 16 when it was stopped 3 minutes later.
+The cost comes from the appends and the merge, not from staging. ``stage64``
 therefore starts from preloaded rings: each session has up to the ring
 limit of bytes committed and appended before reset, the ring flops hold any
 bytes, and no new-data frame is sent. The harness checks every staged read
@@ -501,9 +502,10 @@ of the watched byte against its preloaded value (``f_stage_read_back``).
 Retransmitted frames, their commits and aborts, cumulative ACKs and
 template writes stay free. With preloaded rings but new data still
 allowed, abc bmc3 needed 263 s to finish step 15, no faster than from
-empty rings, so the preload alone does not help. The first staged read of the watched byte is in
-step 17 (cover ``c_stage_read_back``), and depth 19 checks the reads of
-steps 17 and 18. Step 19 had not finished 8 minutes after step 18.
+empty rings, so the preload alone does not help. The first staged read of
+the watched byte is in step 17 (cover ``c_stage_read_back``), and depth 19
+checks the reads of steps 17 and 18. In a run to depth 22, step 19 had not
+finished 9 minutes after step 18 when the run was stopped.
 
 The first preloaded run failed ``f_stage_read_back`` in step 17 on a
 retransmit command whose start lay 2^31 bytes from SND.UNA. The sequencer

@@ -333,10 +333,11 @@ earlier time, and ``formal_frame_replay`` proves the same properties with
 any R in regress.
 
 ``formal_rtx_stage`` ran from empty rings to depth 28 until this tree and
-never finished. yices reached step 15 in 6 minutes, and abc bmc3 had not
-finished step 16 after 12 minutes, because the solver time grows steeply
-once the first append reaches the ring, while the first staged read of an
-appended byte lies near step 28. The target now starts from preloaded rings
+never finished. yices was still in step 15 after 7 minutes, and abc bmc3
+had not finished step 16 after 8 minutes, because the solver time grows
+steeply once the first append reaches the ring in step 13, and the staged
+read of an appended byte, which depth 28 was chosen to reach, comes more
+than ten steps later. The target now starts from preloaded rings
 and sends no new data, so its first staged read of the watched byte is in
 step 17, and it proves the read-back to depth 19, which took 807 s of the
 1,200 s that its target allows on the loaded machine. Staged reads that

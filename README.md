@@ -273,7 +273,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Capture order | A pure ACK that starts within a few cycles of a venue segment's terminate can be written to the capture after that segment. |
 | Model of closing states | The model learns that a session is CLOSED only from an RST, not from a FIN-WAIT-2 or TIME-WAIT expiry. |
 | Unit watchdogs | The gy_tcprx, deframer smoke, receive pair and gy_time unit testbenches have no cycle watchdog, so a hang there ends only at the wall-clock limit. |
-| Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, the arm wait is bounded at depth 64, and no proof covers store ownership. |
+| Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, replay is proved by induction in regress only (CI checks it to depth 8, short of a dropped duplicate's end), the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
 | Synthesis | `make synth-small` ran on the tree before the out-of-order store restructure, the drain in free cycles, the replay changes and the send-side close fix, so its figures are not of this tree. The large build has not been synthesized. gy_tcprx_ooo alone at the large size now maps in 15 minutes to 276,114 cells, with a worst setup slack of -17.3 ps on a path from its input `ooo_beat`, given 768 ps of input delay, through the block tag lookup (`make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64 OOO_BYTES 16384"`). gy_tcprx at the small size is 76,055 cells (`make pnr-synth-gy_tcprx`), past the 40,000 cells up to which a unit is laid out. |
