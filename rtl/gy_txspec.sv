@@ -5,8 +5,9 @@
 module gy_txspec
   import gy_pkg::*;
 #(
-    parameter int unsigned SESSIONS = GY_LARGE_SESSIONS,
-    parameter int unsigned PORT     = 0
+    parameter int unsigned SESSIONS     = GY_LARGE_SESSIONS,
+    parameter int unsigned PORT         = 0,
+    parameter int unsigned APPEND_DEPTH = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -197,7 +198,9 @@ module gy_txspec
 
   // ---- Append to the retransmit store ---------------------------------------------------
 
-  gy_txspec_append u_append (
+  gy_txspec_append #(
+      .DEPTH(APPEND_DEPTH)
+  ) u_append (
       .clk              (clk),
       .rst_n            (rst_n),
       .asm_app_mark     (asm_app_mark),

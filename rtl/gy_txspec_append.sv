@@ -5,7 +5,9 @@
 module gy_txspec_append
   import gy_pkg::*;
   import gy_txspec_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = 64
+) (
     input logic clk,
     input logic rst_n,
 
@@ -20,14 +22,19 @@ module gy_txspec_append
   // The buffer holds the payload of the frame being built and of committed
   // frames whose append has not finished. A committed frame holds at most 29
   // words and is drained before the next one commits plus 29 words, so 64
-  // words never overflow.
-  localparam int unsigned Depth = 64;
-  localparam int unsigned IndexW = $clog2(Depth);
+  // words never overflow. From 128 words the RAM wrapper builds the buffer
+  // as a fakeregfile macro instead of flops.
+  localparam int unsigned IndexW = $clog2(DEPTH);
   localparam int unsigned PtrW = IndexW + 1;
   localparam int unsigned Jobs = 4;
   localparam int unsigned JobW = GY_SESS_W + GY_SEQ_W + GY_LEN_W;
 
   typedef logic [PtrW-1:0] ptr_t;
+
+  // ---- Parameter checks ------------------------------------------------------
+  if (DEPTH < 64 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
+    $fatal(1, "gy_txspec_append: DEPTH %0d must be a power of two of at least 64", DEPTH);
+  end
 
   typedef struct packed {
     gy_sess_t session;
@@ -73,7 +80,7 @@ module gy_txspec_append
 
   gy_ram_1r1w #(
       .WIDTH(64),
-      .DEPTH(Depth)
+      .DEPTH(DEPTH)
   ) u_buffer (
       .clk  (clk),
       .re   (read),
