@@ -218,6 +218,9 @@ synth-paths-large synth-paths-small: synth-paths-%:
 # over ten times the size that the flow is run on whole. pnr-UNIT lays out
 # one unit and checks its reports with scripts/pnr_check.sh, and
 # pnr-synth-UNIT stops after synthesis so that its size can be read first.
+# gy_txspec is past 40,000 cells at the small size, so it is laid out with 2
+# sessions and a 128-word append buffer, which the RAM wrapper builds as a
+# fakeregfile macro instead of 64 words of flops (30,857 cells).
 PNR_UNITS := gy_time gy_mac gy_txsched gy_rtx gy_frame gy_rxparse gy_session \
              gy_txspec gy_ordtab gy_tcprx gy_csr
 
@@ -228,7 +231,7 @@ pnr_params_gy_frame    := SESSIONS 8
 pnr_params_gy_tcprx    := PORTS 1 SESSIONS 8 OOO_BYTES 4096
 pnr_params_gy_session  := PORTS 1 SESSIONS 8
 pnr_params_gy_txsched  := PORTS 1 SESSIONS 8
-pnr_params_gy_txspec   := SESSIONS 8 PORT 0
+pnr_params_gy_txspec   := SESSIONS 2 PORT 0 APPEND_DEPTH 128
 pnr_params_gy_rtx      := PORTS 1 SESSIONS 8
 pnr_params_gy_ordtab   := PORTS 1 SESSIONS 8 ORDERS 512
 pnr_params_gy_csr      := PORTS 1 SESSIONS 8 ORDERS 512
