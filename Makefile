@@ -220,7 +220,13 @@ synth-paths-large synth-paths-small: synth-paths-%:
 # pnr-synth-UNIT stops after synthesis so that its size can be read first.
 # gy_txspec is past 40,000 cells at the small size, so it is laid out with 2
 # sessions and a 128-word append buffer, which the RAM wrapper builds as a
-# fakeregfile macro instead of 64 words of flops (30,857 cells).
+# fakeregfile macro instead of 64 words of flops (30,848 standard cells).
+# gy_session and gy_tcprx stay past 40,000 cells at the smallest sizes that
+# their parameters allow (make pnr-synth-UNIT): 50,865 cells at PORTS 1
+# SESSIONS 2, and 48,173 at PORTS 1 SESSIONS 2 OOO_BYTES 1024, whose store
+# needs fakeregfile_32x46 in GY_MACROS. Their event pipeline and their receive
+# lane, write queue and merge do not shrink with sessions or store size, so
+# they keep their small-build parameters here and are not laid out.
 PNR_UNITS := gy_time gy_mac gy_txsched gy_rtx gy_frame gy_rxparse gy_session \
              gy_txspec gy_ordtab gy_tcprx gy_csr
 
