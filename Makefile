@@ -259,8 +259,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(call pnr_make,$*) synth
-	sed -n '/=== design hierarchy ===/,$$p' $(call pnr_stage,reports,$*)/synth_stat.txt \
-	  | grep -m1 " cells$$"
+	awk '/=== design hierarchy ===/ { found = 1 } found && / cells$$/ { print; exit }' \
+	  $(call pnr_stage,reports,$*)/synth_stat.txt
 
 # gate runs each unit netlist of GATE_UNITS, synthesized by pnr-synth-UNIT,
 # in Icarus with the ASAP7 cell models from unknown state, and fails when a

@@ -166,6 +166,7 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | First drained transfer after the session becomes ready, between minimum frames | at most 25 cycles (specification) | 19 cycles, then 5 transfers in every 10 cycles | `rx_pair_drain_between` |
 | Drain under back-to-back 64-byte frames of other sessions at the minimum gap | first transfer within 25 cycles of ready, at least 5 transfers in every 10 cycles (specification section 4.9.2) | 17 cycles, at least 5 transfers in every 10 cycles over a run of 151 transfers, in both builds | `top_small_drain_line_rate`, `top_large_drain_line_rate` |
 | Ready runs on many sessions under the same load | longest wait 2,804 cycles small and 25,036 large, sessions in rotation (section 4.9.2) | 306 cycles over 6 sessions small, 1,414 over 10 sessions large, in rotation order | `top_small_drain_many`, `top_large_drain_many` |
+| Drain order of ready sessions | rotation from the last run's session (section 4.9.2) | 5, 6, 7, 0, 2, 5 small and 61, 62, 63, 0, 2, 40, 61 large, where lowest-first would give 5, 0, 2, 5, 6, 7 and 61, 0, 2, 40, 61, 62, 63 | `top_small_drain_rotation`, `top_large_drain_rotation` |
 | Late fields accepted | at least arm + 7 | start + 3, which is arm + 7 on an idle port, every tag and lane | `tx_late_deadline` |
 | Go or abort accepted | at least 2 cycles before the FCS beat | F - 2 | `tx_go_deadline_lane0`, `tx_go_deadline_lane4` |
 | Abort in the last allowed cycle with an ACK queued | no sequence space consumed | 24 of 24 aborted at F - 2, every following ACK and order at the old SND.NXT | `top_small_tx_abort_ack` |
@@ -186,7 +187,8 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model | `top_large_rx_ooo_last_block` |
-| Last free block taken by both ports with frames of unequal length | port 0 first within a cycle, each byte takes its block as it arrives (section 4.9.1) | 200 and 40 bytes, 40 and 200 bytes and 300 and 60 bytes raced, outcomes and ACKs matched the model | `top_large_store_race` |
+| Last free block taken by both ports with frames of unequal length | the earlier take first, each store word at its take cycle (section 4.9.1) | 200 and 40 bytes, 40 and 200 bytes and 300 and 60 bytes raced, outcomes and ACKs matched the model | `top_large_store_race` |
+| Last free block wanted by both ports in one take cycle | port 0 (section 4.9.1) | port 1's byte in lane 7 one cycle before port 0's in lane 0, both words taking in the same cycle: port 0's segment held, port 1's dropped and counted | `top_large_store_tie` |
 | Replay from three and four messages below the requested sequence | every venue message once on the stream and in the order table (section 5) | 9 duplicates dropped, 42 sequenced messages counted once, strategy stream matched the venue's | `top_small_replay_early`, `top_large_replay_early`, `top_small_replay_random` |
 | Message cut by a close and replayed whole | `cut` on the first transfer of the next segment, the partial copy dropped (section 5.2) | every cut found where the model expected it, including after a killed first segment, and no cut without an open message | `top_small_cut_on_close`, `top_large_cut_on_close`, `top_small_cut_none` |
 | Frame of a closed connection waiting behind an order | nothing but the RST leaves after the close (section 5.2) | pure ACK and FIN met a venue RST and a SESSION_CMD reset at 24 offsets, none left | `top_small_close_wait_rst`, `top_small_close_cmd_ack`, `tx_close_pending` |
@@ -258,11 +260,9 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Item | Reason |
 |---|---|
 | Drained duplicates | A drained transfer whose lanes are all replayed duplicates keeps no lane, so the reference model checks it only through the range of offsets its transfer count allows (Gauley-TOE Verification, section 3.2). A lost or added transfer of that kind inside a stretch of duplicates is not detected. |
-| Drain order | Ready sessions of a port are served in rotation, which the bound checker asserts (`a_pick_rotation`). The orders seen in `drain_many` fit rotation but do not tell it from lowest session first. |
 | Replay at a transfer end | A message whose first length byte ends a transfer while replayed duplicates remain is dropped from the stream as a duplicate before its type is known, and a session message dropped this way still makes its record (specification section 5). The frame proofs offer this case; the CI induction keeps R = N and proves replay only in regress. |
-| Store model | The specification leaves the cycle in which a stored byte takes its block, the cycle of the header parse and the wait of a discard open, and the reference model keeps every outcome those ranges allow (Gauley-TOE Verification, section 3). The model also moves the RCV.NXT that accepts an RST or FIN at every drained segment's commit instead of at the end of the run, orders a session reset after the bytes of its own cycle, and lets a byte take its block at most 5 cycles after it arrives where the design can take 6. |
-| Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them, which a burst of session resets in the large build could exceed; no test drives it. |
-| Store restructure | The held-run table, ready bits and release check of the out-of-order store were restructured without a design review of their own (NR-32). |
+| Store model | The store model takes the cycles of section 4.9.1 as stated, but moves the RCV.NXT that accepts an RST or FIN at every drained segment's commit instead of at the end of the run, orders a session reset after the bytes of its own cycle, and places the header of every frame as if untagged and without options. After a run end chosen among several inside a stretch of duplicates it accepts any RCV.NXT between the lowest and the latest end, so a segment stored there wrongly is not caught (Gauley-TOE Verification, section 3). |
+| Store release bound | Blocks are freed within SESSIONS + 8 cycles of the event that releases them (section 4.9.1). Closes of 58 lower sessions by timer expiries in consecutive cycles, with merges of two more, would free the highest session's blocks at E + 78 against E + 72 (NR-38, found by reasoning). A segment dropped for want of a block then is sent again by the venue. `top_large_release_burst` holds the bound under the burst the ports let it build. |
 | Store word forwarding | A drain read of a store word that a stored frame writes in the same cycle takes the written word (NR-33). The test that found the collision passes, and no test builds the cycle on purpose. |
 | Drain spacing and merge | Drained commits 9 cycles apart and a merge and a drain end or discard of one session in one cycle rest on assertions (`a_drain_commit_gap`, `a_merge_end_apart`). The header cut with an empty transfer is reached in the unit test only by refusing store reads, and no test builds the discard timing of NR-28. |
 | Template write | Covered by the unit test `tx_mtpl_write_undecided` only. |
@@ -272,7 +272,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Random loss seeds | The random loss tests on seeds 1 to 4 of the small build drew no timeout, so timeouts under loss are exercised by the directed `tx_rto_chain` tests only. |
 | Capture order | A pure ACK that starts within a few cycles of a venue segment's terminate can be written to the capture after that segment. |
 | Model of closing states | The model learns that a session is CLOSED only from an RST, not from a FIN-WAIT-2 or TIME-WAIT expiry. |
-| Unit watchdogs | The gy_tcprx, deframer smoke, receive pair and gy_time unit testbenches have no cycle watchdog, so a hang there ends only at the wall-clock limit. |
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, replay is proved by induction in regress only (CI checks it to depth 8, short of a dropped duplicate's end), the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
