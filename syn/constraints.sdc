@@ -10,29 +10,48 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # ---- Port budgets -----------------------------------------------------------
 # Every neighbour of the engine, and every neighbour of a unit laid out alone,
-# runs on clk. A minimum input delay is the fastest clock-to-output of a
-# small register at the fast corner (13 ps, rounded up to 15 ps). A minimum
-# output delay is minus the hold time of the capturing register at the fast
-# corner (up to 20 ps), with no credit taken for the wire to it.
+# runs on clk. Both minimum figures come from the RVT register library at the
+# fast corner, where hold is hardest to meet, and are applied at both corners.
+#
+# Minimum input delay: the fastest clock-to-output of any register in the FF
+# library is 32 ps (DFFHQNx1, 5 ps clock transition, smallest load). 15 ps is
+# used, so that 17 ps is left for skew between the neighbour's clock and the
+# reference flop below, which is not otherwise modelled.
+#
+# Minimum output delay: minus the hold time of the capturing register. Hold in
+# the FF library is at most 18.3 ps with transitions up to 40 ps on both pins
+# (DFFASRHQNx1), so -20 ps is used, with no credit for the wire to it. At WC
+# hold rises to 32 ps, but the slowest corner's clock-to-output is at least
+# 69 ps, so the same figures hold there.
 set fast_clk_to_q 15
 set fast_hold     20
 
-# Budgets as fractions of the period, in the order input max, output max.
-# XGMII: the PCS on the same clock drives and captures its lanes in
-# registers beside the engine, so only clock-to-output, setup and a short
-# route are spent outside.
+# Maximum delays are shares of the period, in the order input max, output max.
+# The input share is spent outside on the neighbour's clock-to-output, logic
+# and route, and the output share on the route, the neighbour's logic and its
+# setup.
+#
+# XGMII (640 ps each way): the PCS on the same clock drives and captures its
+# lanes in registers beside the engine, so only clock-to-output or setup and a
+# short route are spent outside.
 set budget(xgmii)    {0.25 0.25}
-# Strategy: the strategy and risk logic registers its order requests and
-# stream accepts but may decode them before the engine, so its share is the
-# same as that of a neighbouring unit.
+# Strategy (768 ps each way): the strategy and risk logic registers its order
+# requests and stream accepts, and registers the engine's responses and
+# decoded stream, but can decode either before its registers. It gets the
+# share of a neighbouring unit.
 set budget(strategy) {0.30 0.30}
-# Host: the AXI4-Lite and AXI4-Stream ports reach the host interconnect
-# across the die, so the route outside takes the largest share.
+# Host (896 ps each way): the AXI4-Lite and AXI4-Stream ports reach the host
+# interconnect across the die, so the route outside takes the largest share.
 set budget(host)     {0.35 0.35}
-# Time: the time unit drives time_in straight from its counter register.
+# Time (512 ps in): the time unit drives time_in straight from its counter
+# register, so only clock-to-output and the route are spent outside. time_in
+# has no output, and the second figure is unused.
 set budget(time)     {0.20 0.20}
-# Units: a port between units gets the share of a neighbour's register and
-# its output logic, so a path through two units fits one period.
+# Unit (768 ps each way): a port between units is given the share of a
+# neighbouring unit's register and the logic on its side. Every unit is laid
+# out against the same share, so the unit layouts alone do not show that a
+# path through two units fits one period. Those paths are timed on the whole
+# netlist (make synth-paths-small and make synth-paths-large).
 set budget(unit)     {0.30 0.30}
 
 # ---- Reference register ------------------------------------------------------
@@ -81,6 +100,12 @@ gy_group host     {s_axil_* host_* irq}
 gy_group time     {time_in*}
 
 # ---- Exceptions -------------------------------------------------------------
-# rst_n is asynchronous and enters through gy_rst_sync only, so its arrival is
-# not timed against clk. Release from the synchronizer is timed as usual.
-set_false_path -from [get_ports rst_n]
+# In the whole engine, rst_n is the asynchronous reset and enters through
+# gy_rst_sync only, so its arrival is not timed against clk. Release from the
+# synchronizer is an ordinary path to the reset pins, timed by their recovery
+# and removal checks wherever those are on (not before placement). A unit laid out alone has no
+# synchronizer, and its rst_n is the synchronizer's registered output, so
+# there it keeps the unit budget and its recovery and removal are timed.
+if {[llength [get_cells -quiet u_rst_sync*]]} {
+  set_false_path -from [get_ports rst_n]
+}
