@@ -50,24 +50,42 @@ single timing exception, listed below.
 ========================== =====================================================
 Exception                  Reason
 ========================== =====================================================
-False path from ``rst_n``  The reset is asynchronous and enters through
-                           ``gy_rst_sync`` only. Its release from the
-                           synchronizer is timed as an ordinary path.
+False path from ``rst_n``, The reset is asynchronous and enters through
+whole engine only          ``gy_rst_sync`` only. Its release from the
+                           synchronizer reaches the reset pins as an ordinary
+                           path, timed by recovery and removal checks wherever
+                           those are on. A unit laid out alone has no
+                           synchronizer, and its ``rst_n`` is the
+                           synchronizer's registered output, so there it keeps
+                           the unit budget and is timed.
 ========================== =====================================================
+
+Recovery and removal checks are off in the timing after synthesis, because
+the reset is not yet buffered. The layouts of section 4.2 ran on a tree whose
+constraints applied the false path in every unit as well, so no figure in
+this document times the release of the reset.
 
 2.2 Port delays
 ---------------
 
 Every neighbour of the engine runs on ``clk``, so every port is given a
 maximum and a minimum delay against it. The maximum is the share of the
-period spent outside the engine or outside the unit. The minimum input
-delay is the fastest clock-to-output of a small register at the fast corner
-(13 ps in the FF library, rounded up to 15 ps). The minimum output delay is
-minus the hold time of the capturing register at the fast corner (up to
-20 ps), with no credit for the wire to it. A unit laid out alone sees its
-ports to other units with the unit budget.
+period spent outside the engine or outside the unit. Both minimum figures
+come from the RVT register library at the fast corner and are applied at
+both corners.
 
-The budgets are listed below.
+The fastest clock-to-output of any register in the FF library is 32 ps
+(DFFHQNx1 with a 5 ps clock transition and the smallest load). The minimum
+input delay is 15 ps, below that figure, so that 17 ps is left for skew
+between a neighbour's clock and the reference flop. The minimum output delay
+is minus the hold time of the capturing register, which in the FF library is
+at most 18.3 ps with transitions up to 40 ps on both pins (DFFASRHQNx1).
+It is rounded to -20 ps, with no credit for the wire to the register. At WC
+the hold time rises to 32 ps, but no register's clock-to-output there is
+below 69 ps, so the same figures serve that corner.
+
+The budgets are listed below. A unit laid out alone sees its ports to other
+units with the unit budget.
 
 =================== ====================== ========= ========= ======= ========
 Ports               Neighbour              In max    Out max   In min  Out min
@@ -79,17 +97,22 @@ Ports               Neighbour              In max    Out max   In min  Out min
 ``host_*``, ``irq``
 ``time_in``         Time unit              512 ps    --        15 ps   --
 Unit to unit        Neighbouring unit      768 ps    768 ps    15 ps   -20 ps
+``rst_n`` of a unit Reset synchronizer     768 ps    --        15 ps   --
 =================== ====================== ========= ========= ======= ========
 
-The PCS drives and captures its lanes in registers beside the engine, so
-only clock-to-output, setup and a short route are spent outside. The
-strategy logic registers its requests and stream accepts but can decode
-them ahead of the engine, so it gets the share of a neighbouring unit. The
-AXI4-Lite and AXI4-Stream ports reach the host interconnect across the die,
-so the route outside takes the largest share. The time unit drives
-``time_in`` from its counter register. A port between units gets the share of
-a neighbour's register and its output logic, so a path through two units
-fits one period.
+The input share is spent outside on the neighbour's clock-to-output, logic
+and route, and the output share on the route, the neighbour's logic and its
+setup. The PCS drives and captures its lanes in registers beside the engine,
+so only clock-to-output or setup and a short route are spent outside. The
+strategy logic registers its requests, stream accepts and the engine's
+responses, but can decode them ahead of its registers, so it gets the share
+of a neighbouring unit. The AXI4-Lite and AXI4-Stream ports reach the host
+interconnect across the die, so the route outside takes the largest share.
+The time unit drives ``time_in`` from its counter register. A port between
+units gets the share of a neighbouring unit's register and the logic on its
+side. Every unit is laid out against that same share, so the unit layouts
+alone do not show that a path through two units fits one period. Those paths
+are timed on the whole netlist (section 3.4).
 
 Every port delay is given against the clock at one flop of the block laid
 out, the first in name order with the macros left out
@@ -101,9 +124,9 @@ synthesis figures are the same either way. After it, a delay against the
 ideal edge would charge the whole insertion delay to every input hold check
 and credit it to every input setup check. In gy_ordtab that delay is
 488 ps at WC and 342 ps at BC, and the first layout with the delays against
-the ideal edge stopped in hold repair (section 4.2).
-Skew between a neighbour's clock and that of the reference flop is not
-modelled.
+the ideal edge stopped in hold repair (section 4.2). Skew between a
+neighbour's clock and that of the reference flop is not modelled beyond the
+17 ps left in the minimum input delay.
 
 3 Synthesis
 ===========
