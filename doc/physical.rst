@@ -379,10 +379,37 @@ The second layout of gy_ordtab, with that reference, passed clock tree
 synthesis with 3,939 hold buffers and global routing with 22 more. After
 global routing it had 37,297 standard cells, +487.9 ps of setup and
 +17.9 ps of hold over both corners, read from the flow's global-route
-metrics. Detailed routing ended its first pass with 9,246 violations
-(gy_rxparse's first pass had 1,816) and was stopped in its second pass, at
-the end of the time given to this work. gy_ordtab therefore has no
-sign-off figures, and whether the router converges on it is not known.
+metrics. Detailed routing ended its first pass with 11,555 violations
+(gy_rxparse's first pass had 1,816) and was stopped at 30% of its second
+pass, with 8,778 violations, at the end of the time given to that work.
+
+The reports of that layout do not show congestion near the 32 fakeregfile
+macros. The violations of the first pass by layer are listed below.
+
+=========== ========= ====================================================
+Layer       Count     Kinds
+=========== ========= ====================================================
+M1          307       spacing 306, recheck 1
+M2          8,244     end-of-line keep-out 4,740, recheck 1,393,
+                      short 913, end-of-line 889, spacing 309
+M3          1,980     recheck 632, spacing 499, end-of-line keep-out 476,
+                      short 223, end-of-line 150
+M4          569       recheck 213, end-of-line keep-out 182, spacing 71,
+                      short 59, end-of-line 44
+M5 to M7    246       short 104, recheck 70, other 72
+Vias        209       cut spacing 172, short 37
+=========== ========= ====================================================
+
+Nearly nine in ten sit on M2 and M3, where the standard-cell pins are
+reached, and 569 on M4, the layer of every macro pin. Global routing left
+no overflow on any layer, and the busiest layer (M3) used 26.7% of its
+tracks. The standard cells fill 20.1% of the core. With the placement
+binned at 5 um, the densest bin is 75% full and 19 of the 589 bins that
+hold cells are over 60%, 4 of them within 6 um of a macro. The router
+peaked at 14.8 GB with 3 threads. The stop was therefore one of time, with
+the count falling, and a lower utilization or a larger macro halo has no
+finding to address. The third layout continues the second from its global
+route (section 4.3).
 
 5 Gate-level reset check
 ========================
