@@ -15,11 +15,10 @@ fakeregfile macros through the RAM wrappers. Layout is timed at two
 corners: WC, with the slow (SS) libraries, and BC, with the fast (FF)
 libraries. Both corners read the macro libraries as well.
 
-The small build has 425,496 standard cells (``make synth-small``) and the
-large build over 920,000. Both are far past the 40,000 cells up to which the
-flow is run on a block whole, so layout runs unit by unit at the small
-build's parameters. A unit that is itself past 40,000 cells is laid out at a
-reduced size, which the layout table states.
+The small build has 416,280 cells (``make synth-small``, section 3.1),
+far past the 40,000 cells up to which the flow is run on a block whole, so
+layout runs unit by unit at the small build's parameters. A unit that is
+itself past 40,000 cells is laid out at a reduced size.
 
 The make targets are listed below.
 
@@ -29,6 +28,7 @@ Target                                                 Action
 ``make synth``                                         Synthesis of the large build, timed at WC
 ``make synth-small``                                   Synthesis of the small build, timed at WC
 ``make synth-paths-small``                             Paths between units of the small build
+``make synth-paths-large``                             Paths between units of the large build
 ``make synth SYNTH_TOP=u SYNTH_PARAMS="..."``          Synthesis of unit ``u`` alone
 ``make pnr-synth-u``                                   Synthesis of unit ``u`` at its layout size
 ``make pnr-u``                                         Layout of unit ``u``, then its sign-off check
@@ -131,176 +131,118 @@ neighbour's clock and that of the reference flop is not modelled beyond the
 3 Synthesis
 ===========
 
-3.1 Unit sizes
---------------
-
-Each unit was synthesized alone at the size at which it is laid out, with
-the same configuration and constraints (``make pnr-synth-u``). The cell
-counts below decide which units are laid out at the small build's
-parameters and which at a reduced size.
-
-============ ========================= ======== ======= ===================== ===========
-Unit         Parameters                Cells    Flops   Macros                Area (um2)
-============ ========================= ======== ======= ===================== ===========
-gy_time      PORTS 1                   5,256    628     --                    720
-gy_mac       defaults                  6,542    370     --                    880
-gy_rxparse   PORTS 1, SESSIONS 8       9,925    1,492   --                    1,430
-gy_txsched   PORTS 1, SESSIONS 8       27,604   3,507   1 fakeregfile 128x64  3,854
-gy_frame     SESSIONS 8                36,164   5,337   8 fakeregfile 128x64  7,066
-gy_csr       PORTS 1, SESSIONS 8,      36,711   6,590   3 fakeregfile 128x64  5,972
-             ORDERS 512
-gy_rtx       PORTS 1, SESSIONS 8       39,190   5,916   4 fakeram7 256x256    16,314
-gy_ordtab    PORTS 1, SESSIONS 8,      26,982   4,561   32 fakeregfile 128x64 12,778
-             ORDERS 512
-gy_txspec    SESSIONS 8, PORT 0        73,857   11,469  8 fakeregfile 128x64  12,131
-gy_session   PORTS 1, SESSIONS 8       78,412   16,643  --                    11,817
-gy_tcprx     PORTS 1, SESSIONS 8,      91,053   9,211   4 fakeregfile 128x64  12,613
-             OOO_BYTES 4096
-============ ========================= ======== ======= ===================== ===========
-
-Cells count standard cells only, and the area includes the macros.
-
-gy_txspec is past 40,000 cells at the small size, and no parameter brings
-it below. Three RAMs of 4,096 bits or less are built in flops by the RAM
-wrapper: the append buffer (21,421 cells) and the two header template
-halves (10,844 and 10,810 cells). Only the template halves shrink with
-SESSIONS, and the rest of the unit alone is 52,203 cells. gy_txspec has
-therefore not been laid out.
-
-gy_session is past 40,000 cells as well. Its session-context RAM is built
-in flops (21,548 cells) for the same reason, and the rest of the unit
-(56,864 cells) holds the per-session hot fields and the event pipeline.
-A reduced size with fewer sessions has not been synthesized, so gy_session
-has not been laid out either.
-
-gy_tcprx is the largest unit at the small size. Its out-of-order store
-gy_tcprx_ooo is 53,908 cells even at 8 sessions and 16 blocks, for the
-reasons given for the large size in section 3.2. It has not been laid
-out.
-
-3.2 Mapping time of gy_tcprx_ooo at the large size
---------------------------------------------------
-
-The last large-build synthesis stopped in technology mapping of
-gy_tcprx_ooo. The unit was therefore synthesized alone at the large size
-(``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64
-OOO_BYTES 16384"``) with a limit of one hour, and a second run of the same
-flow script printed the cell statistics after each major command and stopped
-before ABC. Both ran on a machine loaded with about 20 runnable processes on
-8 cores, so each got about a fifth of a core, and CPU times are given with
-the wall times.
-
-The steps and the cells of the unit's own top level are listed below. The
-submodules that synthesis keeps apart (two drain engines of 11,598 cells,
-two write queues of 4,696 cells and the store RAM wrapper) stay small.
-
-============================================ ========= ========== =============
-Step                                         Wall      CPU        Cells after
-============================================ ========= ========== =============
-Coarse synthesis, hierarchy kept             222 s     --         10,899 word-level
-Coarse synthesis again, with flattening      175 s     --         10,899 word-level
-Fine synthesis (techmap and opt)             614 s     --         378,501 gates
-``opt -purge``                               194 s     --         378,501 gates
-Flop mapping and ``opt``                     330 s     --         426,965 in all
-Yosys before ABC, whole                      1,608 s   320 s      --
-ABC on the flat gy_tcprx_ooo module          > 2,300 s > 380 s    not finished
-============================================ ========= ========== =============
-
-The 378,501 gates of the unit's top level (167,797 multiplexers, 93,446 AND,
-54,533 OR and 33,923 XOR gates, 23,627 flops) go to ABC as one netlist and
-through its five rounds of restructuring and mapping. Most of them come from
-the held-run table, which is 64 sessions of four runs (260 bits) in flops.
-It has seven 64-to-1 read ports (the merge pipeline of each port, the drain
-end of each port, the release check and the drain pick of each port) and a
-write select per session from two merges, two drain ends and the session
-reset. Counted by bits, the read ports make about 84,000 of the
-multiplexers and the write selects about 70,000. The rest is mostly the 64
-per-session subtractors that compare the first run with RCV.NXT every
-cycle, the 256 window compares of the block release check and four
-64-block tag lookups.
-
-3.3 Small build
+3.1 Small build
 ---------------
 
 The whole small build was synthesized and timed at WC before placement
-(``make synth-small``). The run was of the tree before the restructured
-out-of-order store, the drain in free cycles, the replay changes and the
-send-side close fix, so its figures are not those of the current tree.
-Yosys took 48 min 3 s of wall time and 978 s of CPU,
-and the whole target 51 min 36 s, on a machine shared with seven other
-builds. OpenSTA read the netlist with the slow libraries and the macro
-libraries, with ideal clocks and with recovery and removal checks off,
-because the reset is not yet buffered. The timing step of that run stopped
-on the constraint file, which was being edited while synthesis ran, so it
-was run again alone on the same netlist with the target's own command and
-``scripts/synth_report.sh``. The build has 425,496 standard cells,
-64,667 flops, no latch and 60 macros (4 fakeram7 256x256 and 56 fakeregfile
-128x64).
+(``make synth-small``, with one core). OpenSTA read the netlist with the slow
+libraries and the macro libraries, with ideal clocks and with recovery and
+removal checks off, because the reset is not yet buffered. The build has
+416,280 cells, of which 60 are macros (4 fakeram7 256x256 and 56
+fakeregfile 128x64), 65,067 flops and no latch. Yosys took 47 min 25 s of
+wall time and 977 s of CPU, and the whole target 52 min 39 s, on a machine
+shared with other builds.
 
-The figures of each unit are listed below. Cells and flops are counted on
-the netlist by OpenSTA, and the slack is that of the worst path ending in
-the unit. Synthesis flattens gy_mac, gy_rxparse, gy_ordtab, gy_txsched and
-gy_rtx into gy_toe with dotted instance names, and their cells are counted
-by that name. The row gy_toe holds the glue logic left at the top and the
-paths that end on a top-level output.
+The figures of each unit are listed below. Cells (macros included) and
+flops are counted on the netlist by OpenSTA, and the slack is that of the
+worst path ending in the unit. Synthesis flattens gy_ordtab, gy_txsched,
+gy_rtx, gy_rxparse, gy_mac and gy_rst_sync into gy_toe with dotted
+instance names, and their cells are counted by that name. The row gy_toe
+holds the glue logic left at the top and the paths that end on a top-level
+output.
 
-==================== ========= ======== ======= ==================
-Unit                 Cells     Flops    Macros  Worst setup, WC
-==================== ========= ======== ======= ==================
-gy_rst_sync          2         2        0       +2,430.8 ps
-gy_time              4,932     628      0       +1,146.5 ps
-gy_mac               6,326     370      0       +701.1 ps
-gy_rxparse           9,783     1,492    0       +1,250.8 ps
-gy_tcprx             91,677    8,915    4       +938.8 ps
-gy_frame             30,594    4,568    8       +726.0 ps
-gy_session           77,455    16,643   0       +1,111.3 ps
-gy_ordtab            27,089    4,561    32      +1,381.3 ps
-gy_txsched           27,510    3,510    1       +1,075.7 ps
-gy_txspec            73,725    11,471   8       +604.5 ps
-gy_rtx               39,346    5,916    4       +1,271.6 ps
-gy_csr               36,567    6,590    3       +553.2 ps
-gy_toe               490       1        0       +495.6 ps
-==================== ========= ======== ======= ==================
+============ ======== ======= ======= =========== ===================================
+Unit         Cells    Flops   Macros  Setup, WC   Start of the worst path
+============ ======== ======= ======= =========== ===================================
+gy_rst_sync  2        2       0       +2,430.8 ps gy_rst_sync
+gy_time      5,004    628     0       +1,037.8 ps ``time_in``
+gy_mac       6,300    370     0       +573.3 ps   ``ord_arm``, through gy_txsched and
+                                                  gy_txspec
+gy_rxparse   10,034   1,492   0       +1,314.9 ps gy_mac
+gy_tcprx     76,608   8,544   4       +806.3 ps   gy_session
+gy_frame     35,983   5,337   8       +726.7 ps   gy_frame
+gy_session   76,957   16,643  0       +1,145.1 ps gy_session
+gy_ordtab    27,060   4,561   32      +1,367.5 ps gy_ordtab
+gy_txsched   27,663   3,510   1       +1,058.2 ps ``ord_arm``
+gy_txspec    74,098   11,473  8       +626.9 ps   ``ord_arm``, through gy_txsched
+gy_rtx       39,513   5,916   4       +1,254.5 ps ``ord_arm``, through gy_txsched
+gy_csr       36,561   6,590   3       +543.0 ps   ``ord_arm``, through gy_txsched and
+                                                  gy_txspec
+gy_toe       497      1       0       +495.7 ps   ``s_axil_awaddr``, through gy_csr
+============ ======== ======= ======= =========== ===================================
 
 Every slack is positive at 2,560 ps. The worst path of the build runs from
-``s_axil_awaddr`` to ``s_axil_awready`` through the write address decode of
-gy_csr, port to port, with +495.6 ps. The worst paths into gy_csr, gy_txspec
-and gy_mac start at ``ord_arm`` and pass the arm checks of gy_txsched.
+``s_axil_awaddr[10]`` to ``s_axil_awready`` through the write address
+decode of gy_csr, port to port, with +495.7 ps. The worst paths into gy_csr,
+gy_txspec and gy_mac start at ``ord_arm[132]`` and pass the arm checks of
+gy_txsched and the frame start of gy_txspec. The one into gy_tcprx starts
+at a session event register of gy_session and ends at a ready flag of the
+out-of-order run table.
 
-3.4 Paths between units
+gy_txspec, gy_session and gy_tcprx are each past 40,000 cells at the small
+build's size. Their layouts at reduced sizes are not among the runs
+recorded here.
+
+LARGE_BUILD_SECTION
+
+3.3 Paths between units
 -----------------------
 
-The paths between units were timed on the same netlist
-(``make synth-paths-small``) with OpenSTA's ``find_timing_paths`` and
-``report_checks -through`` on the ports of the modules that synthesis
-keeps. Each row gives the worst path through the pins named.
+The paths between units were timed on the same netlists
+(``make synth-paths-small`` and ``make synth-paths-large``) with OpenSTA's
+``find_timing_paths`` and ``report_checks -through`` on the ports of the
+modules that synthesis keeps. Each row gives the worst path through the
+pins named.
 
-=================================== ============================================== ============
-Path                                Pins crossed                                   Worst setup
-=================================== ============================================== ============
-Record FIFO head into gy_ordtab     ``frame_ordtab_rec*`` into the bank pipeline   +1,712.9 ps
-Record pop back into the FIFO       ``ordtab_frame_rec_ready`` into gy_frame       +1,541.0 ps
-Key RAM through the arm checks      ``key_new_rdata``, ``key_orig_rdata`` into     +787.7 ps
-                                    the gy_ordtab arm stage
-Arm response into gy_txspec         ``ordtab_txsched_arm_rsp`` into gy_txsched,    +787.7 ps
-                                    then ``txsched_txspec_*`` into gy_txspec
-Schedule into gy_txspec             ``txsched_txspec_*`` into gy_txspec            +553.2 ps
-Drain-end selection                 ``drain_end*`` of the gy_tcprx_ooo drain       +1,254.9 ps
-Staged segment into the grant       ``rtx_txsched_stage*`` into the port arbiter   +860.0 ps
-VLAN tag check on the grant         ``arm_port_vlan*`` into the port arbiter       +860.3 ps
-Retransmission grant to gy_rtx      ``txsched_rtx_grant``, ``txsched_rtx_discard`` +1,271.6 ps
-=================================== ============================================== ============
+The paths are listed below with their figures in the small build.
 
-The key RAM path and the arm response path are the same path. It starts
-at the read data of a key RAM of gy_ordtab, passes the arm checks of
-gy_txsched and the frame start of gy_txspec, and ends at the transmit data
-register of gy_mac. In the small build there is one order-table bank, so
-the record FIFO feeds the bank pipeline directly and the bank hash is only
-the set index fold in the pipeline. The path of the record head runs
-through the pipeline's grant and back to the FIFO's read pointer. The staged
-segment, tag check and schedule paths end at the read enable of the host
-transmit queue in gy_csr. The large build, with two banks and the record
-dispatcher, has not been synthesized on this tree (section 6).
+=========================== ===================================== ============================== ============
+Path                        Pins crossed                          Units, start to end            Setup, WC
+=========================== ===================================== ============================== ============
+Record FIFO head into       ``frame_ordtab_rec*`` into the bank   gy_frame, gy_ordtab, gy_frame  +1,621.7 ps
+gy_ordtab                   pipeline
+Record pop back into the    ``ordtab_frame_rec_ready`` into       gy_ordtab, gy_frame            +1,586.5 ps
+FIFO                        gy_frame
+Key RAM through the arm     ``key_new_rdata``, ``key_orig_rdata`` gy_ordtab, gy_txsched,         +906.4 ps
+checks                      into the gy_ordtab arm stage          gy_txspec, gy_mac
+Arm response into           ``ordtab_txsched_arm_rsp`` into       gy_ordtab, gy_txsched,         +906.4 ps
+gy_txspec                   gy_txsched, then ``txsched_txspec_*`` gy_txspec, gy_mac
+                            into gy_txspec
+Schedule into gy_txspec     ``txsched_txspec_*`` into gy_txspec   ``ord_arm``, gy_txsched,       +543.0 ps
+                                                                  gy_txspec, gy_csr
+Drain-end selection         ``drain_end*`` of the first           gy_session, gy_tcprx           +806.3 ps
+                            gy_tcprx_ooo drain
+Staged segment into the     ``rtx_txsched_stage*`` into the port  gy_rtx, gy_txsched, gy_txspec, +941.6 ps
+grant                       arbiter                               gy_csr
+VLAN tag check on the       ``arm_port_vlan*`` into the port      gy_csr, gy_txsched, gy_txspec, +914.1 ps
+retransmission grant        arbiter                               gy_csr
+Retransmission grant to     ``txsched_rtx_grant``,                ``ord_arm``, gy_txsched,       +1,254.5 ps
+gy_rtx                      ``txsched_rtx_discard``               gy_rtx
+=========================== ===================================== ============================== ============
+
+The start and end of each path are named below.
+
+=========================== ======================================================================
+Path                        Start and end in the small build
+=========================== ======================================================================
+Record FIFO head            ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.held_q[0]`` to
+                            ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.fetch_ptr_q[8]``
+Record pop                  ``u_ordtab.u_arm/cb_issue_ptr_q[1]`` to the same FIFO read pointer
+Key RAM and arm response    read data 51 of ``u_ordtab.g_bank[0].g_way[0].u_key_b`` to
+                            ``g_port[0].u_mac.u_tx/xgmii_tx_data[18]``
+Schedule into gy_txspec     ``ord_arm[132]`` to the read enable of the host transmit queue
+                            macro of gy_csr (``u_csr/u_txq.g_port[0].u_store``)
+Drain-end selection         ``u_session/session_csr_event_session[1]`` to
+                            ``u_tcprx/u_ooo/u_runs/g_row[7].u_row/ready``
+Staged segment              ``u_rtx.g_port[0].u_stage/seg_start_q[0]`` to the same read enable
+VLAN tag check              ``u_csr/u_regs/csr_tpl_wr[32]`` to the same read enable
+Retransmission grant        ``ord_arm[132]`` to ``u_rtx.g_port[0].u_stage/state_q[0]``
+=========================== ======================================================================
+
+The key RAM path and the arm response path are the same path. In the
+small build there is one order-table bank, so the record FIFO feeds the
+bank pipeline directly and the bank hash is only the set index fold in the
+pipeline.
 
 4 Layout
 ========

@@ -67,6 +67,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
+# gy_csr has 2,830 ports, 5.8 per um of die edge at 40%. Global routing at
+# 40% overflowed in 267 routing cells, all within 20 um of the left edge,
+# beside its densest pins. 30% gives 15% more edge and a third more tracks.
+ifeq ($(GY_TOP),gy_csr)
+export CORE_UTILIZATION = 30
+endif
+
 # Hold is repaired to 20 ps, in ps at both corners, because timing after
 # extraction differs from the global-route estimate at which it is repaired.
 export HOLD_SLACK_MARGIN = 20
