@@ -183,7 +183,11 @@ gy_txspec, gy_session and gy_tcprx are each past 40,000 cells at the small
 build's size. Their layouts at reduced sizes are not among the runs
 recorded here.
 
-LARGE_BUILD_SECTION
+3.2 Large build
+---------------
+
+``make synth`` of the large build was still in technology mapping when
+this was written, so there are no large-build figures.
 
 3.3 Paths between units
 -----------------------
@@ -254,7 +258,10 @@ Each unit is placed at 40% core utilization with a placement density of
 0.55, with the flow's own clock tree synthesis, timing repair after
 placement, clock tree and global route, and detailed routing with antenna
 repair. Timing after routing uses parasitics extracted by OpenRCX with the
-platform's rules. Hold is repaired by the flow at both corners together.
+platform's rules. Hold is repaired by the flow at both corners together,
+to a margin of 20 ps. gy_csr alone is placed at 30% utilization, for the
+reason given in section 4.3. No layout recorded here has yet run with that
+setting or with the reset timed in the unit (section 2.1).
 
 ``make pnr-u`` runs the flow to its final report and then
 ``scripts/pnr_check.sh``. The flow's final report step also runs
@@ -268,40 +275,81 @@ when the router's DRC count is not zero, or when any of the four slacks
 4.2 Results
 -----------
 
-The per-unit layout results are listed below. Every unit is laid out at
-the small build's parameters. gy_txspec, gy_session and gy_tcprx are past
-40,000 cells (section 3.1) and are not laid out until their flop RAMs and
-held-run table are restructured. Setup is read at WC and hold at BC from
-``6_gy_signoff.rpt``, and the DRC count is the router's. The column Ports
-gives the reference of the port delays in that run (section 2.2): ideal for
-the clock edge, flop for the clock at a flop of the unit.
+The units that have passed ``scripts/pnr_check.sh`` are listed below, each
+at the small build's parameters and with the port delays against a unit
+flop. Setup is read at WC and hold at BC from ``6_gy_signoff.rpt``, and
+the DRC count is the router's. Cells are standard cells after routing.
 
-========== ================= ======= =========== ========== ========= ===== ===== ========================
-Unit       Size              Cells   Area        Setup WC   Hold BC   DRC   Ports Make target
-========== ================= ======= =========== ========== ========= ===== ===== ========================
-gy_time    PORTS 1           6,651   800.6 um2   +586.9 ps  +18.5 ps  0     flop  ``make pnr-gy_time``
-gy_mac     defaults          7,162   909.4 um2   +355.7 ps  +26.6 ps  0     flop  ``make pnr-gy_mac``
-gy_rxparse PORTS 1,          12,354  1,611.7 um2 +444.6 ps  +36.3 ps  0     ideal ``make pnr-gy_rxparse``
-           SESSIONS 8
-========== ================= ======= =========== ========== ========= ===== ===== ========================
+========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
+Unit       Size      Cells   Area        Setup WC   Hold BC   Setup BC    Hold WC   DRC   Wall    Make target
+========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
+gy_time    PORTS 1   6,651   800.6 um2   +586.9 ps  +18.5 ps  +1,238.4 ps +22.1 ps  0     19 min  ``make pnr-gy_time``
+gy_mac     defaults  7,162   909.4 um2   +355.7 ps  +26.6 ps  +1,134.0 ps +47.6 ps  0     22 min  ``make pnr-gy_mac``
+========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
 
-Every unit in the table was routed with every net and passed
-``scripts/pnr_check.sh``. At the other corners the worst setup slack is
-+1,238.4 ps (gy_time), +1,134.0 ps (gy_mac) and +1,176.4 ps (gy_rxparse) at
-BC, and the worst hold slack +22.1 ps, +47.6 ps and +91.2 ps at WC.
+Both were laid out from an earlier tree, whose sources for these two units,
+configuration and constraints are the same as those of this tree. The 20 ps
+hold margin was added because +1.7 ps of hold on gy_time after global
+routing, in its first layout, left no room for the change from the
+global-route estimate to extracted parasitics. That layout (7,753 cells,
++613.7 ps setup at WC, +11.0 ps hold at BC) and the first layout of gy_mac
+(7,569 cells, +415.7 ps and +13.4 ps) were placed and routed without the
+margin and are superseded by the rows above.
 
-The 20 ps hold margin of ``syn/config.mk`` was added because +1.7 ps of
-hold on gy_time after global routing, in its first layout, left no room for
-the change from the global-route estimate to extracted parasitics. That
-layout (7,753 cells, +613.7 ps setup at WC, +11.0 ps hold at BC) and the
-first layout of gy_mac (7,569 cells, +415.7 ps and +13.4 ps) were placed
-and routed without the margin. The gy_time and gy_mac rows are their
-second layouts, with the margin and the port delays against a unit flop,
-which took 19 min and 22 min of wall time. gy_rxparse was laid out with
-the margin, in 1 h 21 min of wall time with 3 cores on the shared
-machine. Its hold repair after clock tree synthesis
-inserted 1,523 hold buffers, most of them on input paths, because its port
-delays were still given against the ideal clock edge.
+4.3 Failed and unfinished layouts
+---------------------------------
+
+The other layouts of this tree are listed below with the last stage they
+reached. Cells, setup and hold are the flow's global-route metrics, with
+setup and hold taken over both corners, unless the row says otherwise. They
+are not sign-off figures.
+
+========== =================== ============ ================== ======= ========== ========
+Unit       Size                Result       Stage reached      Cells   Setup      Hold
+========== =================== ============ ================== ======= ========== ========
+gy_rtx     PORTS 1, SESSIONS 8 running      detailed routing   44,676  +398.6 ps  +18.9 ps
+gy_frame   SESSIONS 8          running      detailed routing   37,865  +2.8 ps    +27.8 ps
+gy_txsched PORTS 1, SESSIONS 8 running      detailed routing   33,224  +66.4 ps   +20.3 ps
+gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
+           8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
+gy_rxparse PORTS 1, SESSIONS 8 not started  --                 --      --         --
+gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps  +17.9 ps
+           8, ORDERS 512       (earlier
+                               tree)
+========== =================== ============ ================== ======= ========== ========
+
+gy_rtx, gy_frame and gy_csr were started together from the release tree
+(``make pnr-gy_rtx``, ``make pnr-gy_frame``, ``make pnr-gy_csr``) and
+gy_txsched when gy_csr had failed (``make pnr-gy_txsched``), each with two
+cores on a machine shared with other layouts and syntheses. The three
+still running had not finished when this was written. gy_rxparse waits for
+a free slot, so it has no layout with the current port reference. Its
+earlier layout, with the port delays against the ideal clock edge, is
+superseded.
+
+gy_csr failed in global routing (``GRT-0116 Global routing finished with
+congestion``) after 1 h 21 min of wall time. After 30 extra iterations 280
+overflows were left, 218 of them on M6, 33 on M4, 14 on M2 and the rest on
+M3, M5 and M7. All 267 congested routing cells (255 horizontal, 12
+vertical) lie within 20 um of the left die edge, between 80 um and 130 um
+up, beside the densest of its 2,830 pins. Their nets are mostly the
+``session_hot`` input bus from gy_session, the host transmit data and the
+host transmit queue input. The placement was not dense (37.6% standard-cell
+utilization after detailed placement), so the overflow is one of pin
+density at the edge. ``syn/config.mk`` now places gy_csr at 30%, which
+gives 15% more die edge and a third more routing tracks, and a second
+layout with that setting is likely to route. It has not been run.
+
+gy_frame reached global routing with +2.8 ps of setup. The worst path runs
+from the pre-decode register ``u_pre/pre_q[513]`` through 30 cells of the
+boundary chain (``u_chain``) to the carry register ``wb_carry_q1[21]``,
+which is the one-cycle carry loop of the deframer. At floorplan, with no
+wires, the worst path of the unit had +686.2 ps (another path), so this one
+had at least as much. It had +102.7 ps after detailed placement, +87.9 ps
+after clock tree synthesis and +2.8 ps after global routing, with fanouts
+of 17 to 39 along the chain. Detailed routing and extraction can take that
+slack below zero.
+
 
 The first layout of gy_ordtab (``make pnr-gy_ordtab``, port delays against
 the ideal edge) stopped in hold repair after clock tree synthesis with
@@ -350,8 +398,15 @@ binned at 5 um, the densest bin is 75% full and 19 of the 589 bins that
 hold cells are over 60%, 4 of them within 6 um of a macro. The router
 peaked at 14.8 GB with 3 threads. The stop was therefore one of time, with
 the count falling, and a lower utilization or a larger macro halo has no
-finding to address. The third layout continues the second from its global
-route (section 4.3).
+finding to address.
+
+The sources that gy_ordtab reads are those of the second layout, apart from
+package constants and a record type that it does not use, and it ran with
+the configuration and constraints of the release tree. A third layout can
+therefore continue the second from its global route, with the reset still
+untimed in the unit, and the falling count suggests that it would route
+with no change of setting. It has not been run,
+because no layout slot was free.
 
 5 Gate-level reset check
 ========================
