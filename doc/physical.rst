@@ -420,7 +420,9 @@ listed below is unknown in any cycle from the first edge in reset to the
 end.
 
 The units, the control outputs checked and the results are listed below.
-Each unit netlist is the synthesized netlist of ``make pnr-synth-u``.
+Each unit netlist is the synthesized netlist of ``make pnr-synth-u``. The
+netlists of this section, unit and whole build, were synthesized from an
+earlier tree, and the checks have not been run on the release tree.
 
 ========== ================================================================ ======
 Unit       Control outputs checked                                          Result
@@ -485,15 +487,17 @@ layouts. No top-level test has run on a netlist.
 6 Not run
 =========
 
-``make synth`` (the large build) was not run on this tree, so there are no
-large-build figures and the paths through its record dispatcher and second
-bank are not timed. ``make synth-small`` was not run again on the current
-tree. gy_tcprx_ooo, restructured after section 3.2 was measured, maps alone
-at the large size in 875 s to 276,114 cells and 27,190 flops with a worst
-setup slack of -17.3 ps, on a path from its input ``ooo_beat`` through the
-block tag lookup (``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2
-SESSIONS 64 OOO_BYTES 16384"``). gy_txsched, gy_frame, gy_csr and gy_rtx
-have not been laid out, and gy_txspec, gy_session and gy_tcprx have no size
-at which they can be (section 3.1). gy_rxparse was laid out with the port
-delays against the ideal clock edge and has not been laid out again with
-the current reference.
+The following were not run on the release tree, or did not finish.
+
+* Large build: ``make synth`` had not finished when this was written, so
+  ``make synth-paths-large`` could not run and the paths through the
+  record dispatcher and the second bank are not timed.
+* Layouts: gy_rtx, gy_frame and gy_txsched had not finished, gy_csr failed
+  in global routing, and gy_rxparse had not started (section 4.3). gy_csr
+  at 30% utilization and a third layout of gy_ordtab have not been run.
+  gy_txspec, gy_session and gy_tcprx are not among the layouts recorded
+  here.
+* Reset release: recovery and removal are not checked before placement,
+  and the layouts of the release tree took ``rst_n`` of each unit as a
+  false path, so the release of the reset is not timed anywhere.
+* Gate level: the checks of section 5 ran on netlists of an earlier tree.
