@@ -308,24 +308,32 @@ are not sign-off figures.
 Unit       Size                Result       Stage reached      Cells   Setup      Hold
 ========== =================== ============ ================== ======= ========== ========
 gy_rtx     PORTS 1, SESSIONS 8 running      detailed routing   44,676  +398.6 ps  +18.9 ps
-gy_frame   SESSIONS 8          running      detailed routing   37,865  +2.8 ps    +27.8 ps
-gy_txsched PORTS 1, SESSIONS 8 running      detailed routing   33,224  +66.4 ps   +20.3 ps
+gy_frame   SESSIONS 8          killed       detailed routing   37,865  +2.8 ps    +27.8 ps
+gy_txsched PORTS 1, SESSIONS 8 killed       detailed routing   33,224  +66.4 ps   +20.3 ps
 gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
            8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
-gy_rxparse PORTS 1, SESSIONS 8 not started  --                 --      --         --
+gy_rxparse PORTS 1, SESSIONS 8 running      synthesis          --      --         --
 gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps  +17.9 ps
            8, ORDERS 512       (earlier
                                tree)
 ========== =================== ============ ================== ======= ========== ========
 
 gy_rtx, gy_frame and gy_csr were started together from the release tree
-(``make pnr-gy_rtx``, ``make pnr-gy_frame``, ``make pnr-gy_csr``) and
-gy_txsched when gy_csr had failed (``make pnr-gy_txsched``), each with two
-cores on a machine shared with other layouts and syntheses. The three
-still running had not finished when this was written. gy_rxparse waits for
-a free slot, so it has no layout with the current port reference. Its
-earlier layout, with the port delays against the ideal clock edge, is
-superseded.
+(``make pnr-gy_rtx``, ``make pnr-gy_frame``, ``make pnr-gy_csr``), each
+with two cores on a machine shared with other layouts and syntheses.
+gy_txsched was started when gy_csr had failed (``make pnr-gy_txsched``)
+and gy_rxparse when gy_frame and gy_txsched had been killed
+(``make pnr-gy_rxparse``). The rows marked running had not finished when
+this was written.
+
+gy_frame and gy_txsched were killed by the operating system for lack of
+memory in the first pass of detailed routing, after 2 h 11 min and
+40 min of wall time. The router of gy_frame had reached 60% of the pass
+with 3,814 violations and 10.4 GB, and that of gy_txsched 30% with 1,472
+violations and 7.0 GB. Neither run says anything about the design. Both
+can be run again with the same settings, and ``make pnr-u`` then resumes
+at detailed routing from the saved global route, but only with enough
+free memory for the router.
 
 gy_csr failed in global routing (``GRT-0116 Global routing finished with
 congestion``) after 1 h 21 min of wall time. After 30 extra iterations 280
@@ -492,8 +500,9 @@ The following were not run on the release tree, or did not finish.
 * Large build: ``make synth`` had not finished when this was written, so
   ``make synth-paths-large`` could not run and the paths through the
   record dispatcher and the second bank are not timed.
-* Layouts: gy_rtx, gy_frame and gy_txsched had not finished, gy_csr failed
-  in global routing, and gy_rxparse had not started (section 4.3). gy_csr
+* Layouts: gy_rtx and gy_rxparse had not finished, gy_frame and gy_txsched
+  were killed for lack of memory, and gy_csr failed in global routing
+  (section 4.3). gy_csr
   at 30% utilization and a third layout of gy_ordtab have not been run.
   gy_txspec, gy_session and gy_tcprx are not among the layouts recorded
   here.
