@@ -502,10 +502,9 @@ The following were not run on the release tree, or did not finish.
   record dispatcher and the second bank are not timed.
 * Layouts: gy_rtx and gy_rxparse had not finished, gy_frame and gy_txsched
   were killed for lack of memory, and gy_csr failed in global routing
-  (section 4.3). gy_csr
-  at 30% utilization and a third layout of gy_ordtab have not been run.
-  gy_txspec, gy_session and gy_tcprx are not among the layouts recorded
-  here.
+  (section 4.3). gy_csr at 30% utilization and a third layout of gy_ordtab
+  have not been run. gy_txspec, gy_session and gy_tcprx are not among the
+  layouts recorded here.
 * Reset release: recovery and removal are not checked before placement,
   and the layouts of the release tree took ``rst_n`` of each unit as a
   false path, so the release of the reset is not timed anywhere.
