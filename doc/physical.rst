@@ -505,11 +505,12 @@ The following were not run on the release tree, or did not finish.
 * Large build: ``make synth`` had not finished when this was written, so
   ``make synth-paths-large`` could not run and the paths through the
   record dispatcher and the second bank are not timed.
-* Layouts: gy_rtx, gy_frame and gy_txsched were killed for lack of memory
-  (gy_frame is running again), gy_rxparse had not finished, and gy_csr failed in global routing
-  (section 4.3). gy_csr at 30% utilization had not finished, and a third
-  layout of gy_ordtab has not been run. gy_txspec, gy_session and gy_tcprx are not among the
-  layouts recorded here.
+* Layouts: gy_rtx, gy_frame and gy_txsched were killed for lack of
+  memory, and gy_frame is running again. gy_rxparse had not finished, and
+  gy_csr failed in global routing (section 4.3). gy_csr at 30% utilization
+  had not finished, and a third layout of gy_ordtab has not been run.
+  gy_txspec, gy_session and gy_tcprx are not among the layouts recorded
+  here.
 * Reset release: recovery and removal are not checked before placement,
   and the layouts of the release tree took ``rst_n`` of each unit as a
   false path, so the release of the reset is not timed anywhere.
