@@ -313,7 +313,7 @@ gy_frame   SESSIONS 8          killed, then detailed routing   37,865  +2.8 ps  
 gy_txsched PORTS 1, SESSIONS 8 killed       detailed routing   33,224  +66.4 ps   +20.3 ps
 gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
            8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
-gy_rxparse PORTS 1, SESSIONS 8 running      synthesis          --      --         --
+gy_rxparse PORTS 1, SESSIONS 8 running      detailed routing   10,832  +399.2 ps  +30.1 ps
 gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps  +17.9 ps
            8, ORDERS 512       (earlier
                                tree)
@@ -325,7 +325,9 @@ with two cores on a machine shared with other layouts and syntheses.
 gy_txsched was started when gy_csr had failed (``make pnr-gy_txsched``)
 and gy_rxparse when gy_frame and gy_txsched had been killed
 (``make pnr-gy_rxparse``). The rows marked running had not finished when
-this was written.
+this was written. With the port delays against a unit flop, clock tree
+synthesis of gy_rxparse inserted one hold buffer, where its earlier layout
+against the ideal clock edge had needed 1,523.
 
 gy_rtx, gy_frame and gy_txsched were killed by the operating system for
 lack of memory in the first pass of detailed routing, after 2 h 21 min,
