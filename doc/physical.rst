@@ -186,8 +186,9 @@ recorded here.
 3.2 Large build
 ---------------
 
-``make synth`` of the large build was still in technology mapping when
-this was written, so there are no large-build figures.
+``make synth`` of the large build was still in technology mapping after
+2 h 20 min of wall time when this was written, so there are no
+large-build figures.
 
 3.3 Paths between units
 -----------------------
@@ -308,8 +309,7 @@ are not sign-off figures.
 Unit       Size                Result       Stage reached      Cells   Setup      Hold
 ========== =================== ============ ================== ======= ========== ========
 gy_rtx     PORTS 1, SESSIONS 8 killed       detailed routing   44,676  +398.6 ps  +18.9 ps
-gy_frame   SESSIONS 8          killed, then detailed routing   37,865  +2.8 ps    +27.8 ps
-                               running
+gy_frame   SESSIONS 8          killed twice detailed routing   37,865  +2.8 ps    +27.8 ps
 gy_txsched PORTS 1, SESSIONS 8 killed       detailed routing   33,224  +66.4 ps   +20.3 ps
 gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
            8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
@@ -337,8 +337,8 @@ violations and 10.4 GB, and that of gy_txsched 30% with 1,472 violations
 and 7.0 GB. None of these runs says anything about the design. Each can be
 run again with the same settings, and ``make pnr-u`` then resumes at
 detailed routing from the saved global route, but only with enough free
-memory for the router. gy_frame was started again in that way and was in
-detailed routing when this was written.
+memory for the router. gy_frame was started again in that way and was
+killed again early in the first pass.
 
 gy_csr failed in global routing (``GRT-0116 Global routing finished with
 congestion``) after 1 h 21 min of wall time. After 30 extra iterations 280
@@ -351,9 +351,10 @@ host transmit queue input. The placement was not dense (37.6% standard-cell
 utilization after detailed placement), so the overflow is one of pin
 density at the edge. ``syn/config.mk`` now places gy_csr at 30%, which
 gives 15% more die edge and a third more routing tracks, and a second
-layout with that setting is likely to route. That layout was started with
-the present configuration and constraints, which also time ``rst_n`` in
-the unit, and was in synthesis when this was written.
+layout with that setting is likely to route. That layout, with the
+present configuration and constraints, which also time ``rst_n`` in the
+unit, was started twice and killed for lack of memory in synthesis both
+times, so the setting is untested.
 
 gy_frame reached global routing with +2.8 ps of setup. The worst path runs
 from the pre-decode register ``u_pre/pre_q[513]`` through 30 cells of the
@@ -508,9 +509,9 @@ The following were not run on the release tree, or did not finish.
   ``make synth-paths-large`` could not run and the paths through the
   record dispatcher and the second bank are not timed.
 * Layouts: gy_rtx, gy_frame and gy_txsched were killed for lack of
-  memory, and gy_frame is running again. gy_rxparse had not finished, and
-  gy_csr failed in global routing (section 4.3). gy_csr at 30% utilization
-  had not finished, and a third layout of gy_ordtab has not been run.
+  memory, gy_rxparse had not finished, and gy_csr failed in global routing
+  (section 4.3). gy_csr at 30% utilization was killed in synthesis, and a
+  third layout of gy_ordtab has not been run.
   gy_txspec, gy_session and gy_tcprx are not among the layouts recorded
   here.
 * Reset release: recovery and removal are not checked before placement,
