@@ -15,11 +15,10 @@ fakeregfile macros through the RAM wrappers. Layout is timed at two
 corners: WC, with the slow (SS) libraries, and BC, with the fast (FF)
 libraries. Both corners read the macro libraries as well.
 
-The small build has 425,496 standard cells (``make synth-small``) and the
-large build over 920,000. Both are far past the 40,000 cells up to which the
-flow is run on a block whole, so layout runs unit by unit at the small
-build's parameters. A unit that is itself past 40,000 cells is laid out at a
-reduced size, which the layout table states.
+The small build has 416,280 cells (``make synth-small``, section 3.1),
+far past the 40,000 cells up to which the flow is run on a block whole, so
+layout runs unit by unit at the small build's parameters. A unit that is
+itself past 40,000 cells is laid out at a reduced size.
 
 The make targets are listed below.
 
@@ -29,6 +28,7 @@ Target                                                 Action
 ``make synth``                                         Synthesis of the large build, timed at WC
 ``make synth-small``                                   Synthesis of the small build, timed at WC
 ``make synth-paths-small``                             Paths between units of the small build
+``make synth-paths-large``                             Paths between units of the large build
 ``make synth SYNTH_TOP=u SYNTH_PARAMS="..."``          Synthesis of unit ``u`` alone
 ``make pnr-synth-u``                                   Synthesis of unit ``u`` at its layout size
 ``make pnr-u``                                         Layout of unit ``u``, then its sign-off check
@@ -50,24 +50,42 @@ single timing exception, listed below.
 ========================== =====================================================
 Exception                  Reason
 ========================== =====================================================
-False path from ``rst_n``  The reset is asynchronous and enters through
-                           ``gy_rst_sync`` only. Its release from the
-                           synchronizer is timed as an ordinary path.
+False path from ``rst_n``, The reset is asynchronous and enters through
+whole engine only          ``gy_rst_sync`` only. Its release from the
+                           synchronizer reaches the reset pins as an ordinary
+                           path, timed by recovery and removal checks wherever
+                           those are on. A unit laid out alone has no
+                           synchronizer, and its ``rst_n`` is the
+                           synchronizer's registered output, so there it keeps
+                           the unit budget and is timed.
 ========================== =====================================================
+
+Recovery and removal checks are off in the timing after synthesis, because
+the reset is not yet buffered. The layouts of section 4.2 ran on a tree whose
+constraints applied the false path in every unit as well, so no figure in
+this document times the release of the reset.
 
 2.2 Port delays
 ---------------
 
 Every neighbour of the engine runs on ``clk``, so every port is given a
 maximum and a minimum delay against it. The maximum is the share of the
-period spent outside the engine or outside the unit. The minimum input
-delay is the fastest clock-to-output of a small register at the fast corner
-(13 ps in the FF library, rounded up to 15 ps). The minimum output delay is
-minus the hold time of the capturing register at the fast corner (up to
-20 ps), with no credit for the wire to it. A unit laid out alone sees its
-ports to other units with the unit budget.
+period spent outside the engine or outside the unit. Both minimum figures
+come from the RVT register library at the fast corner and are applied at
+both corners.
 
-The budgets are listed below.
+The fastest clock-to-output of any register in the FF library is 32 ps
+(DFFHQNx1 with a 5 ps clock transition and the smallest load). The minimum
+input delay is 15 ps, below that figure, so that 17 ps is left for skew
+between a neighbour's clock and the reference flop. The minimum output delay
+is minus the hold time of the capturing register, which in the FF library is
+at most 18.3 ps with transitions up to 40 ps on both pins (DFFASRHQNx1).
+It is rounded to -20 ps, with no credit for the wire to the register. At WC
+the hold time rises to 32 ps, but no register's clock-to-output there is
+below 69 ps, so the same figures serve that corner.
+
+The budgets are listed below. A unit laid out alone sees its ports to other
+units with the unit budget.
 
 =================== ====================== ========= ========= ======= ========
 Ports               Neighbour              In max    Out max   In min  Out min
@@ -79,17 +97,22 @@ Ports               Neighbour              In max    Out max   In min  Out min
 ``host_*``, ``irq``
 ``time_in``         Time unit              512 ps    --        15 ps   --
 Unit to unit        Neighbouring unit      768 ps    768 ps    15 ps   -20 ps
+``rst_n`` of a unit Reset synchronizer     768 ps    --        15 ps   --
 =================== ====================== ========= ========= ======= ========
 
-The PCS drives and captures its lanes in registers beside the engine, so
-only clock-to-output, setup and a short route are spent outside. The
-strategy logic registers its requests and stream accepts but can decode
-them ahead of the engine, so it gets the share of a neighbouring unit. The
-AXI4-Lite and AXI4-Stream ports reach the host interconnect across the die,
-so the route outside takes the largest share. The time unit drives
-``time_in`` from its counter register. A port between units gets the share of
-a neighbour's register and its output logic, so a path through two units
-fits one period.
+The input share is spent outside on the neighbour's clock-to-output, logic
+and route, and the output share on the route, the neighbour's logic and its
+setup. The PCS drives and captures its lanes in registers beside the engine,
+so only clock-to-output or setup and a short route are spent outside. The
+strategy logic registers its requests, stream accepts and the engine's
+responses, but can decode them ahead of its registers, so it gets the share
+of a neighbouring unit. The AXI4-Lite and AXI4-Stream ports reach the host
+interconnect across the die, so the route outside takes the largest share.
+The time unit drives ``time_in`` from its counter register. A port between
+units gets the share of a neighbouring unit's register and the logic on its
+side. Every unit is laid out against that same share, so the unit layouts
+alone do not show that a path through two units fits one period. Those paths
+are timed on the whole netlist (section 3.4).
 
 Every port delay is given against the clock at one flop of the block laid
 out, the first in name order with the macros left out
@@ -101,183 +124,130 @@ synthesis figures are the same either way. After it, a delay against the
 ideal edge would charge the whole insertion delay to every input hold check
 and credit it to every input setup check. In gy_ordtab that delay is
 488 ps at WC and 342 ps at BC, and the first layout with the delays against
-the ideal edge stopped in hold repair (section 4.2).
-Skew between a neighbour's clock and that of the reference flop is not
-modelled.
+the ideal edge stopped in hold repair (section 4.2). Skew between a
+neighbour's clock and that of the reference flop is not modelled beyond the
+17 ps left in the minimum input delay.
 
 3 Synthesis
 ===========
 
-3.1 Unit sizes
---------------
-
-Each unit was synthesized alone at the size at which it is laid out, with
-the same configuration and constraints (``make pnr-synth-u``). The cell
-counts below decide which units are laid out at the small build's
-parameters and which at a reduced size.
-
-============ ========================= ======== ======= ===================== ===========
-Unit         Parameters                Cells    Flops   Macros                Area (um2)
-============ ========================= ======== ======= ===================== ===========
-gy_time      PORTS 1                   5,256    628     --                    720
-gy_mac       defaults                  6,542    370     --                    880
-gy_rxparse   PORTS 1, SESSIONS 8       9,925    1,492   --                    1,430
-gy_txsched   PORTS 1, SESSIONS 8       27,604   3,507   1 fakeregfile 128x64  3,854
-gy_frame     SESSIONS 8                36,164   5,337   8 fakeregfile 128x64  7,066
-gy_csr       PORTS 1, SESSIONS 8,      36,711   6,590   3 fakeregfile 128x64  5,972
-             ORDERS 512
-gy_rtx       PORTS 1, SESSIONS 8       39,190   5,916   4 fakeram7 256x256    16,314
-gy_ordtab    PORTS 1, SESSIONS 8,      26,982   4,561   32 fakeregfile 128x64 12,778
-             ORDERS 512
-gy_txspec    SESSIONS 8, PORT 0        73,857   11,469  8 fakeregfile 128x64  12,131
-gy_session   PORTS 1, SESSIONS 8       78,412   16,643  --                    11,817
-gy_tcprx     PORTS 1, SESSIONS 8,      91,053   9,211   4 fakeregfile 128x64  12,613
-             OOO_BYTES 4096
-============ ========================= ======== ======= ===================== ===========
-
-Cells count standard cells only, and the area includes the macros.
-
-gy_txspec is past 40,000 cells at the small size, and no parameter brings
-it below. Three RAMs of 4,096 bits or less are built in flops by the RAM
-wrapper: the append buffer (21,421 cells) and the two header template
-halves (10,844 and 10,810 cells). Only the template halves shrink with
-SESSIONS, and the rest of the unit alone is 52,203 cells. gy_txspec has
-therefore not been laid out.
-
-gy_session is past 40,000 cells as well. Its session-context RAM is built
-in flops (21,548 cells) for the same reason, and the rest of the unit
-(56,864 cells) holds the per-session hot fields and the event pipeline.
-A reduced size with fewer sessions has not been synthesized, so gy_session
-has not been laid out either.
-
-gy_tcprx is the largest unit at the small size. Its out-of-order store
-gy_tcprx_ooo is 53,908 cells even at 8 sessions and 16 blocks, for the
-reasons given for the large size in section 3.2. It has not been laid
-out.
-
-3.2 Mapping time of gy_tcprx_ooo at the large size
---------------------------------------------------
-
-The last large-build synthesis stopped in technology mapping of
-gy_tcprx_ooo. The unit was therefore synthesized alone at the large size
-(``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64
-OOO_BYTES 16384"``) with a limit of one hour, and a second run of the same
-flow script printed the cell statistics after each major command and stopped
-before ABC. Both ran on a machine loaded with about 20 runnable processes on
-8 cores, so each got about a fifth of a core, and CPU times are given with
-the wall times.
-
-The steps and the cells of the unit's own top level are listed below. The
-submodules that synthesis keeps apart (two drain engines of 11,598 cells,
-two write queues of 4,696 cells and the store RAM wrapper) stay small.
-
-============================================ ========= ========== =============
-Step                                         Wall      CPU        Cells after
-============================================ ========= ========== =============
-Coarse synthesis, hierarchy kept             222 s     --         10,899 word-level
-Coarse synthesis again, with flattening      175 s     --         10,899 word-level
-Fine synthesis (techmap and opt)             614 s     --         378,501 gates
-``opt -purge``                               194 s     --         378,501 gates
-Flop mapping and ``opt``                     330 s     --         426,965 in all
-Yosys before ABC, whole                      1,608 s   320 s      --
-ABC on the flat gy_tcprx_ooo module          > 2,300 s > 380 s    not finished
-============================================ ========= ========== =============
-
-The 378,501 gates of the unit's top level (167,797 multiplexers, 93,446 AND,
-54,533 OR and 33,923 XOR gates, 23,627 flops) go to ABC as one netlist and
-through its five rounds of restructuring and mapping. Most of them come from
-the held-run table, which is 64 sessions of four runs (260 bits) in flops.
-It has seven 64-to-1 read ports (the merge pipeline of each port, the drain
-end of each port, the release check and the drain pick of each port) and a
-write select per session from two merges, two drain ends and the session
-reset. Counted by bits, the read ports make about 84,000 of the
-multiplexers and the write selects about 70,000. The rest is mostly the 64
-per-session subtractors that compare the first run with RCV.NXT every
-cycle, the 256 window compares of the block release check and four
-64-block tag lookups.
-
-3.3 Small build
+3.1 Small build
 ---------------
 
 The whole small build was synthesized and timed at WC before placement
-(``make synth-small``). The run was of the tree before the restructured
-out-of-order store, the drain in free cycles, the replay changes and the
-send-side close fix, so its figures are not those of the current tree.
-Yosys took 48 min 3 s of wall time and 978 s of CPU,
-and the whole target 51 min 36 s, on a machine shared with seven other
-builds. OpenSTA read the netlist with the slow libraries and the macro
-libraries, with ideal clocks and with recovery and removal checks off,
-because the reset is not yet buffered. The timing step of that run stopped
-on the constraint file, which was being edited while synthesis ran, so it
-was run again alone on the same netlist with the target's own command and
-``scripts/synth_report.sh``. The build has 425,496 standard cells,
-64,667 flops, no latch and 60 macros (4 fakeram7 256x256 and 56 fakeregfile
-128x64).
+(``make synth-small``, with one core). OpenSTA read the netlist with the slow
+libraries and the macro libraries, with ideal clocks and with recovery and
+removal checks off, because the reset is not yet buffered. The build has
+416,280 cells, of which 60 are macros (4 fakeram7 256x256 and 56
+fakeregfile 128x64), 65,067 flops and no latch. Yosys took 47 min 25 s of
+wall time and 977 s of CPU, and the whole target 52 min 39 s, on a machine
+shared with other builds.
 
-The figures of each unit are listed below. Cells and flops are counted on
-the netlist by OpenSTA, and the slack is that of the worst path ending in
-the unit. Synthesis flattens gy_mac, gy_rxparse, gy_ordtab, gy_txsched and
-gy_rtx into gy_toe with dotted instance names, and their cells are counted
-by that name. The row gy_toe holds the glue logic left at the top and the
-paths that end on a top-level output.
+The figures of each unit are listed below. Cells (macros included) and
+flops are counted on the netlist by OpenSTA, and the slack is that of the
+worst path ending in the unit. Synthesis flattens gy_ordtab, gy_txsched,
+gy_rtx, gy_rxparse, gy_mac and gy_rst_sync into gy_toe with dotted
+instance names, and their cells are counted by that name. The row gy_toe
+holds the glue logic left at the top and the paths that end on a top-level
+output.
 
-==================== ========= ======== ======= ==================
-Unit                 Cells     Flops    Macros  Worst setup, WC
-==================== ========= ======== ======= ==================
-gy_rst_sync          2         2        0       +2,430.8 ps
-gy_time              4,932     628      0       +1,146.5 ps
-gy_mac               6,326     370      0       +701.1 ps
-gy_rxparse           9,783     1,492    0       +1,250.8 ps
-gy_tcprx             91,677    8,915    4       +938.8 ps
-gy_frame             30,594    4,568    8       +726.0 ps
-gy_session           77,455    16,643   0       +1,111.3 ps
-gy_ordtab            27,089    4,561    32      +1,381.3 ps
-gy_txsched           27,510    3,510    1       +1,075.7 ps
-gy_txspec            73,725    11,471   8       +604.5 ps
-gy_rtx               39,346    5,916    4       +1,271.6 ps
-gy_csr               36,567    6,590    3       +553.2 ps
-gy_toe               490       1        0       +495.6 ps
-==================== ========= ======== ======= ==================
+============ ======== ======= ======= =========== ===================================
+Unit         Cells    Flops   Macros  Setup, WC   Start of the worst path
+============ ======== ======= ======= =========== ===================================
+gy_rst_sync  2        2       0       +2,430.8 ps gy_rst_sync
+gy_time      5,004    628     0       +1,037.8 ps ``time_in``
+gy_mac       6,300    370     0       +573.3 ps   ``ord_arm``, through gy_txsched and
+                                                  gy_txspec
+gy_rxparse   10,034   1,492   0       +1,314.9 ps gy_mac
+gy_tcprx     76,608   8,544   4       +806.3 ps   gy_session
+gy_frame     35,983   5,337   8       +726.7 ps   gy_frame
+gy_session   76,957   16,643  0       +1,145.1 ps gy_session
+gy_ordtab    27,060   4,561   32      +1,367.5 ps gy_ordtab
+gy_txsched   27,663   3,510   1       +1,058.2 ps ``ord_arm``
+gy_txspec    74,098   11,473  8       +626.9 ps   ``ord_arm``, through gy_txsched
+gy_rtx       39,513   5,916   4       +1,254.5 ps ``ord_arm``, through gy_txsched
+gy_csr       36,561   6,590   3       +543.0 ps   ``ord_arm``, through gy_txsched and
+                                                  gy_txspec
+gy_toe       497      1       0       +495.7 ps   ``s_axil_awaddr``, through gy_csr
+============ ======== ======= ======= =========== ===================================
 
 Every slack is positive at 2,560 ps. The worst path of the build runs from
-``s_axil_awaddr`` to ``s_axil_awready`` through the write address decode of
-gy_csr, port to port, with +495.6 ps. The worst paths into gy_csr, gy_txspec
-and gy_mac start at ``ord_arm`` and pass the arm checks of gy_txsched.
+``s_axil_awaddr[10]`` to ``s_axil_awready`` through the write address
+decode of gy_csr, port to port, with +495.7 ps. The worst paths into gy_csr,
+gy_txspec and gy_mac start at ``ord_arm[132]`` and pass the arm checks of
+gy_txsched and the frame start of gy_txspec. The one into gy_tcprx starts
+at a session event register of gy_session and ends at a ready flag of the
+out-of-order run table.
 
-3.4 Paths between units
+gy_txspec, gy_session and gy_tcprx are each past 40,000 cells at the small
+build's size. Their layouts at reduced sizes are not among the runs
+recorded here.
+
+3.2 Large build
+---------------
+
+``make synth`` of the large build was still in technology mapping after
+2 h 20 min of wall time when this was written, so there are no
+large-build figures.
+
+3.3 Paths between units
 -----------------------
 
-The paths between units were timed on the same netlist
-(``make synth-paths-small``) with OpenSTA's ``find_timing_paths`` and
-``report_checks -through`` on the ports of the modules that synthesis
-keeps. Each row gives the worst path through the pins named.
+The paths between units were timed on the same netlists
+(``make synth-paths-small`` and ``make synth-paths-large``) with OpenSTA's
+``find_timing_paths`` and ``report_checks -through`` on the ports of the
+modules that synthesis keeps. Each row gives the worst path through the
+pins named.
 
-=================================== ============================================== ============
-Path                                Pins crossed                                   Worst setup
-=================================== ============================================== ============
-Record FIFO head into gy_ordtab     ``frame_ordtab_rec*`` into the bank pipeline   +1,712.9 ps
-Record pop back into the FIFO       ``ordtab_frame_rec_ready`` into gy_frame       +1,541.0 ps
-Key RAM through the arm checks      ``key_new_rdata``, ``key_orig_rdata`` into     +787.7 ps
-                                    the gy_ordtab arm stage
-Arm response into gy_txspec         ``ordtab_txsched_arm_rsp`` into gy_txsched,    +787.7 ps
-                                    then ``txsched_txspec_*`` into gy_txspec
-Schedule into gy_txspec             ``txsched_txspec_*`` into gy_txspec            +553.2 ps
-Drain-end selection                 ``drain_end*`` of the gy_tcprx_ooo drain       +1,254.9 ps
-Staged segment into the grant       ``rtx_txsched_stage*`` into the port arbiter   +860.0 ps
-VLAN tag check on the grant         ``arm_port_vlan*`` into the port arbiter       +860.3 ps
-Retransmission grant to gy_rtx      ``txsched_rtx_grant``, ``txsched_rtx_discard`` +1,271.6 ps
-=================================== ============================================== ============
+The paths are listed below with their figures in the small build.
 
-The key RAM path and the arm response path are the same path. It starts
-at the read data of a key RAM of gy_ordtab, passes the arm checks of
-gy_txsched and the frame start of gy_txspec, and ends at the transmit data
-register of gy_mac. In the small build there is one order-table bank, so
-the record FIFO feeds the bank pipeline directly and the bank hash is only
-the set index fold in the pipeline. The path of the record head runs
-through the pipeline's grant and back to the FIFO's read pointer. The staged
-segment, tag check and schedule paths end at the read enable of the host
-transmit queue in gy_csr. The large build, with two banks and the record
-dispatcher, has not been synthesized on this tree (section 6).
+=========================== ===================================== ============================== ============
+Path                        Pins crossed                          Units, start to end            Setup, WC
+=========================== ===================================== ============================== ============
+Record FIFO head into       ``frame_ordtab_rec*`` into the bank   gy_frame, gy_ordtab, gy_frame  +1,621.7 ps
+gy_ordtab                   pipeline
+Record pop back into the    ``ordtab_frame_rec_ready`` into       gy_ordtab, gy_frame            +1,586.5 ps
+FIFO                        gy_frame
+Key RAM through the arm     ``key_new_rdata``, ``key_orig_rdata`` gy_ordtab, gy_txsched,         +906.4 ps
+checks                      into the gy_ordtab arm stage          gy_txspec, gy_mac
+Arm response into           ``ordtab_txsched_arm_rsp`` into       gy_ordtab, gy_txsched,         +906.4 ps
+gy_txspec                   gy_txsched, then ``txsched_txspec_*`` gy_txspec, gy_mac
+                            into gy_txspec
+Schedule into gy_txspec     ``txsched_txspec_*`` into gy_txspec   ``ord_arm``, gy_txsched,       +543.0 ps
+                                                                  gy_txspec, gy_csr
+Drain-end selection         ``drain_end*`` of the first           gy_session, gy_tcprx           +806.3 ps
+                            gy_tcprx_ooo drain
+Staged segment into the     ``rtx_txsched_stage*`` into the port  gy_rtx, gy_txsched, gy_txspec, +941.6 ps
+grant                       arbiter                               gy_csr
+VLAN tag check on the       ``arm_port_vlan*`` into the port      gy_csr, gy_txsched, gy_txspec, +914.1 ps
+retransmission grant        arbiter                               gy_csr
+Retransmission grant to     ``txsched_rtx_grant``,                ``ord_arm``, gy_txsched,       +1,254.5 ps
+gy_rtx                      ``txsched_rtx_discard``               gy_rtx
+=========================== ===================================== ============================== ============
+
+The start and end of each path are named below.
+
+=========================== ======================================================================
+Path                        Start and end in the small build
+=========================== ======================================================================
+Record FIFO head            ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.held_q[0]`` to
+                            ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.fetch_ptr_q[8]``
+Record pop                  ``u_ordtab.u_arm/cb_issue_ptr_q[1]`` to the same FIFO read pointer
+Key RAM and arm response    read data 51 of ``u_ordtab.g_bank[0].g_way[0].u_key_b`` to
+                            ``g_port[0].u_mac.u_tx/xgmii_tx_data[18]``
+Schedule into gy_txspec     ``ord_arm[132]`` to the read enable of the host transmit queue
+                            macro of gy_csr (``u_csr/u_txq.g_port[0].u_store``)
+Drain-end selection         ``u_session/session_csr_event_session[1]`` to
+                            ``u_tcprx/u_ooo/u_runs/g_row[7].u_row/ready``
+Staged segment              ``u_rtx.g_port[0].u_stage/seg_start_q[0]`` to the same read enable
+VLAN tag check              ``u_csr/u_regs/csr_tpl_wr[32]`` to the same read enable
+Retransmission grant        ``ord_arm[132]`` to ``u_rtx.g_port[0].u_stage/state_q[0]``
+=========================== ======================================================================
+
+The key RAM path and the arm response path are the same path. In the
+small build there is one order-table bank, so the record FIFO feeds the
+bank pipeline directly and the bank hash is only the set index fold in the
+pipeline.
 
 4 Layout
 ========
@@ -289,7 +259,10 @@ Each unit is placed at 40% core utilization with a placement density of
 0.55, with the flow's own clock tree synthesis, timing repair after
 placement, clock tree and global route, and detailed routing with antenna
 repair. Timing after routing uses parasitics extracted by OpenRCX with the
-platform's rules. Hold is repaired by the flow at both corners together.
+platform's rules. Hold is repaired by the flow at both corners together,
+to a margin of 20 ps. gy_csr alone is placed at 30% utilization, for the
+reason given in section 4.3. No layout recorded here has yet run with that
+setting or with the reset timed in the unit (section 2.1).
 
 ``make pnr-u`` runs the flow to its final report and then
 ``scripts/pnr_check.sh``. The flow's final report step also runs
@@ -303,40 +276,96 @@ when the router's DRC count is not zero, or when any of the four slacks
 4.2 Results
 -----------
 
-The per-unit layout results are listed below. Every unit is laid out at
-the small build's parameters. gy_txspec, gy_session and gy_tcprx are past
-40,000 cells (section 3.1) and are not laid out until their flop RAMs and
-held-run table are restructured. Setup is read at WC and hold at BC from
-``6_gy_signoff.rpt``, and the DRC count is the router's. The column Ports
-gives the reference of the port delays in that run (section 2.2): ideal for
-the clock edge, flop for the clock at a flop of the unit.
+The units that have passed ``scripts/pnr_check.sh`` are listed below, each
+at the small build's parameters and with the port delays against a unit
+flop. Setup is read at WC and hold at BC from ``6_gy_signoff.rpt``, and
+the DRC count is the router's. Cells are standard cells after routing.
 
-========== ================= ======= =========== ========== ========= ===== ===== ========================
-Unit       Size              Cells   Area        Setup WC   Hold BC   DRC   Ports Make target
-========== ================= ======= =========== ========== ========= ===== ===== ========================
-gy_time    PORTS 1           6,651   800.6 um2   +586.9 ps  +18.5 ps  0     flop  ``make pnr-gy_time``
-gy_mac     defaults          7,162   909.4 um2   +355.7 ps  +26.6 ps  0     flop  ``make pnr-gy_mac``
-gy_rxparse PORTS 1,          12,354  1,611.7 um2 +444.6 ps  +36.3 ps  0     ideal ``make pnr-gy_rxparse``
-           SESSIONS 8
-========== ================= ======= =========== ========== ========= ===== ===== ========================
+========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
+Unit       Size      Cells   Area        Setup WC   Hold BC   Setup BC    Hold WC   DRC   Wall    Make target
+========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
+gy_time    PORTS 1   6,651   800.6 um2   +586.9 ps  +18.5 ps  +1,238.4 ps +22.1 ps  0     19 min  ``make pnr-gy_time``
+gy_mac     defaults  7,162   909.4 um2   +355.7 ps  +26.6 ps  +1,134.0 ps +47.6 ps  0     22 min  ``make pnr-gy_mac``
+========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
 
-Every unit in the table was routed with every net and passed
-``scripts/pnr_check.sh``. At the other corners the worst setup slack is
-+1,238.4 ps (gy_time), +1,134.0 ps (gy_mac) and +1,176.4 ps (gy_rxparse) at
-BC, and the worst hold slack +22.1 ps, +47.6 ps and +91.2 ps at WC.
+Both were laid out from an earlier tree, whose sources for these two units,
+configuration and constraints are the same as those of this tree. The 20 ps
+hold margin was added because +1.7 ps of hold on gy_time after global
+routing, in its first layout, left no room for the change from the
+global-route estimate to extracted parasitics. That layout (7,753 cells,
++613.7 ps setup at WC, +11.0 ps hold at BC) and the first layout of gy_mac
+(7,569 cells, +415.7 ps and +13.4 ps) were placed and routed without the
+margin and are superseded by the rows above.
 
-The 20 ps hold margin of ``syn/config.mk`` was added because +1.7 ps of
-hold on gy_time after global routing, in its first layout, left no room for
-the change from the global-route estimate to extracted parasitics. That
-layout (7,753 cells, +613.7 ps setup at WC, +11.0 ps hold at BC) and the
-first layout of gy_mac (7,569 cells, +415.7 ps and +13.4 ps) were placed
-and routed without the margin. The gy_time and gy_mac rows are their
-second layouts, with the margin and the port delays against a unit flop,
-which took 19 min and 22 min of wall time. gy_rxparse was laid out with
-the margin, in 1 h 21 min of wall time with 3 cores on the shared
-machine. Its hold repair after clock tree synthesis
-inserted 1,523 hold buffers, most of them on input paths, because its port
-delays were still given against the ideal clock edge.
+4.3 Failed and unfinished layouts
+---------------------------------
+
+The other layouts of this tree are listed below with the last stage they
+reached. Cells, setup and hold are the flow's global-route metrics, with
+setup and hold taken over both corners, unless the row says otherwise. They
+are not sign-off figures.
+
+========== =================== ============ ================== ======= ========== ========
+Unit       Size                Result       Stage reached      Cells   Setup      Hold
+========== =================== ============ ================== ======= ========== ========
+gy_rtx     PORTS 1, SESSIONS 8 killed       detailed routing   44,676  +398.6 ps  +18.9 ps
+gy_frame   SESSIONS 8          killed twice detailed routing   37,865  +2.8 ps    +27.8 ps
+gy_txsched PORTS 1, SESSIONS 8 killed       detailed routing   33,224  +66.4 ps   +20.3 ps
+gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
+           8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
+gy_rxparse PORTS 1, SESSIONS 8 running      detailed routing   10,832  +399.2 ps  +30.1 ps
+gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps  +17.9 ps
+           8, ORDERS 512       (earlier
+                               tree)
+========== =================== ============ ================== ======= ========== ========
+
+gy_rtx, gy_frame and gy_csr were started together from the release tree
+(``make pnr-gy_rtx``, ``make pnr-gy_frame``, ``make pnr-gy_csr``), each
+with two cores on a machine shared with other layouts and syntheses.
+gy_txsched was started when gy_csr had failed (``make pnr-gy_txsched``)
+and gy_rxparse when gy_frame and gy_txsched had been killed
+(``make pnr-gy_rxparse``). The rows marked running had not finished when
+this was written. With the port delays against a unit flop, clock tree
+synthesis of gy_rxparse inserted one hold buffer, where its earlier layout
+against the ideal clock edge had needed 1,523.
+
+gy_rtx, gy_frame and gy_txsched were killed by the operating system for
+lack of memory in the first pass of detailed routing, after 2 h 21 min,
+2 h 11 min and 40 min of wall time. The router of gy_rtx had reached 10%
+of the pass with no violation and 11.5 GB, that of gy_frame 60% with 3,814
+violations and 10.4 GB, and that of gy_txsched 30% with 1,472 violations
+and 7.0 GB. None of these runs says anything about the design. Each can be
+run again with the same settings, and ``make pnr-u`` then resumes at
+detailed routing from the saved global route, but only with enough free
+memory for the router. gy_frame was started again in that way and was
+killed again early in the first pass.
+
+gy_csr failed in global routing (``GRT-0116 Global routing finished with
+congestion``) after 1 h 21 min of wall time. After 30 extra iterations 280
+overflows were left, 218 of them on M6, 33 on M4, 14 on M2 and the rest on
+M3, M5 and M7. All 267 congested routing cells (255 horizontal, 12
+vertical) lie within 20 um of the left die edge, between 80 um and 130 um
+up, beside the densest of its 2,830 pins. Their nets are mostly the
+``session_hot`` input bus from gy_session, the host transmit data and the
+host transmit queue input. The placement was not dense (37.6% standard-cell
+utilization after detailed placement), so the overflow is one of pin
+density at the edge. ``syn/config.mk`` now places gy_csr at 30%, which
+gives 15% more die edge and a third more routing tracks, and a second
+layout with that setting is likely to route. That layout, with the
+present configuration and constraints, which also time ``rst_n`` in the
+unit, was started twice and killed for lack of memory in synthesis both
+times, so the setting is untested.
+
+gy_frame reached global routing with +2.8 ps of setup. The worst path runs
+from the pre-decode register ``u_pre/pre_q[513]`` through 30 cells of the
+boundary chain (``u_chain``) to the carry register ``wb_carry_q1[21]``,
+which is the one-cycle carry loop of the deframer. At floorplan, with no
+wires, the worst path of the unit had +686.2 ps (another path), so this one
+had at least as much. It had +102.7 ps after detailed placement, +87.9 ps
+after clock tree synthesis and +2.8 ps after global routing, with fanouts
+of 17 to 39 along the chain. Detailed routing and extraction can take that
+slack below zero.
+
 
 The first layout of gy_ordtab (``make pnr-gy_ordtab``, port delays against
 the ideal edge) stopped in hold repair after clock tree synthesis with
@@ -356,10 +385,44 @@ The second layout of gy_ordtab, with that reference, passed clock tree
 synthesis with 3,939 hold buffers and global routing with 22 more. After
 global routing it had 37,297 standard cells, +487.9 ps of setup and
 +17.9 ps of hold over both corners, read from the flow's global-route
-metrics. Detailed routing ended its first pass with 9,246 violations
-(gy_rxparse's first pass had 1,816) and was stopped in its second pass, at
-the end of the time given to this work. gy_ordtab therefore has no
-sign-off figures, and whether the router converges on it is not known.
+metrics. Detailed routing ended its first pass with 11,555 violations
+(gy_rxparse's first pass had 1,816) and was stopped at 30% of its second
+pass, with 8,778 violations, at the end of the time given to that work.
+
+The reports of that layout do not show congestion near the 32 fakeregfile
+macros. The violations of the first pass by layer are listed below.
+
+=========== ========= ====================================================
+Layer       Count     Kinds
+=========== ========= ====================================================
+M1          307       spacing 306, recheck 1
+M2          8,244     end-of-line keep-out 4,740, recheck 1,393,
+                      short 913, end-of-line 889, spacing 309
+M3          1,980     recheck 632, spacing 499, end-of-line keep-out 476,
+                      short 223, end-of-line 150
+M4          569       recheck 213, end-of-line keep-out 182, spacing 71,
+                      short 59, end-of-line 44
+M5 to M7    246       short 104, recheck 70, other 72
+Vias        209       cut spacing 172, short 37
+=========== ========= ====================================================
+
+Nearly nine in ten sit on M2 and M3, where the standard-cell pins are
+reached, and 569 on M4, the layer of every macro pin. Global routing left
+no overflow on any layer, and the busiest layer (M3) used 26.7% of its
+tracks. The standard cells fill 20.1% of the core. With the placement
+binned at 5 um, the densest bin is 75% full and 19 of the 589 bins that
+hold cells are over 60%, 4 of them within 6 um of a macro. The router
+peaked at 14.8 GB with 3 threads. The stop was therefore one of time, with
+the count falling, and a lower utilization or a larger macro halo has no
+finding to address.
+
+The sources that gy_ordtab reads are those of the second layout, apart from
+package constants and a record type that it does not use, and it ran with
+the configuration and constraints of the release tree. A third layout can
+therefore continue the second from its global route, with the reset still
+untimed in the unit, and the falling count suggests that it would route
+with no change of setting. It has not been run,
+because no layout slot was free.
 
 5 Gate-level reset check
 ========================
@@ -373,7 +436,9 @@ listed below is unknown in any cycle from the first edge in reset to the
 end.
 
 The units, the control outputs checked and the results are listed below.
-Each unit netlist is the synthesized netlist of ``make pnr-synth-u``.
+Each unit netlist is the synthesized netlist of ``make pnr-synth-u``. The
+netlists of this section, unit and whole build, were synthesized from an
+earlier tree, and the checks have not been run on the release tree.
 
 ========== ================================================================ ======
 Unit       Control outputs checked                                          Result
@@ -438,15 +503,18 @@ layouts. No top-level test has run on a netlist.
 6 Not run
 =========
 
-``make synth`` (the large build) was not run on this tree, so there are no
-large-build figures and the paths through its record dispatcher and second
-bank are not timed. ``make synth-small`` was not run again on the current
-tree. gy_tcprx_ooo, restructured after section 3.2 was measured, maps alone
-at the large size in 875 s to 276,114 cells and 27,190 flops with a worst
-setup slack of -17.3 ps, on a path from its input ``ooo_beat`` through the
-block tag lookup (``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2
-SESSIONS 64 OOO_BYTES 16384"``). gy_txsched, gy_frame, gy_csr and gy_rtx
-have not been laid out, and gy_txspec, gy_session and gy_tcprx have no size
-at which they can be (section 3.1). gy_rxparse was laid out with the port
-delays against the ideal clock edge and has not been laid out again with
-the current reference.
+The following were not run on the release tree, or did not finish.
+
+* Large build: ``make synth`` had not finished when this was written, so
+  ``make synth-paths-large`` could not run and the paths through the
+  record dispatcher and the second bank are not timed.
+* Layouts: gy_rtx, gy_frame and gy_txsched were killed for lack of
+  memory, gy_rxparse had not finished, and gy_csr failed in global routing
+  (section 4.3). gy_csr at 30% utilization was killed in synthesis, and a
+  third layout of gy_ordtab has not been run.
+  gy_txspec, gy_session and gy_tcprx are not among the layouts recorded
+  here.
+* Reset release: recovery and removal are not checked before placement,
+  and the layouts of the release tree took ``rst_n`` of each unit as a
+  false path, so the release of the reset is not timed anywhere.
+* Gate level: the checks of section 5 ran on netlists of an earlier tree.
