@@ -713,6 +713,20 @@ not from a review of the documents.
        the read of the same word in that cycle, so the drain reads the
        word as written.
      - ``top_large_tx_rto_chain``
+   * - NR-39
+     - serious
+     - The small-build netlist failed ``order_idle`` and ``rx_deframe`` on
+       the FCS of every transmitted frame, while the RTL passed. The Yosys
+       slang frontend sign-extends the part-select ``offset[1:0]`` of the
+       signed variable ``offset`` in the FCS lane select of gy_mac_tx
+       (``fcs_source[8*offset[1:0]+:8]``), so FCS bytes 2 and 3 selected
+       no data and synthesis removed ``fcs_q[31:16]``. Every frame of a
+       chip built from that netlist would have been dropped by the venue.
+     - The index is built by concatenation (``{offset[1:0], 3'b000}``).
+       No other part-select of a signed variable is used as an index in
+       the RTL.
+     - ``make gate-top_small_order_idle``,
+       ``make gate-top_small_rx_deframe``
 
 The fifth review read the restructured out-of-order store (NR-32) against
 the specification, sections 4.9 and 5.3. It worked the cases below through

@@ -15,7 +15,7 @@ fakeregfile macros through the RAM wrappers. Layout is timed at two
 corners: WC, with the slow (SS) libraries, and BC, with the fast (FF)
 libraries. Both corners read the macro libraries as well.
 
-The small build has 416,280 cells (``make synth-small``, section 3.1),
+The small build has 416,792 cells (``make synth-small``, section 3.1),
 far past the 40,000 cells up to which the flow is run on a block whole, so
 layout runs unit by unit at the small build's parameters. A unit that is
 itself past 40,000 cells is laid out at a reduced size.
@@ -35,6 +35,7 @@ Target                                                 Action
 ``make pnr``                                           Layout of every unit
 ``make gate``                                          Gate-level reset check of the unit netlists
 ``make gate-gy_toe_small``                             Gate-level reset check of the small build
+``make gate-flat-small``                               Small netlist flattened to gates
 ``make gate-top_small_t``                              Top-level test ``t`` on the small netlist
 ====================================================== ======================================
 
@@ -138,10 +139,13 @@ The whole small build was synthesized and timed at WC before placement
 (``make synth-small``, with one core). OpenSTA read the netlist with the slow
 libraries and the macro libraries, with ideal clocks and with recovery and
 removal checks off, because the reset is not yet buffered. The build has
-416,280 cells, of which 60 are macros (4 fakeram7 256x256 and 56
-fakeregfile 128x64), 65,067 flops and no latch. Yosys took 47 min 25 s of
-wall time and 977 s of CPU, and the whole target 52 min 39 s, on a machine
-shared with other builds.
+416,792 cells, of which 60 are macros (4 fakeram7 256x256 and 56
+fakeregfile 128x64), 65,083 flops and no latch. Yosys took 29 min 28 s of
+wall time and 829 s of CPU on a machine shared with other builds. The run
+is of the tree with the FCS lane select of gy_mac written as a
+concatenation (section 5.3). The run before that change, otherwise of the
+same RTL, had 416,280 cells and 65,067 flops, and its slacks differ only in
+the rows of gy_mac, gy_txspec and gy_csr, by less than 70 ps.
 
 The figures of each unit are listed below. Cells (macros included) and
 flops are counted on the netlist by OpenSTA, and the slack is that of the
@@ -156,24 +160,27 @@ Unit         Cells    Flops   Macros  Setup, WC   Start of the worst path
 ============ ======== ======= ======= =========== ===================================
 gy_rst_sync  2        2       0       +2,430.8 ps gy_rst_sync
 gy_time      5,004    628     0       +1,037.8 ps ``time_in``
-gy_mac       6,300    370     0       +573.3 ps   ``ord_arm``, through gy_txsched and
+gy_mac       6,722    386     0       +613.2 ps   ``ord_arm``, through gy_txsched and
                                                   gy_txspec
 gy_rxparse   10,034   1,492   0       +1,314.9 ps gy_mac
 gy_tcprx     76,608   8,544   4       +806.3 ps   gy_session
 gy_frame     35,983   5,337   8       +726.7 ps   gy_frame
 gy_session   76,957   16,643  0       +1,145.1 ps gy_session
-gy_ordtab    27,060   4,561   32      +1,367.5 ps gy_ordtab
+gy_ordtab    27,243   4,561   32      +1,367.5 ps gy_ordtab
 gy_txsched   27,663   3,510   1       +1,058.2 ps ``ord_arm``
-gy_txspec    74,098   11,473  8       +626.9 ps   ``ord_arm``, through gy_txsched
+gy_txspec    74,005   11,473  8       +626.3 ps   ``ord_arm``, through gy_txsched
 gy_rtx       39,513   5,916   4       +1,254.5 ps ``ord_arm``, through gy_txsched
-gy_csr       36,561   6,590   3       +543.0 ps   ``ord_arm``, through gy_txsched and
+gy_csr       36,561   6,590   3       +473.5 ps   ``ord_arm``, through gy_txsched and
                                                   gy_txspec
 gy_toe       497      1       0       +495.7 ps   ``s_axil_awaddr``, through gy_csr
 ============ ======== ======= ======= =========== ===================================
 
 Every slack is positive at 2,560 ps. The worst path of the build runs from
-``s_axil_awaddr[10]`` to ``s_axil_awready`` through the write address
-decode of gy_csr, port to port, with +495.7 ps. The worst paths into gy_csr,
+``ord_arm[132]`` through the arm checks of gy_txsched and the frame start
+of gy_txspec to the read enable of the host transmit queue of gy_csr, with
++473.5 ps. The worst port-to-port path runs from ``s_axil_awaddr[10]`` to
+``s_axil_awready`` through the write address decode of gy_csr, with
++495.7 ps. The worst paths into gy_csr,
 gy_txspec and gy_mac start at ``ord_arm[132]`` and pass the arm checks of
 gy_txsched and the frame start of gy_txspec. The one into gy_tcprx starts
 at a session event register of gy_session and ends at a ready flag of the
@@ -186,9 +193,67 @@ recorded here.
 3.2 Large build
 ---------------
 
-``make synth`` of the large build was still in technology mapping after
-2 h 20 min of wall time when this was written, so there are no
-large-build figures.
+The whole large build was synthesized and timed in the same way
+(``make synth``, with two cores for ABC). Yosys took 2 h 10 min of wall
+time and 3,360 s of CPU with a peak of 3.7 GB, and the whole target 2 h
+21 min, on a machine shared with other builds. The build has 1,410,171
+cells, of which 388 are macros (32 fakeram7 256x256, 334 fakeregfile 128x64
+and 22 fakeregfile 64x64), 153,259 flops and no latch. The run is of the
+tree before the FCS lane select of gy_mac was written as a concatenation
+(section 6), so each gy_mac has the 16 flops of ``fcs_q[31:16]`` fewer than
+the RTL asks for. The figures of each unit are listed below.
+
+==================== ========= ======= ======= =========== ======================================
+Unit                 Cells     Flops   Macros  Setup, WC   Start of the worst path
+==================== ========= ======= ======= =========== ======================================
+gy_rst_sync          2         2       0       +2,430.8 ps gy_rst_sync
+gy_time              9,390     1,090   0       +1,052.6 ps ``time_in``
+gy_mac, port 0       6,277     370     0       +329.4 ps   gy_csr, through gy_txsched and gy_txspec
+gy_mac, port 1       6,404     370     0       +94.0 ps    gy_csr, through gy_txsched and gy_txspec
+gy_rxparse           52,261    7,800   0       +1,281.3 ps gy_mac
+gy_tcprx             431,030   32,998  16      +335.2 ps   gy_session
+gy_frame, port 0     21,693    2,480   14      +665.8 ps   gy_frame
+gy_frame, port 1     21,682    2,480   14      +690.4 ps   gy_frame
+gy_session           176,820   33,795  8       +1,034.8 ps gy_session
+gy_ordtab            140,116   20,757  256     +1,288.4 ps gy_ordtab
+gy_txsched           174,681   11,232  8       +549.6 ps   gy_csr
+gy_txspec, port 0    96,623    9,165   16      +151.9 ps   gy_csr
+gy_txspec, port 1    96,387    9,166   16      +70.2 ps    gy_csr
+gy_rtx               105,949   11,936  32      +679.0 ps   gy_rtx
+gy_csr               70,849    9,617   8       +82.0 ps    gy_csr
+gy_toe               7         1       0       +560.0 ps   ``s_axil_awaddr``, through gy_csr
+==================== ========= ======= ======= =========== ======================================
+
+Every slack is positive at 2,560 ps. The worst path of the build, +70.2 ps,
+starts at a template write register of gy_csr (``u_regs/csr_tpl_wr[34]``)
+and ends in the header template forwarding register of port 1's gy_txspec
+(``u_tpl/hdr_fwd_data_q[22]``). The same start reaches the host transmit
+queue of gy_csr with +82.0 ps and, through the arm checks of gy_txsched and
+the frame start of gy_txspec, the transmit ready of port 1's gy_mac with
++94.0 ps. In the small build the paths from ``csr_tpl_wr`` have +824.0 ps
+or more (section 3.3), and the cause of the difference has not been
+traced. The worst path into gy_tcprx starts at a session event register
+of gy_session and ends at a ready bit of the out-of-order run table, as in
+the small build, with +335.2 ps.
+
+gy_tcprx_ooo, the out-of-order store, was also synthesized alone at the
+large size (``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2
+SESSIONS 64 OOO_BYTES 16384"``), in 35 min of Yosys wall time and 888 s of
+CPU with a peak of 1.3 GB. Alone, every input is given the unit budget of
+768 ps (section 2.2). The earlier worst path of the unit, -17.3 ps from
+``ooo_beat`` through the block tag lookup and the allocation into the
+enable of the tag fields, is gone: the tag fields of a free block are now
+loaded in every cycle and only the valid bit waits for the allocation, and
+the same input reaches its worst endpoint (``u_tags/pend_port_q``) with
++167.0 ps. The worst path of the unit alone is now -174.9 ps, from
+``reset_session`` through the reset check of the port 0 drain engine, the
+merge of port 0, the run table read and the merge compare into the ready
+bit of a run table row (``u_runs/g_row[22].u_row/ready``), followed by
+-24.4 ps on the same start into ``end_check_ready`` of the merge. In the
+whole build ``reset_session`` is a register output of gy_session
+(``session_tcprx_reset_session``), which leaves about 700 ps of the 768 ps
+budget unused, and the same path into gy_tcprx is timed in the whole-build
+figures above. The path has not been restructured.
 
 3.3 Paths between units
 -----------------------
@@ -206,20 +271,20 @@ Path                        Pins crossed                          Units, start t
 =========================== ===================================== ============================== ============
 Record FIFO head into       ``frame_ordtab_rec*`` into the bank   gy_frame, gy_ordtab, gy_frame  +1,621.7 ps
 gy_ordtab                   pipeline
-Record pop back into the    ``ordtab_frame_rec_ready`` into       gy_ordtab, gy_frame            +1,586.5 ps
+Record pop back into the    ``ordtab_frame_rec_ready`` into       gy_ordtab, gy_frame            +1,587.1 ps
 FIFO                        gy_frame
-Key RAM through the arm     ``key_new_rdata``, ``key_orig_rdata`` gy_ordtab, gy_txsched,         +906.4 ps
+Key RAM through the arm     ``key_new_rdata``, ``key_orig_rdata`` gy_ordtab, gy_txsched,         +830.6 ps
 checks                      into the gy_ordtab arm stage          gy_txspec, gy_mac
-Arm response into           ``ordtab_txsched_arm_rsp`` into       gy_ordtab, gy_txsched,         +906.4 ps
+Arm response into           ``ordtab_txsched_arm_rsp`` into       gy_ordtab, gy_txsched,         +830.6 ps
 gy_txspec                   gy_txsched, then ``txsched_txspec_*`` gy_txspec, gy_mac
                             into gy_txspec
-Schedule into gy_txspec     ``txsched_txspec_*`` into gy_txspec   ``ord_arm``, gy_txsched,       +543.0 ps
+Schedule into gy_txspec     ``txsched_txspec_*`` into gy_txspec   ``ord_arm``, gy_txsched,       +473.5 ps
                                                                   gy_txspec, gy_csr
 Drain-end selection         ``drain_end*`` of the first           gy_session, gy_tcprx           +806.3 ps
                             gy_tcprx_ooo drain
-Staged segment into the     ``rtx_txsched_stage*`` into the port  gy_rtx, gy_txsched, gy_txspec, +941.6 ps
+Staged segment into the     ``rtx_txsched_stage*`` into the port  gy_rtx, gy_txsched, gy_txspec, +861.7 ps
 grant                       arbiter                               gy_csr
-VLAN tag check on the       ``arm_port_vlan*`` into the port      gy_csr, gy_txsched, gy_txspec, +914.1 ps
+VLAN tag check on the       ``arm_port_vlan*`` into the port      gy_csr, gy_txsched, gy_txspec, +824.0 ps
 retransmission grant        arbiter                               gy_csr
 Retransmission grant to     ``txsched_rtx_grant``,                ``ord_arm``, gy_txsched,       +1,254.5 ps
 gy_rtx                      ``txsched_rtx_discard``               gy_rtx
@@ -233,8 +298,8 @@ Path                        Start and end in the small build
 Record FIFO head            ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.held_q[0]`` to
                             ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.fetch_ptr_q[8]``
 Record pop                  ``u_ordtab.u_arm/cb_issue_ptr_q[1]`` to the same FIFO read pointer
-Key RAM and arm response    read data 51 of ``u_ordtab.g_bank[0].g_way[0].u_key_b`` to
-                            ``g_port[0].u_mac.u_tx/xgmii_tx_data[18]``
+Key RAM and arm response    read data 10 of ``u_ordtab.g_bank[0].g_way[1].u_key_b`` to
+                            ``g_port[0].u_mac.u_tx/xgmii_tx_data[51]``
 Schedule into gy_txspec     ``ord_arm[132]`` to the read enable of the host transmit queue
                             macro of gy_csr (``u_csr/u_txq.g_port[0].u_store``)
 Drain-end selection         ``u_session/session_csr_event_session[1]`` to
@@ -248,6 +313,36 @@ The key RAM path and the arm response path are the same path. In the
 small build there is one order-table bank, so the record FIFO feeds the
 bank pipeline directly and the bank hash is only the set index fold in the
 pipeline.
+
+The same paths in the large build (``make synth-paths-large``) are listed
+below. The large build has two order-table banks behind the record
+dispatcher, so the record path through the bank hash is timed there on its
+own.
+
+=============================== ============ ===================================================================
+Path                            Setup, WC    Start and end in the large build
+=============================== ============ ===================================================================
+Record into gy_ordtab           +1,830.1 ps  a queue count of the record dispatcher (``u_ordtab/g_disp.u_disp``)
+                                             to itself
+Record pop into the FIFO        +1,415.4 ps  ``g_port[0].u_frame/u_rec/u_app_fifo`` held flag to its read
+                                             pointer
+Record through the bank hash    +1,415.4 ps  the same path
+Key RAM through the arm checks  +773.6 ps    read data 29 of a key RAM of bank 0 to
+                                             ``g_port[0].u_mac.u_tx/xgmii_tx_data[56]``
+Schedule into gy_txspec         +151.9 ps    ``u_csr/u_regs/csr_tpl_wr[34]`` to
+                                             ``g_port[0].u_txspec/u_tpl/hdr_fwd_even_q``
+Drain-end selection             +335.2 ps    ``u_session/session_csr_event_session[4]`` to
+                                             ``u_tcprx/u_ooo/u_runs/g_row[48].u_row/ready``
+Staged segment into the grant   +873.4 ps    ``u_rtx/g_port[0].u_stage/seg_start_q[1]`` to the same template
+                                             register
+VLAN tag check on the grant     +151.9 ps    the same path as the schedule into gy_txspec
+Retransmission grant to gy_rtx  +886.4 ps    ``u_csr/u_regs/csr_tpl_wr[34]`` to
+                                             ``u_rtx/g_port[0].u_stage/state_q[0]``
+=============================== ============ ===================================================================
+
+Every named path is positive. The worst path of the large build
+(+70.2 ps, section 3.2) runs between gy_csr and port 1's gy_txspec from the
+same template write register and is not one of the named pins' paths.
 
 4 Layout
 ========
@@ -286,10 +381,23 @@ Unit       Size      Cells   Area        Setup WC   Hold BC   Setup BC    Hold W
 ========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
 gy_time    PORTS 1   6,651   800.6 um2   +586.9 ps  +18.5 ps  +1,238.4 ps +22.1 ps  0     19 min  ``make pnr-gy_time``
 gy_mac     defaults  7,162   909.4 um2   +355.7 ps  +26.6 ps  +1,134.0 ps +47.6 ps  0     22 min  ``make pnr-gy_mac``
+gy_rxparse PORTS 1,  10,832  1,500.5 um2 +414.2 ps  +27.2 ps  +1,138.6 ps +46.9 ps  0     48 min  ``make pnr-gy_rxparse``
+           SESSIONS
+           8
 ========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
 
-Both were laid out from an earlier tree, whose sources for these two units,
-configuration and constraints are the same as those of this tree. The 20 ps
+gy_rxparse was laid out from the RTL of this tree, with the constraints
+before ``rst_n`` was timed in a unit laid out alone. Its first detailed
+routing was killed for lack of memory, and the second resumed from the
+saved global route and converged (2,450 violations after the first pass,
+382 after the second, none at the end). The wall time is the sum of the
+flow's stages. gy_time and gy_mac were laid out from an earlier tree. The
+sources of gy_time are those
+of this tree. gy_mac has since had its FCS lane select written as a
+concatenation (section 6), which restores 16 flops that this layout lacks.
+The constraints have since changed only in their comments and in timing
+``rst_n`` as an ordinary input in a unit laid out alone (section 2.1), where
+both layouts took it as a false path. The 20 ps
 hold margin was added because +1.7 ps of hold on gy_time after global
 routing, in its first layout, left no room for the change from the
 global-route estimate to extracted parasitics. That layout (7,753 cells,
@@ -313,7 +421,6 @@ gy_frame   SESSIONS 8          killed twice detailed routing   37,865  +2.8 ps  
 gy_txsched PORTS 1, SESSIONS 8 killed       detailed routing   33,224  +66.4 ps   +20.3 ps
 gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
            8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
-gy_rxparse PORTS 1, SESSIONS 8 running      detailed routing   10,832  +399.2 ps  +30.1 ps
 gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps  +17.9 ps
            8, ORDERS 512       (earlier
                                tree)
@@ -324,8 +431,7 @@ gy_rtx, gy_frame and gy_csr were started together from the release tree
 with two cores on a machine shared with other layouts and syntheses.
 gy_txsched was started when gy_csr had failed (``make pnr-gy_txsched``)
 and gy_rxparse when gy_frame and gy_txsched had been killed
-(``make pnr-gy_rxparse``). The rows marked running had not finished when
-this was written. With the port delays against a unit flop, clock tree
+(``make pnr-gy_rxparse``, section 4.2). With the port delays against a unit flop, clock tree
 synthesis of gy_rxparse inserted one hold buffer, where its earlier layout
 against the ideal clock edge had needed 1,523.
 
@@ -424,6 +530,49 @@ untimed in the unit, and the falling count suggests that it would route
 with no change of setting. It has not been run,
 because no layout slot was free.
 
+4.4 Reduced sizes
+-----------------
+
+gy_txspec, gy_session and gy_tcprx are each past 40,000 cells at the small
+build's size. Each was synthesized at smaller parameters
+(``make pnr-synth-u`` with the ``pnr_params_u`` of the Makefile), and the
+figures are listed below. Cells are standard cells only, and the area
+includes the macros.
+
+========== ====================================== ======= ====== ======================= ==========
+Unit       Parameters                             Cells   Flops  Macros                  Area (um2)
+========== ====================================== ======= ====== ======================= ==========
+gy_txspec  SESSIONS 2, PORT 0, APPEND_DEPTH 128   30,848  4,047  9 fakeregfile 128x64    6,538.8
+gy_session PORTS 1, SESSIONS 2                    50,865  11,328 --                      7,850.3
+gy_tcprx   PORTS 1, SESSIONS 2, OOO_BYTES 2048    52,323  6,343  4 fakeregfile 64x64     7,800.4
+gy_tcprx   PORTS 1, SESSIONS 2, OOO_BYTES 1024    48,173  6,210  6 fakeregfile 32x46     6,901.6
+========== ====================================== ======= ====== ======================= ==========
+
+gy_txspec has a parameter for the depth of its append buffer
+(``APPEND_DEPTH``, 64 words in both builds). At 128 words the RAM wrapper
+places the buffer in one fakeregfile macro in place of about 21,400 cells
+of flops, and the unit fits below 40,000 cells with 2 sessions. The 24 unit
+tests of gy_txspec passed with the default and, in a copy of the tree, with
+128 words. The whole-build syntheses of section 3 ran before the parameter
+was added, and its default gives the same RTL. gy_session stays past
+40,000 cells at its smallest size, because its eight-stage event pipeline
+(21,863 cells) does not shrink with SESSIONS, and SESSIONS 1 is refused by
+the RAM wrapper. gy_tcprx stays past it because its receive lane, write
+queue and merge (about 30,000 cells together) do not shrink either. The
+OOO_BYTES 1024 row needs a macro that ``syn/config.mk`` does not list and
+was only measured. Both units need a layout below the unit level, for
+example gy_tcprx_ooo alone, which is not set up.
+
+The layout of gy_txspec at the size above (``make pnr-gy_txspec``) reached
+global routing in 26 minutes with 35,442 instances, +270.0 ps of setup and
++21.4 ps of hold over both corners (global-route metrics). Its detailed
+routing was killed for lack of memory after 1 h 6 min at a peak of
+11.7 GB, with the violation count falling (8,633 after the first pass,
+2,785 at 90% of the second). A second run from the same global route was
+lost to a restart of its shell after 15 minutes, and a third was stopped
+at 70% of the first pass with 3,424 violations and 9.4 GB, to leave memory
+to the whole-build synthesis. gy_txspec therefore has no sign-off figures.
+
 5 Gate-level reset check
 ========================
 
@@ -491,30 +640,74 @@ fails with 15,106 unknown samples. Every control output but
 run does not show that the start-up sequence completes, only that no
 control output is unknown while it runs.
 
-``make gate-top_small_order_idle`` builds the top-level testbench in
-Verilator on the same netlist, with the ASAP7 cell models and their
-tables, and runs the test ``order_idle`` on it. Verilator accepted the
-cell tables and the netlist. A single flop model, run alone in Verilator
-by hand, held its reset and followed its data. On the whole netlist
-Verilator ran for 39 minutes and reached 4.5 GB without finishing its
-translation to C++, and it was stopped then to leave the machine to the
-layouts. No top-level test has run on a netlist.
+6 Gate-level top-level tests
+============================
 
-6 Not run
+``make gate-top_small_order_idle`` and ``make gate-top_small_rx_deframe``
+run the top-level tests ``order_idle`` and ``rx_deframe`` on the netlist of
+``make synth-small``, with the same testbench, reference model, venue peer
+and checks as the RTL runs. Verilator did not finish translating that
+netlist with the ASAP7 cell models in 39 minutes, so ``make
+gate-flat-small`` first has Yosys read the ASAP7 RVT liberty files with
+their cell functions, flatten the netlist and write it as simple gates
+(``syn/gate_flat.tcl``). The fakeram and fakeregfile macros stay instances
+of their simulation models. The step fails if any cell other than a macro
+is left unmapped or if the number of loaded flops, latches or macros
+changes. Every flop starts from a random value, so reset has to bring the
+design up.
+
+The first netlist run (the tree before the FCS fix) failed both tests on
+the FCS alone. Every frame that the netlist transmitted carried a wrong
+FCS (28 of 28 and 8 of 8), while every other check passed and the
+measurements matched the RTL run to the cycle. The fault was in synthesis.
+The Yosys slang frontend sign-extends the part-select ``offset[1:0]`` of a
+signed variable in the FCS lane select of gy_mac_tx
+(``fcs_source[8*offset[1:0]+:8]``), so FCS bytes 2 and 3 selected no data
+and the flops of ``fcs_q[31:16]`` were removed. The netlist's gy_mac_tx,
+simulated alone with the ASAP7 Verilog cell models against the RTL with
+random frames, differed in the same bytes in 228 of 3,008 cycles. The
+index is now a concatenation, ``{offset[1:0], 3'b000}``, and the synthesis
+of section 3.1 has 16 more flops in gy_mac. No other part-select of a
+signed variable is used as an index in the RTL (a search of ``rtl/``), but
+other constructs that this frontend could read wrongly are checked only by
+these netlist tests and the reset checks of section 5.
+
+On the netlist of section 3.1, with the index fixed, both tests pass. The
+figures of that run are listed below. The build steps shared the machine
+with syntheses, layouts and two CI runs.
+
+================================== ========== =========== =====================================
+Step                               Wall time  Peak memory Result
+================================== ========== =========== =====================================
+``make gate-flat-small``           4 min      4.9 GB      63,938 loaded flops and 60 macros
+                                                          kept, 792,970 gates
+Verilator translation and C++      33 min     4.2 GB      Built
+compilation, 2 jobs
+``make gate-top_small_order_idle`` 128 s      0.15 GB     Pass, arm to wire 4 cycles on 12
+                                                          orders, receive latency 5 cycles
+``make gate-top_small_rx_deframe`` 66 s       0.15 GB     Pass, 11,525 bytes decoded with 5
+                                                          cycles of latency, 651 frames
+================================== ========== =========== =====================================
+
+Reset to the first accepted transfer took 132 cycles, as in the RTL run.
+Only seed 1 of the two tests was run, and no large-build netlist was
+simulated.
+
+7 Not run
 =========
 
 The following were not run on the release tree, or did not finish.
 
-* Large build: ``make synth`` had not finished when this was written, so
-  ``make synth-paths-large`` could not run and the paths through the
-  record dispatcher and the second bank are not timed.
-* Layouts: gy_rtx, gy_frame and gy_txsched were killed for lack of
-  memory, gy_rxparse had not finished, and gy_csr failed in global routing
-  (section 4.3). gy_csr at 30% utilization was killed in synthesis, and a
-  third layout of gy_ordtab has not been run.
-  gy_txspec, gy_session and gy_tcprx are not among the layouts recorded
-  here.
+* Large build: ``make synth`` ran on the tree before the FCS select fix of
+  gy_mac (section 3.2), and no large netlist was simulated.
+* Layouts: gy_rtx, gy_frame, gy_txsched and gy_txspec were killed for lack
+  of memory, gy_csr failed in global routing and its retry at 30%
+  utilization was killed in synthesis, and a third layout of gy_ordtab has
+  not been run (sections 4.3 and 4.4). gy_session and gy_tcprx have no size
+  below 40,000 cells, and no layout below the unit level is set up.
 * Reset release: recovery and removal are not checked before placement,
-  and the layouts of the release tree took ``rst_n`` of each unit as a
-  false path, so the release of the reset is not timed anywhere.
-* Gate level: the checks of section 5 ran on netlists of an earlier tree.
+  and the layouts took ``rst_n`` of each unit as a false path, so the
+  release of the reset is not timed anywhere.
+* Gate level: the reset checks of section 5 ran on netlists of an earlier
+  tree, and only two top-level tests, on seed 1, ran on a netlist
+  (section 6).

@@ -194,17 +194,22 @@ timed on clean clones of the current tree with an empty HOME, with the
 formal and coverage targets in the test command. Both runs went at once on
 one 8-core machine, the 2-core run pinned to cores 0 and 1 and the other
 pinned to cores 2 to 7, so the second stands for the 8-core budget with two
-cores fewer. After the 6-core run ended, simulations of two traces and
-some top-level tests ran on cores 2 to 7 beside the 2-core run.
+cores fewer. A whole-build synthesis and its timing, a gate-level build, a
+layout, the Murphi models and the regress proofs ran on the same machine,
+unpinned for the first 20 minutes and on cores 2 to 7 after that, so both
+figures are upper bounds. The runs of the earlier tree, one change of the
+testbench before its last CI change, are kept in the table for comparison.
 
 .. table:: Measured runs of .ci/run
 
    ==================================== ============ =========== ==========
    Run                                  Wall time    CPU time    Budget
    ==================================== ============ =========== ==========
-   6 cores, ``taskset -c 2-7``          698 s        3,812 s     1,800 s
-   2 cores, ``taskset -c 0,1``          1,969 s      3,874 s     4,500 s
-   8 cores, alone                       616 s        4,325 s     1,800 s
+   6 cores, ``taskset -c 2-7``          1,339 s      4,898 s     1,800 s
+   2 cores, ``taskset -c 0,1``          2,719 s      4,442 s     4,500 s
+   Earlier tree, 6 cores                698 s        3,812 s     1,800 s
+   Earlier tree, 2 cores                1,969 s      3,874 s     4,500 s
+   Earlier tree, 8 cores, alone         616 s        4,325 s     1,800 s
    ==================================== ============ =========== ==========
 
 The CPU time is user and system time from ``/usr/bin/time`` around the
@@ -266,11 +271,13 @@ Before this change the unit builds were compiled at -Os and the copies at
 
 ``make -k regress`` was run once on an earlier integrated tree, with the
 same simulators as CI, and the results are listed below. It has not been
-run on the current tree, which adds the drain in free cycles, the
-restructured store, the replay rules and the store model. On the current
-tree the random tests were run by seed as listed in section 3 and in
-``dv/known_issues.txt``, and the proofs were run with ``make formal`` and
-``make formal-regress`` (section 1.8).
+run whole on the current tree. On the current tree the random store
+tests were run on seeds 1 to 5 and ``replay_reorder`` on seeds 1 to 4 of
+both builds (section 3.3), ``top_small_replay_random`` on seeds 2 to 5,
+``top_large_reconnect_replay`` and ``top_large_rx_ooo_random`` passed,
+and the proofs were run with ``make formal`` and ``make formal-regress``
+(section 1.8). The other tests of ``TOP_REGRESS`` and the seeds of
+``tx_loss_random`` were not run on it.
 
 .. table:: Results of make regress
 
@@ -438,8 +445,8 @@ every one of the 63 cover points was hit in one build or the other.
    ====================== =================== ===================
    Figure                 Small build         Large build
    ====================== =================== ===================
-   Line                   95.7 % (1390/1452)  95.1 % (1606/1689)
-   Branch                 93.8 % (2025/2158)  92.9 % (2282/2456)
+   Line                   95.7 % (1390/1452)  95.1 % (1607/1689)
+   Branch                 93.8 % (2027/2162)  93.0 % (2287/2460)
    Exclusions             0                   0
    ====================== =================== ===================
 

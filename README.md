@@ -61,29 +61,27 @@ make -j$(nproc) COVERAGE=1 lint elab test formal coverage mutants
 | `make mutants` | each row of `dv/mutants/table.tsv` (deliberate test bugs) against its unit test on a copy of the tree | yes |
 | `make regress` | all of the above tests and proofs, the tests of `TOP_REGRESS`, the random top-level tests on seeds 2 to 5, and `FORMAL_REGRESS_TARGETS` | no |
 | `make model` | the Murphi models with rumur | no |
-| `make synth`, `make synth-small`, `make pnr`, `make gate` | the OpenROAD flow and the gate-level reset checks | no |
+| `make synth`, `make synth-small`, `make pnr`, `make gate`, `make gate-top_small_order_idle` | the OpenROAD flow, the gate-level reset checks and top-level tests on the small netlist | no |
 
 Gauley-TOE Verification (`doc/verification.rst`) gives the tiers, the
 profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 (`doc/formal.rst`) the proofs with their depths.
 
-`.ci/run` was timed on clean clones with an empty HOME, both at once on one
-8-core machine: the 2-core run pinned to cores 0 and 1, and the other run
-pinned to the remaining six cores, so that run stands for the 8-core case
-with two cores fewer. Both passed, and after the 6-core run ended other
-simulations used cores 2 to 7:
+`.ci/run` was timed on clean clones of this tree with an empty HOME, both
+at once on one 8-core machine: the 2-core run pinned to cores 0 and 1, and
+the other run pinned to the remaining six cores, so that it stands for the
+8-core case with two cores fewer. A whole-build synthesis, its timing, a
+gate-level build, a layout, the Murphi models and the regress proofs ran on
+the same machine at the time (after the first 20 minutes pinned to cores 2
+to 7), so both figures are upper bounds:
 
 | Run | Wall time | CPU time | Budget |
 |---|---|---|---|
-| 6 cores, `taskset -c 2-7 bash .ci/run` | 698 s (11.6 min) | 3,812 s | 30 min on 8 cores |
-| 2 cores, `taskset -c 0,1 bash .ci/run` | 1,969 s (32.8 min) | 3,874 s | 75 min |
-| 8 cores, `bash .ci/run`, alone | 616 s (10.3 min) | 4,325 s | 30 min |
+| 6 cores, `taskset -c 2-7 bash .ci/run` | 1,339 s (22.3 min) | 4,898 s | 30 min on 8 cores |
+| 2 cores, `taskset -c 0,1 bash .ci/run` | 2,719 s (45.3 min) | 4,442 s | 75 min |
 
-The first two runs were of this tree before its last testbench change, which
-orders a drained run's end against the bytes of its cycle in the store
-model. The 8-core run, with nothing else on the machine, was of this tree
-before the last document changes. `make regress` (outside CI) has not been
-run on this tree (Gauley-TOE Verification, section 1.7).
+Both runs passed. `make regress` (outside CI) has not been run whole on
+this tree (Gauley-TOE Verification, section 1.7).
 
 The top-level simulators compile every testbench task as a function of its
 own (`/*verilator no_inline_task*/`) at -O2 and run 12 to 24 times faster
@@ -208,7 +206,7 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Template write during an undecided order | aborted with ABORT_TEMPLATE from cycle 0 to the last go cycle (section 6.3) | every write cycle checked | `tx_mtpl_write_undecided` |
 | Lost-order sweep per session | t + 411 small and t + 1,565 large after the login accept's terminate, plus 385 or 1,537 per sweep queued ahead (section 5.6) | 412 and 1,566 alone (one cycle for the payload in the terminate beat), 7 and 63 queued sessions within their bounds | `top_small_sweep_time`, `top_large_sweep_time` |
 | Timer latency at the worst event rate | at most 672 cycles in the large build with no flag of the session ahead (section 5.3) | 618 cycles at most over 62 sessions, measured to the heartbeat's start character | `top_large_event_worst` |
-| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.7 % of lines and 93.8 % of branches, large build 95.1 % and 92.9 %, no exclusion | `make COVERAGE=1 coverage` |
+| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.7 % of lines and 93.8 % of branches, large build 95.1 % and 93.0 %, no exclusion | `make COVERAGE=1 coverage` |
 | Cover points of the test plan | every point hit | 63 of 63, over the CI tests of both builds | `make COVERAGE=1 coverage` |
 | Deframer proof at two sessions | every committed message delivered once, in order and intact, nothing released before its commit, a killed segment leaves its state, replayed duplicates dropped | proved by k-induction (stream and state) with R = N in CI and with any replay number in regress, records bounded at depth 9 in CI and 12 in regress | `make formal`, `make formal-regress` |
 | Retransmit ring proof | appends only on go, none from an aborted frame, frees only on ACK | bounded at depth 24 on a 64-byte ring, contents to depth 15, staged read-back from preloaded rings to depth 19 in regress | `make formal`, `make formal-regress` |
@@ -219,36 +217,77 @@ Gauley-TOE Measured Results (`doc/results.rst`) keeps the longer notes on
 the loss and timer tests, and Gauley-TOE Physical Design
 (`doc/physical.rst`) the synthesis, layout and gate-level figures.
 
-The whole small build synthesizes to 425,496 standard cells, 64,667 flops
-and 60 macros in 51 min 36 s on the shared machine, and every unit's worst
-setup slack at WC before placement is positive at 2,560 ps, the least
-+495.6 ps (`make synth-small`). The named paths between units (record FIFO
-into gy_ordtab, key RAM through the arm checks into gy_txspec, drain-end
-selection, tag check on the retransmission grant) have +553.2 ps or more
-(`make synth-paths-small`).
+## Physical design
 
-The units were synthesized alone at the small build's sizes
-(`make pnr-synth-UNIT`) and laid out from one configuration and one set of
-constraints with separate minimum and maximum port delays (`make pnr-UNIT`).
+Both builds are synthesized whole and timed at the slow corner (WC) before
+placement, and each unit is laid out alone from one flow configuration
+(`syn/config.mk`) and one set of constraints (`syn/constraints.sdc`) with
+separate minimum and maximum delays on every port. Gauley-TOE Physical
+Design (`doc/physical.rst`) gives every figure with its path and run.
 
-| Unit | Cells | Area (um2) | Layout |
-|---|---|---|---|
-| gy_time | 5,256 | 720 | routed at 6,651 cells, +586.9 ps setup at WC, +18.5 ps hold at BC, no DRC (`make pnr-gy_time`) |
-| gy_mac | 6,542 | 880 | routed at 7,162 cells, +355.7 ps setup at WC, +26.6 ps hold at BC, no DRC (`make pnr-gy_mac`) |
-| gy_rxparse | 9,925 | 1,430 | routed at 12,354 cells, +444.6 ps setup at WC, +36.3 ps hold at BC, no DRC, with port delays against the ideal clock edge (`make pnr-gy_rxparse`) |
-| gy_ordtab | 26,982 | 12,778 | first run stopped in hold repair (buffer limit) with port delays against the ideal clock edge, second run stopped in detailed routing for lack of time |
-| gy_txsched | 27,604 | 3,854 | not run |
-| gy_frame | 30,112 | 6,267 | not run |
-| gy_csr | 36,711 | 5,972 | not run |
-| gy_rtx | 39,190 | 16,314 | not run |
-| gy_txspec | 73,857 | 12,131 | past 40,000 cells |
-| gy_session | 78,412 | 11,817 | past 40,000 cells |
-| gy_tcprx | 91,053 | 12,613 | past 40,000 cells |
+| Build | Cells | Flops | Macros | Worst setup at WC, 2,560 ps | Named paths between units | Make target |
+|---|---|---|---|---|---|---|
+| Small | 416,792 | 65,083 | 60 | +473.5 ps (`ord_arm` into gy_csr) | +473.5 ps or more | `make synth-small`, `make synth-paths-small` |
+| Large | 1,410,171 | 153,259 | 388 | +70.2 ps (gy_csr template write into gy_txspec) | +151.9 ps or more | `make synth`, `make synth-paths-large` |
 
-The netlists of gy_mac, gy_txsched, gy_csr, gy_frame and gy_ordtab, started
-from unknown state in Icarus Verilog, leave reset with every control output
-known (`make gate`), and so does the whole small build
-(`make gate-gy_toe_small`, 18 min of wall time).
+The per-unit figures are below: cells (macros included), flops, macros
+and the worst setup slack of paths ending in the unit, in the whole-build
+netlists. The large build was synthesized from the tree before the FCS
+select fix of gy_mac (Gauley-TOE Physical Design, section 3.2).
+
+| Unit | Small: cells, flops, macros | Small: setup | Large: cells, flops, macros | Large: setup |
+|---|---|---|---|---|
+| gy_time | 5,004, 628, 0 | +1,037.8 ps | 9,390, 1,090, 0 | +1,052.6 ps |
+| gy_mac (per port) | 6,722, 386, 0 | +613.2 ps | 6,277 and 6,404, 370, 0 | +329.4 and +94.0 ps |
+| gy_rxparse | 10,034, 1,492, 0 | +1,314.9 ps | 52,261, 7,800, 0 | +1,281.3 ps |
+| gy_tcprx | 76,608, 8,544, 4 | +806.3 ps | 431,030, 32,998, 16 | +335.2 ps |
+| gy_frame (per port) | 35,983, 5,337, 8 | +726.7 ps | 21,693 and 21,682, 2,480, 14 | +665.8 and +690.4 ps |
+| gy_session | 76,957, 16,643, 0 | +1,145.1 ps | 176,820, 33,795, 8 | +1,034.8 ps |
+| gy_ordtab | 27,243, 4,561, 32 | +1,367.5 ps | 140,116, 20,757, 256 | +1,288.4 ps |
+| gy_txsched | 27,663, 3,510, 1 | +1,058.2 ps | 174,681, 11,232, 8 | +549.6 ps |
+| gy_txspec (per port) | 74,005, 11,473, 8 | +626.3 ps | 96,623 and 96,387, 9,165 and 9,166, 16 | +151.9 and +70.2 ps |
+| gy_rtx | 39,513, 5,916, 4 | +1,254.5 ps | 105,949, 11,936, 32 | +679.0 ps |
+| gy_csr | 36,561, 6,590, 3 | +473.5 ps | 70,849, 9,617, 8 | +82.0 ps |
+
+The units are laid out at the small build's parameters or, for a unit past
+40,000 cells, at a reduced size. Each layout must route every net with no DRC and
+no negative setup or hold slack at WC and BC (`scripts/pnr_check.sh`).
+
+| Unit | Size laid out | Result | Cells | Area | Setup WC | Hold BC | DRC | Make target |
+|---|---|---|---|---|---|---|---|---|
+| gy_time | PORTS 1 | routed, earlier tree | 6,651 | 800.6 um2 | +586.9 ps | +18.5 ps | 0 | `make pnr-gy_time` |
+| gy_mac | defaults | routed, earlier tree (before the FCS select fix) | 7,162 | 909.4 um2 | +355.7 ps | +26.6 ps | 0 | `make pnr-gy_mac` |
+| gy_rxparse | PORTS 1, SESSIONS 8 | routed, this tree's RTL with `rst_n` a false path | 10,832 | 1,500.5 um2 | +414.2 ps | +27.2 ps | 0 | `make pnr-gy_rxparse` |
+| gy_txsched | PORTS 1, SESSIONS 8 | killed for lack of memory in detailed routing; +66.4 ps setup after global route | 33,224 | | | | | `make pnr-gy_txsched` |
+| gy_frame | SESSIONS 8 | killed twice for lack of memory in detailed routing; +2.8 ps setup after global route on the deframer's carry loop | 37,865 | | | | | `make pnr-gy_frame` |
+| gy_rtx | PORTS 1, SESSIONS 8 | killed for lack of memory in detailed routing; +398.6 ps setup after global route | 44,676 | | | | | `make pnr-gy_rtx` |
+| gy_csr | PORTS 1, SESSIONS 8, ORDERS 512 | failed in global routing, 280 overflows beside its densest pins; a retry at 30% utilization was killed in synthesis | 41,767 | | | | | `make pnr-gy_csr` |
+| gy_ordtab | PORTS 1, SESSIONS 8, ORDERS 512 | earlier tree, stopped in detailed routing with 8,778 violations and falling | 37,297 | | | | | `make pnr-gy_ordtab` |
+| gy_txspec | SESSIONS 2, APPEND_DEPTH 128 | killed for lack of memory in detailed routing, then stopped; +270.0 ps setup after global route | 35,442 | | | | | `make pnr-gy_txspec` |
+| gy_session | none | no size below 40,000 cells (50,865 at 2 sessions) | | | | | | `make pnr-synth-gy_session` |
+| gy_tcprx | none | no size below 40,000 cells (48,173 at 2 sessions) | | | | | | `make pnr-synth-gy_tcprx` |
+
+Cells of the unfinished layouts are the flow's counts after global routing.
+
+The small-build netlist passes the top-level tests `order_idle` and
+`rx_deframe` in Verilator, flattened to simple gates from the ASAP7 cell
+functions (`make gate-top_small_order_idle`, `make
+gate-top_small_rx_deframe`). The first netlist failed both on the FCS of
+every transmitted frame: the Yosys slang frontend sign-extended a
+part-select of a signed variable in the FCS lane select of gy_mac_tx, so
+FCS bytes 2 and 3 were lost. The RTL now builds that index by
+concatenation. Started from unknown state in Icarus Verilog, the netlists
+of five units and of the whole small build leave reset with every control
+output known (`make gate`, `make gate-gy_toe_small`, on an earlier tree).
+
+## Release
+
+This tree is not released as 1.0. Both builds are synthesized with
+positive slack at WC before placement and the small netlist passes two
+top-level tests, but most unit layouts have not finished (table above),
+and `make regress` and the gate-level reset checks were not run on this
+tree. `make model`, coverage and formal, including the regress proofs,
+were.
 
 ## Known issues
 
@@ -275,6 +314,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, replay is proved by induction in regress only (CI checks it to depth 8, short of a dropped duplicate's end), the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
-| Synthesis | `make synth-small` ran on the tree before the out-of-order store restructure, the drain in free cycles, the replay changes and the send-side close fix, so its figures are not of this tree. The large build has not been synthesized. gy_tcprx_ooo alone at the large size now maps in 15 minutes to 276,114 cells, with a worst setup slack of -17.3 ps on a path from its input `ooo_beat`, given 768 ps of input delay, through the block tag lookup (`make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2 SESSIONS 64 OOO_BYTES 16384"`). gy_tcprx at the small size is 76,055 cells (`make pnr-synth-gy_tcprx`), past the 40,000 cells up to which a unit is laid out. |
-| Layout | gy_txspec, gy_session and gy_tcprx are past 40,000 cells at the small size and have no reduced size. Only gy_time, gy_mac and gy_rxparse are laid out at both corners, gy_ordtab has not finished a layout (hold repair stopped at the buffer limit in the first run, and the second was stopped in detailed routing), and gy_txsched, gy_frame, gy_csr and gy_rtx have not been laid out. |
-| Gate level | The reset check runs on five unit netlists and the whole small build, both synthesized from the earlier tree. No top-level test has run on a netlist, because Verilator did not finish translating the small netlist in 39 minutes (`make gate-top_small_order_idle`). |
+| Synthesis | The large build was synthesized from the tree before the FCS select fix of gy_mac, so its gy_mac lacks the 16 flops of `fcs_q[31:16]` per port. Its worst path, +70.2 ps from a template write register of gy_csr into gy_txspec, has about 750 ps less slack than the same start in the small build, which has not been traced. gy_tcprx_ooo synthesized alone at the large size has -174.9 ps from its input `reset_session` under the unit budget of 768 ps; in the whole build that input is a register output of gy_session and the path has +335.2 ps. |
+| Layout | Only gy_rxparse (this tree), gy_time and gy_mac (an earlier tree, gy_mac before the FCS select fix) have signed-off layouts. The layouts of gy_rtx, gy_frame, gy_txsched and gy_txspec were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
+| Gate level | The reset checks (`make gate`, `make gate-gy_toe_small`) ran on netlists of an earlier tree. Only `order_idle` and `rx_deframe`, on seed 1, ran on the small netlist. No large netlist was simulated, and no formal check compares RTL and netlist, so another fault of the synthesis frontend outside what those tests exercise would not be found. |
