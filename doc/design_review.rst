@@ -316,10 +316,10 @@ stand in the README's known issues.
      - A drain runs on the session's configured port, while live frames are
        deframed on the CAM receiving port. If the two differ, drained bytes
        meet the wrong deframer state.
-     - gy_tcprx keeps each session's committed port, and a segment received
-       on the other port is dropped whole and counted in CNT_DROP, so the
-       deframer state and the drain stay on one port (specification section
-       4.10).
+     - gy_tcprx keeps each session's committed port, and a segment whose CAM
+       entry names the other port is dropped whole and counted in CNT_DROP,
+       so the deframer state and the drain stay on one port (specification
+       section 4.10).
      - ``tcprx_foreign_port``
    * - NR-06
      - minor

@@ -162,6 +162,20 @@ SET_FULL          9      No free way in the new ID's set
 
 A refused arm holds no reservation after its refusal cycle.
 
+An accepted order waits on its port until its grant in cycle ``s - 1``, where
+``s`` is the cycle of its start character (section 3.2). An arm of any
+session on that port is refused PORT_BUSY when its cycle 0 comes after the
+waiting order's cycle 0 and no later than ``s - 2``. From cycle ``s - 1`` on,
+arms are checked as usual.
+
+An order counts as decided for an arm whose cycle 2 is the order's cycle F
+(section 3.3) or later, and as undecided when that cycle 2 is F - 1 or
+earlier.
+
+An accepted arm is admitted in its cycle 1, and an aborted order gives its
+admission back. The throttle window therefore counts the accepted orders
+that were not aborted, each from its own cycle 1.
+
 Client order IDs are unique over the whole order table, so a new ID that an
 order of another session holds is refused DUP_ID. Every other match is made
 within one session, because each session is its own connection to the
@@ -208,7 +222,7 @@ Let ``s`` be the cycle in which the start character is on ``xgmii_tx``.
 ``ord_start`` is reported in cycle ``s + 1`` with the transmit timestamp,
 the start lane and the VLAN flag. When orders start on both ports in one
 cycle, port 1 is reported one cycle later. ``ord_status`` follows the same
-rule one cycle after the decision. Every start and every decision of an
+rule in cycle ``F + 1`` (section 3.3). Every start and every decision of an
 order is reported exactly once.
 
 3.3 Late fields, go and abort
@@ -240,8 +254,8 @@ At its go deadline the order is checked once more against the send limit
 and the login state. An order that passes ends with a good FCS and is
 committed. Otherwise, or on abort, the frame ends with an error character in
 place of the terminate, consumes no sequence space and never reaches the
-retransmit store. ``ord_status`` reports the outcome one cycle after the
-decision.
+retransmit store. ``ord_status`` reports every outcome in cycle ``F + 1``,
+and port 1 one cycle later when both ports report in one cycle (section 3.2).
 
 ================== ====== ================================================
 Status             Code   Meaning
@@ -281,17 +295,21 @@ never exceeds 256 bytes.
 3.5 Order-table rates
 ---------------------
 
-The order table is split into banks by bit 0 of the set index (section 6.3),
-two in the large build and one in the small build. Each bank has its own
-update pipeline and its own key and data RAMs and takes one operation per
-cycle. An operation is a venue record, the insert of a committed order, the
-retire of the original of an acknowledged replace or one set of a lost-order
-sweep. The large build therefore takes two operations per cycle when they
-fall in both banks, and one when they all fall in one bank. Arm lookups read
-their own copies of the keys in every bank and take no table cycle, refused
-or not, so the strategy can arm in every cycle without delaying records,
-retires or the sweep. A replace order takes one cycle in the bank of its new
-ID (insert) and one in the bank of its original (retire).
+The order table has four ways per set, 1,024 sets in the large build and 128
+in the small build. The set index of a client order ID is the XOR of its 64
+bits cut into pieces of log2(sets) bits from bit 0 (10 bits in the large
+build and 7 in the small build, the last piece filled with zeros). The table
+is split into banks by bit 0 of the set index, two in the large build and
+one in the small build. Each bank has its own update pipeline and its own
+key and data RAMs and takes one operation per cycle. An operation is a venue
+record, the insert of a committed order, the retire of the original of an
+acknowledged replace or one set of a lost-order sweep. The large build
+therefore takes two operations per cycle when they fall in both banks, and
+one when they all fall in one bank. Arm lookups read their own copies of the
+keys in every bank and take no table cycle, refused or not, so the strategy
+can arm in every cycle without delaying records, retires or the sweep. A
+replace order takes one cycle in the bank of its new ID (insert) and one in
+the bank of its original (retire).
 
 In the large build each port's records pass through one queue per bank,
 each holding 4 records. A record leaves the application FIFO only into a
@@ -312,8 +330,13 @@ and their events can be reported in either order, whichever port committed
 first. Events of different IDs can be reported in another order than the
 venue sent them, between the two event ports and by any number of cycles.
 The REPLACED event of an original is reported at least 3 cycles after the
-ACK event of the new ID. Each bank sweeps its own sets of a session, and the
-sweep of the session is done when every bank has finished.
+ACK event of the new ID. A record naming the original that reaches the
+original's bank before the queued retire acts on the original as usual, and
+its event comes before REPLACED. When such a record frees the original (a
+CANCEL_ACK, a REJECT with a reason below 0x80 or a FILL to zero leaves), no
+REPLACED event follows. A record taken after the retire reports UNKNOWN_ID.
+Any of these outcomes can occur. Each bank sweeps its own sets of a session,
+and the sweep of the session is done when every bank has finished.
 
 The wire allows at most the rates below. Records are counted for
 1,460-byte segments of one message type at the minimum receive gap, and
@@ -1059,6 +1082,9 @@ retransmission. A frame that started earlier leaves whole, with the fields
 it read before the close. An order meets the close in its go deadline check
 (section 3.3).
 
+A LOGIN_REJECT received in venue state LOGIN_SENT closes the connection at
+once with an RST and sends no LOGOUT. In other venue states it is ignored.
+
 SESSION_CMD close, SESSION_CMD reset, a LOGIN_REJECT, a LOGOUT from the
 venue received in venue state LOGIN_SENT, SWEEP or LIVE, and a committed
 framing error disarm the session, and a connection that ends after any of
@@ -1457,7 +1483,8 @@ Offset  Name                 Type Fields
 0x00F0  TIME_TICK_STEP       RW   [11:0] microsecond tick step, reset value 8
 ======= ==================== ==== =============================================
 
-Time offsets must be below one second.
+Time offsets must be below one second. The small build answers SLVERR at
+0x0030 to 0x003C.
 
 Every session timer and the delayed-ACK epoch count the microsecond time
 base. It comes from an accumulator that gains TIME_TICK_STEP in every cycle
@@ -1522,6 +1549,8 @@ Offset  Name                 Type Reset       Fields
                                               [31:16] maximum wait M in ms
 ======= ==================== ==== =========== ====================================
 
+In the small build SHADOW_PORT[0] reads 0 and ignores writes.
+
 The MSS and receive window scale sent in the SYN and used by the receive
 side come from header template word 10, and the login user from words 8
 and 9 (section 6.3). No shadow register holds them.
@@ -1533,14 +1562,35 @@ A write to TPL_DATA writes header template word TPL_ADDR[11:8] of session
 TPL_ADDR[5:0] into every port's copy. A write to MTPL_DATA writes word
 MTPL_ADDR[13:8] of message template MTPL_ADDR[3:0]. A write to CAM_CTRL
 writes the CAM entry of the session named in it from CAM_REMOTE_IP,
-CAM_LOCAL_IP and CAM_PORTS. The receiving port of a session's CAM entry
-must equal its SHADOW_PORT, and a segment received on another port is
-dropped (section 4.10). The word layout of header templates is given in
-the architecture document, section "Configuration writes".
-Word 10 holds the MSS in [15:0] and the receive window scale in [19:16],
-and words 8 and 9 hold the login user, bits [63:32] and [31:0]. Word 10 is
-the only source of the MSS and scale. The engine keeps the last word 10
-written for each session, the SYN carries it, and every configuration
+CAM_LOCAL_IP and CAM_PORTS. An entry matches only frames received on its
+receiving port (CAM_CTRL[8]), so a segment with a session's 4-tuple on
+another port matches no entry and goes to the host receive queue as
+unmatched. The receiving port of a session's CAM entry must equal its
+SHADOW_PORT. A segment whose entry names another port is dropped and
+counted (section 4.10).
+
+The words of a header template are listed below.
+
+.. table:: Header template words
+
+   ===== ===============================================================
+   Word  Content
+   ===== ===============================================================
+   0     Destination MAC [47:16]
+   1     Destination MAC [15:0] in [31:16], source MAC [47:32] in [15:0]
+   2     Source MAC [31:0]
+   3     VLAN enable in [31], TCI in [15:0]
+   4     Local IP address
+   5     Remote IP address
+   6     Local TCP port in [31:16], remote TCP port in [15:0]
+   7     TTL in [7:0], TOS in [15:8]
+   8     Login user [63:32]
+   9     Login user [31:0]
+   10    MSS in [15:0], receive window scale in [19:16]
+   ===== ===============================================================
+
+Word 10 is the only source of the MSS and scale. The engine keeps the last
+word 10 written for each session, the SYN carries it, and every configuration
 commit to the session while it is CLOSED hands it to the receive side
 (section 4.6), so word 10 must be written before that commit. The receive
 side uses 536 and 0 until the first such commit.
@@ -1605,9 +1655,12 @@ Offset  Name                 Type Fields
                                   [8] arms accepted, [9] reconnect wait
 0x0108  SESSION_SND_UNA      RO   SND.UNA
 0x010C  SESSION_SND_NXT      RO   SND.NXT
-0x0110  SESSION_OUT_VSEQ     RO   Next outbound venue sequence
+0x0110  SESSION_OUT_VSEQ     RO   Next outbound venue sequence, 0 from reset
+                                  until a LOGIN_ACCEPT loads it
 0x0114  SESSION_IN_VSEQ      RO   Inbound sequenced messages received
-0x0118  CNT_RETRANSMIT       RO   Retransmitted segments
+0x0118  CNT_RETRANSMIT       RO   Committed retransmissions of data from the
+                                  retransmit ring. A SYN or FIN sent again
+                                  alone does not count
 0x011C  CNT_ABORT            RO   Aborted orders
 0x0120  CNT_DROP             RO   Received segments dropped
 0x0124  CNT_CSUM_ERR         RO   Received segments with a bad checksum
@@ -1617,6 +1670,16 @@ The TCP state codes are CLOSED 0, SYN_SENT 1, ESTABLISHED 2, FIN_WAIT_1 3,
 FIN_WAIT_2 4, CLOSING 5, TIME_WAIT 6, CLOSE_WAIT 7 and LAST_ACK 8. The venue
 state codes are IDLE 0, LOGIN_SENT 1, SWEEP 2, LIVE 3 and LOGOUT_SENT 4.
 
+CNT_DROP counts a received segment with a good verdict once when its
+payload is neither delivered nor taken into the store. This covers a
+segment wholly below RCV.NXT, one at or beyond the right edge of the window,
+one refused for record room (section 4.3), one cancelled by a session reset
+(section 4.5), the payload of an RST and the payload of a segment of a
+CLOSED session. A segment taken into the store counts once when the store
+drops it (section 4.9.1), and a segment on the other port counts as section
+4.10 states. A segment trimmed at RCV.NXT that delivers new bytes does not
+count.
+
 CNT_CSUM_ERR counts a frame of the session that ends with a good FCS and no
 error character and fails its IP header or TCP checksum. A frame that the
 MAC drops for an error character, a bad FCS or its length counts only in the
@@ -1625,7 +1688,8 @@ port counters of section 6.5, whatever its checksums.
 6.5 Port counters and host queues
 ---------------------------------
 
-Port ``p`` counters start at 0x0200 + 0x40 * ``p``.
+Port ``p`` counters start at 0x0200 + 0x40 * ``p``. The small build answers
+SLVERR at the port 1 counters (0x0240 to 0x027F).
 
 ======= ==================== ==== =============================================
 Offset  Name                 Type Fields
@@ -1646,10 +1710,16 @@ Offset  Name                 Type Fields
 ======= ==================== ==== =============================================
 
 The host transmit queue holds four frames of up to 256 bytes per port and
-raises its request only when a whole frame is stored. The host receive
-queue holds 2 KiB per port and at most 16 frames, without the FCS, with
-Ethernet byte 0 in lane 0. A frame that does not fit is dropped whole and
-counted in RX_HOST_DROP.
+raises its request only when a whole frame is stored.
+
+The host receive queue of each port stores every frame as received, FCS
+included, in 256 words of 8 bytes. A frame of L bytes without the FCS takes
+ceil((L + 4) / 8) words when it starts in lane 0 and ceil((L + 8) / 8) when
+it starts in lane 4. Words are freed as they are read out, and 16 frames can
+wait besides the one being read out. With TREADY low a port therefore keeps
+7 frames of 254 bytes, or 17 frames of 60 bytes. Frames leave without the
+FCS, with Ethernet byte 0 in lane 0. A frame that does not fit is dropped
+whole and counted in RX_HOST_DROP.
 
 6.6 Access rules
 ----------------
@@ -1712,7 +1782,7 @@ session, port, ring, table set or register.
    * - Arm and an ACK, retransmission or host frame on an idle port
      - The port is reserved from cycle 0, so the order goes first and leaves in cycle 4
    * - Second arm for a session with an undecided order
-     - Refused UNDECIDED
+     - Refused UNDECIDED, or PORT_BUSY while the order waits for its grant (section 3.1)
    * - Arm for a port that already has a waiting order
      - Refused PORT_BUSY
    * - Two arms with the same new ID in consecutive cycles
@@ -1720,7 +1790,7 @@ session, port, ring, table set or register.
    * - Late fields or go for a session without an undecided order
      - Ignored
    * - Arm and a commit of the same session in flight
-     - A commit broadcast by cycle 2 counts in the SEND_LIMIT check. An order still undecided in cycle 2 refuses the arm UNDECIDED
+     - A commit broadcast by cycle 2 counts in the SEND_LIMIT check. An order whose cycle F comes after the arm's cycle 2 refuses the arm UNDECIDED (section 3.1)
    * - Arm and a login, logout, heartbeat or FIN of the same session granted before it
      - The frame's bytes count in the SEND_LIMIT check, and the order is granted after the frame commits
    * - Orders starting on both ports in one cycle

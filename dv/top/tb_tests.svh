@@ -824,8 +824,8 @@
       hosts[p] = 0;
       for (int i = 0; i < n; i++) begin
         // The bad IP checksum case matches session 0 only on its own port.
-        // On another port it matches nothing, and the specification does not
-        // say whether such a frame is dropped or queued for the host.
+        // On another port it matches nothing and is queued for the host as
+        // unmatched, which the case does not expect.
         if (p != 0 && i == ipcsum_case) continue;
         case (gy_env_case_inject(i, p))
           0: hosts[p]++;

@@ -96,9 +96,9 @@ than the earlier -O0 build. Design evaluation takes 75 to 94 % of a run.
 - Ethernet, 802.1Q, IPv4 and TCP parse with IP and TCP checksums checked on
   the fly, and a 4-tuple CAM that resolves the session one cycle after the
   key. ARP, ICMP, fragments, IP options, non-TCP and unmatched frames go to
-  the host receive queue.
-  A segment received on a port other than its session's own is dropped and
-  counted.
+  the host receive queue, among them a session's segment received on a port
+  that its CAM entry does not name. A segment whose CAM entry names a port
+  other than its session's own is dropped and counted.
 - TCP active open with MSS and window scale, cumulative ACK, Reno with fast
   retransmit and recovery, RTO with SRTT, RTTVAR, Karn's rule and backoff,
   FIN and RST close, keepalive and zero-window probe. An RST from the venue
@@ -307,7 +307,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Template write | Covered by the unit test `tx_mtpl_write_undecided` only. |
 | Arm check window | Exact only while the hot fields show a commit within 32 cycles, and an entry is dropped after 255 cycles. |
 | RST challenge ACK | The RFC 5961 challenge ACK is not built (specification section 5.5). |
-| Receiving port | A segment on a port other than its session's own is dropped and counted, driven only by the unit test `tcprx_foreign_port`. |
+| Receiving port | A segment whose CAM entry names a port other than its session's own is dropped and counted, driven only by the unit test `tcprx_foreign_port`. |
 | Random loss seeds | The random loss tests on seeds 1 to 4 of the small build drew no timeout, so timeouts under loss are exercised by the directed `tx_rto_chain` tests only. |
 | Capture order | A pure ACK that starts within a few cycles of a venue segment's terminate can be written to the capture after that segment. |
 | Model of closing states | The model learns that a session is CLOSED only from an RST, not from a FIN-WAIT-2 or TIME-WAIT expiry. |
