@@ -744,6 +744,7 @@ module gy_txspec_asm
     end else begin
       direct_q     <= '0;
       beat_q.valid <= 1'b0;
+      beat_q.sof   <= 1'b0;
       beat_q.kill  <= 1'b0;
       if (host_pop) begin
         beat_q        <= csr_txspec_host_beat;
@@ -756,7 +757,6 @@ module gy_txspec_asm
         beat_q.data  <= '0;
         direct_q     <= 2'd1;
       end else if (busy_q && !is_host) begin
-        beat_q.sof <= 1'b0;
         if (step_q == gy_tx_step_t'(1)) begin
           beat_q.valid <= 1'b1;
           beat_q.eof   <= 1'b0;
@@ -788,23 +788,31 @@ module gy_txspec_asm
   // last beat and every other frame in step 8, once its payload is queued for
   // the retransmit store.
 
-  logic commit_host;
-
+  logic      commit_host;
+  logic      commit_any;
+  gy_txk_e   commit_kind;
+  gy_sess_t  commit_session;
   gy_ostat_e plain_status;
 
   assign commit_host  = host_pop && csr_txspec_host_beat.eof;
+  assign commit_any   = decide || commit_plain || commit_host;
   assign plain_status = close_drop ? GY_OSTAT_ABORT_SESSION : GY_OSTAT_SENT;
+
+  // A host frame of one transfer commits in its own grant cycle, before
+  // kind_q and session_q are loaded, so the commit takes them from the grant.
+  assign commit_kind    = grant.valid ? grant.kind : kind_q;
+  assign commit_session = grant.valid ? grant.session : session_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txspec_commit <= '0;
     end else begin
-      txspec_commit.valid <= decide || commit_plain || commit_host;
-      if (decide || commit_plain || commit_host) begin
+      txspec_commit.valid <= commit_any;
+      if (commit_any) begin
         txspec_commit.commit    <= decide ? (status == GY_OSTAT_SENT) : !close_drop;
         txspec_commit.port      <= gy_port_t'(PORT);
-        txspec_commit.session   <= session_q;
-        txspec_commit.kind      <= kind_q;
+        txspec_commit.session   <= commit_session;
+        txspec_commit.kind      <= commit_kind;
         txspec_commit.seq       <= commit_host ? '0 : seq_q;
         txspec_commit.len       <= commit_host ? '0 : pay_len_q;
         txspec_commit.syn       <= !commit_host && (kind_q == GY_TXK_SYN);
@@ -819,16 +827,17 @@ module gy_txspec_asm
     end
   end
 
-  // The frame ends once its last beat is out and its commit is on the bus
+  // The frame ends once its last beat is out and its commit is on the bus.
+  // A commit in the grant cycle belongs to the new frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_q <= 1'b0;
       host_done_q <= 1'b0;
     end else if (grant.valid) begin
-      committed_q <= 1'b0;
-      host_done_q <= 1'b0;
+      committed_q <= commit_any;
+      host_done_q <= commit_host;
     end else begin
-      if (decide || commit_plain || commit_host) begin
+      if (commit_any) begin
         committed_q <= 1'b1;
       end
       if (commit_host) begin

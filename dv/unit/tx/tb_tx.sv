@@ -367,6 +367,7 @@ module tb_tx;
 
   gy_tx_beat_t host_q     [PORTS] [$];
   int          host_frames[PORTS];
+  bytes_t      host_sent  [PORTS] [$];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_host
     assign csr_txsched_host_req[p] = (host_frames[p] > 0);
@@ -400,7 +401,28 @@ module tb_tx;
       host_q[p].push_back(beat);
     end
     host_frames[p] = host_frames[p] + 1;
+    host_sent[p].push_back(data);
   endtask
+
+  // Takes a wire frame that carries a queued host frame, padded to 60 bytes
+  // by the MAC, with a good FCS
+  function automatic bit host_match(input int p, input bytes_t raw);
+    foreach (host_sent[p][k]) begin
+      bytes_t want;
+      int     n;
+      want = host_sent[p][k];
+      while (want.size() < 60) begin
+        want.push_back(8'h00);
+      end
+      n = raw.size();
+      if (n == want.size() + 4 && raw[0:n-5] == want
+          && {raw[n-1], raw[n-2], raw[n-3], raw[n-4]} == crc32(raw, n - 4)) begin
+        host_sent[p].delete(k);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // ---- Wire monitor ------------------------------------------------------------------------------
   // Decodes xgmii_tx into frames, destination address through FCS
@@ -543,7 +565,8 @@ module tb_tx;
     end
   end
 
-  // Every frame that ends with a terminate must carry good checksums
+  // Every frame that ends with a terminate must carry good checksums. Host
+  // frames are matched against the host queue or carry ethertype 88B5.
   int checked_wires[PORTS];
 
   always @(negedge clk) begin
@@ -552,7 +575,8 @@ module tb_tx;
         wire_t  w;
         frame_t f;
         w = wires[p][checked_wires[p]];
-        if (!w.killed && (w.data.size() < 14 || {w.data[12], w.data[13]} != 16'h88B5)) begin
+        if (!w.killed && !host_match(p, w.data)
+            && (w.data.size() < 14 || {w.data[12], w.data[13]} != 16'h88B5)) begin
           f = parse_frame(w.data);
           if (!f.ok) begin
             $display("FAIL: %s: port %0d frame at %0d: %s", test_name, p, w.start, f.error);

@@ -850,6 +850,91 @@ task automatic test_host();
   end
 endtask
 
+// ---- Host frames of one transfer -------------------------------------------------------------
+// A host frame of 1 to 8 bytes is popped in its grant cycle. It must leave
+// padded to 60 bytes, commit as a host frame, and let the host frame and the
+// order behind it leave as usual.
+
+task automatic test_host_short();
+  for (int n = 1; n <= 8; n++) begin
+    bytes_t short_data;
+    bytes_t long_data;
+    bytes_t padded;
+    order_t o;
+    longint a;
+    longint s_at;
+    bit     lane4;
+    wire_t  w;
+    int     mark;
+    int     host_commits;
+    int     first_commit;
+
+    // Short frame, then a 100-byte frame
+    short_data = {};
+    for (int i = 0; i < n; i++) begin
+      short_data.push_back(8'(8'h40 + n * 16 + i));
+    end
+    long_data    = host_frame(100, n);
+    mark         = start_count[0];
+    first_commit = commits[0].size();
+    queue_host(0, short_data);
+    queue_host(0, long_data);
+
+    wait_start(0, mark, 40, s_at, lane4);
+    if (s_at < 0) begin
+      return;
+    end
+    wait_wire(0, s_at, w);
+    padded = short_data;
+    while (padded.size() < 60) begin
+      padded.push_back(8'h00);
+    end
+    if (w.killed || w.data.size() != 64 || w.data[0:59] != padded) begin
+      fail($sformatf("%0d-byte host frame sent as %s", n, bytes_str(w.data)));
+    end else if ({w.data[63], w.data[62], w.data[61], w.data[60]} != crc32(w.data, 60)) begin
+      fail($sformatf("%0d-byte host frame with a bad FCS", n));
+    end
+
+    wait_start(0, mark + 1, 60, s_at, lane4);
+    if (s_at < 0) begin
+      return;
+    end
+    wait_wire(0, s_at, w);
+    if (w.killed || w.data.size() != 104 || w.data[0:99] != long_data) begin
+      fail($sformatf("100-byte host frame after %0d bytes sent as %s", n, bytes_str(w.data)));
+    end
+
+    // Both commits are host commits
+    idle(5);
+    host_commits = 0;
+    for (int k = first_commit; k < commits[0].size(); k++) begin
+      if (commits[0][k].commit.kind == GY_TXK_HOST) begin
+        host_commits++;
+      end else begin
+        fail($sformatf("commit of kind %0d at %0d among host frames", commits[0][k].commit.kind,
+                       commits[0][k].at));
+      end
+    end
+    if (host_commits != 2) begin
+      fail($sformatf("%0d host commits for two host frames", host_commits));
+    end
+
+    // Order behind them
+    o    = new_order(0, 0, 64'h5150_0000 + 64'(n));
+    mark = start_count[0];
+    arm(o.session, o.tpl, o.clid, o.orig, a);
+    late(o.session, o.price, o.qty);
+    wait_start(0, mark, 20, s_at, lane4);
+    if (s_at < 0) begin
+      return;
+    end
+    wait_cycle(s_at + 2);
+    go(o.session, 1'b0);
+    check_order(o, s_at, lane4, GY_OSTAT_SENT);
+    idle(20);
+  end
+endtask
+
 // ---- Append timing after a long order --------------------------------------------------------
 // A 230-byte order appends for 29 cycles. The next order of the port commits
 // about 14 cycles after it, so its append must start right after the first
@@ -1728,6 +1813,7 @@ task automatic run_test(input string name);
     "tx_rtx":               test_rtx();
     "tx_arm_checks":        test_arm_checks();
     "tx_host":              test_host();
+    "tx_host_short":        test_host_short();
     "tx_append_timing":     test_append_timing();
     "tx_ord_start_fields":  test_ord_start_fields();
     "tx_back_to_back":      test_back_to_back();

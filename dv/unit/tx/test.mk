@@ -5,7 +5,7 @@
 TX_TESTS   := tx_order_idle tx_order_idle_ack tx_order_busy tx_late_deadline \
               tx_go_deadline_lane0 tx_go_deadline_lane4 tx_refuse_release \
               tx_send_limit_go tx_exempt tx_checksums tx_throttle tx_rtx \
-              tx_arm_checks tx_host tx_append_timing tx_ord_start_fields \
+              tx_arm_checks tx_host tx_host_short tx_append_timing tx_ord_start_fields \
               tx_back_to_back tx_reset_traffic tx_arm_send_limit \
               tx_recent_rtx tx_rtx_tag_cut tx_tpl_write_live tx_mtpl_write_undecided \
               tx_close_pending
