@@ -1365,8 +1365,10 @@ accepted new order or replace reserves the lowest free way, a replace also
 records where its original is, and a cancel reserves nothing. A session holds
 at most one reservation, in flops. The commit broadcast of a sent order moves
 its reservation into the commit buffer and an abort drops it. A buffer entry
-stays visible to lookups until one cycle after its table write, because a read
-in the write cycle returns the old word.
+stays visible to lookups until one cycle after its table write. An arm read
+that meets a pipeline write of the same set in cycle 1 takes the written key
+in place of key copy A or B, because the macros leave a read of the word
+being written undefined.
 
 Each bank pipeline issues one operation per cycle, in the priority start-up
 clear, commit insert, replace retire, lost-order sweep and venue record, with

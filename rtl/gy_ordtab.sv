@@ -228,12 +228,19 @@ module gy_ordtab
 
     // ---- Table RAMs, four per way ------------------------------------------------------
     // Key copy A serves new-ID lookups, key copy B original lookups and key copy
-    // C the pipeline, which also reads the data. Every write goes to all four. A
-    // read in the cycle of a write to the same set returns the old word, so the
-    // pipeline forwards its own writes and the arm lookup sees committed orders
-    // in the commit buffer until the write is readable. Arm lookups read both
-    // banks and pick the bank of each ID in cycle 2.
+    // C the pipeline, which also reads the data. Every write goes to all four.
+    // A read in the cycle of a write to the same set returns an undefined word,
+    // so the pipeline forwards its own writes and an arm lookup that meets a
+    // write takes the written key in place of copy A or B. Arm lookups read
+    // both banks and pick the bank of each ID in cycle 2.
     for (genvar w = 0; w < OT_WAYS; w++) begin : g_way
+      ot_key_t key_a_ram;
+      ot_key_t key_b_ram;
+      logic    key_a_collide;
+      logic    key_b_collide;
+      logic    key_a_forward_q;
+      logic    key_b_forward_q;
+      ot_key_t key_forward_q;
 
       gy_ram_1r1w #(
           .WIDTH          (KEY_W),
@@ -243,7 +250,7 @@ module gy_ordtab
           .clk  (clk),
           .re   (arm_key_re[w]),
           .raddr(arm_new_raddr[w][SET_W-1:BANK_W]),
-          .rdata(key_a_rdata[b][w]),
+          .rdata(key_a_ram),
           .we   (pipe_we[w]),
           .waddr(pipe_waddr_key_a[w]),
           .wdata(pipe_wkey[w])
@@ -257,11 +264,37 @@ module gy_ordtab
           .clk  (clk),
           .re   (arm_key_re[w]),
           .raddr(arm_orig_raddr[w][SET_W-1:BANK_W]),
-          .rdata(key_b_rdata[b][w]),
+          .rdata(key_b_ram),
           .we   (pipe_we[w]),
           .waddr(pipe_waddr_key_b[w]),
           .wdata(pipe_wkey[w])
       );
+
+      // Arm read forwarding
+      assign key_a_collide = pipe_we[w]
+                          && (pipe_waddr_key_a[w] == arm_new_raddr[w][SET_W-1:BANK_W]);
+      assign key_b_collide = pipe_we[w]
+                          && (pipe_waddr_key_b[w] == arm_orig_raddr[w][SET_W-1:BANK_W]);
+
+      // Held between reads, as the RAM output is
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          key_a_forward_q <= 1'b0;
+          key_b_forward_q <= 1'b0;
+        end else if (arm_key_re[w]) begin
+          key_a_forward_q <= key_a_collide;
+          key_b_forward_q <= key_b_collide;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (arm_key_re[w] && (key_a_collide || key_b_collide)) begin
+          key_forward_q <= pipe_wkey[w];
+        end
+      end
+
+      assign key_a_rdata[b][w] = key_a_forward_q ? key_forward_q : key_a_ram;
+      assign key_b_rdata[b][w] = key_b_forward_q ? key_forward_q : key_b_ram;
 
       gy_ram_1r1w #(
           .WIDTH          (KEY_W),

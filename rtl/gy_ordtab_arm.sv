@@ -147,7 +147,7 @@ module gy_ordtab_arm
 
   // ---- Commit buffer -------------------------------------------------------------
   // A committed order stays visible here until one cycle after its table write,
-  // because a lookup that read the set in the write cycle got the old word.
+  // so every lookup finds it here or in the keys it read.
   ot_commit_t                   cb_q           [OT_CB_DEPTH];
   logic       [OT_CB_DEPTH-1:0] cb_valid_q;
   logic       [  OT_CB_PTR_W:0] cb_wr_ptr_q;

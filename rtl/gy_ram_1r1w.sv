@@ -19,9 +19,10 @@ module gy_ram_1r1w
     input  logic [     WIDTH-1:0] wdata
 );
 
-  // A read of the word written in the same cycle returns the old word. An
-  // instance that reads such a word must set ALLOW_COLLISION and forward the
-  // new word itself where it needs it, otherwise the checker fails.
+  // A read of the word written in the same cycle returns the old word from
+  // flops and an undefined word from a macro. An instance that reads such a
+  // word must set ALLOW_COLLISION and must not use the word read, forwarding
+  // the new word itself where it needs it, otherwise the checker fails.
 
   // ---- Macro table -----------------------------------------------------------
   // Words, bits and LEF outline in nm of the platform fakeregfile macros

@@ -20,8 +20,9 @@ module gy_ram_1r1w_chk #(
   a_waddr_range :
   assert property (@(posedge clk) we |-> (32'(waddr) < DEPTH));
 
-  // A read of the word being written returns the old word. Only an instance
-  // that declares it takes the old word, or forwards the new one, may do so.
+  // A read of the word being written returns an undefined word from a macro.
+  // Only an instance that declares it, and discards or forwards the word, may
+  // do so.
   if (!ALLOW_COLLISION) begin : g_no_collision
     a_collision :
     assert property (@(posedge clk) !(re && we && (raddr == waddr)));

@@ -14,6 +14,7 @@ module tb_ram_1r1w_check #(
 );
 
   localparam int AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam bit Macro = (longint'(WIDTH) * longint'(DEPTH)) > gy_pkg::GY_RAM_FLOP_BITS;
 
   logic                 re;
   logic [AddrWidth-1:0] raddr;
@@ -40,6 +41,7 @@ module tb_ram_1r1w_check #(
   logic [WIDTH-1:0] model              [DEPTH];
   bit               known              [DEPTH];
   logic [WIDTH-1:0] expected;
+  logic [WIDTH-1:0] written;
   bit               expect_valid;
   int               reads_checked;
   int               collisions_checked;
@@ -77,9 +79,16 @@ module tb_ram_1r1w_check #(
     for (int op = 0; op < OPS + DEPTH; op++) begin
       @(negedge clk);
 
+      // Flops return the old word on a collision and macros an unknown word
       if (expect_valid) begin
         reads_checked++;
-        if (rdata !== expected) begin
+        if (collision && Macro) begin
+          if ((rdata === expected) || (rdata === written)) begin
+            errors++;
+            $display("FAIL: ram_1r1w %0dx%0d read %h on a collision at operation %0d", DEPTH,
+                     WIDTH, rdata, op);
+          end
+        end else if (rdata !== expected) begin
           errors++;
           $display("FAIL: ram_1r1w %0dx%0d read %h, expected %h at operation %0d%s", DEPTH, WIDTH,
                    rdata, expected, op, collision ? " (collision)" : "");
@@ -99,11 +108,11 @@ module tb_ram_1r1w_check #(
       end
       wdata = random_word();
 
-      // Old word on a same-address read
       if (re) begin
         expected     = model[raddr];
         expect_valid = known[raddr];
         collision    = we && (raddr == waddr);
+        written      = wdata;
         if (collision && expect_valid) begin
           collisions_checked++;
         end

@@ -20,8 +20,13 @@ module gy_fakeregfile_model #(
 
   // The library does not state the mask polarity or the result of a read and
   // a write to one word on the same edge. The model takes a set mask bit as
-  // write-enable and returns the old word, with both clocks tied together.
+  // write-enable, with both clocks tied together, and returns an unknown value
+  // in the written bits of such a read. Verilator has no X, so there the bits
+  // are random, which no user can mistake for either word.
   logic [WIDTH-1:0] mem_q[DEPTH];
+  logic             collide;
+
+  assign collide = ren_in && wen_in && (raddr_in == waddr_in);
 
   // ---- Write -----------------------------------------------------------------
   always_ff @(posedge wclk) begin
@@ -31,9 +36,24 @@ module gy_fakeregfile_model #(
   end
 
   // ---- Read ------------------------------------------------------------------
+  localparam int RandomWords = (WIDTH + 31) / 32;
+
+  function automatic logic [WIDTH-1:0] unknown_word();
+    logic [RandomWords*32-1:0] word;
+`ifdef VERILATOR
+    for (int i = 0; i < RandomWords; i++) begin
+      word[32*i+:32] = $urandom;
+    end
+`else
+    word = 'x;
+`endif
+    return word[WIDTH-1:0];
+  endfunction
+
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      rdata_out <= mem_q[raddr_in];
+      rdata_out <= collide ? (mem_q[raddr_in] & ~wmask_in) | (unknown_word() & wmask_in)
+                           : mem_q[raddr_in];
     end
   end
 
