@@ -260,7 +260,9 @@ module gy_ordtab_arm
         end
       end
       GY_OKIND_CANCEL: begin
-        if (!orig_found) begin
+        if (new_present) begin
+          cause = GY_REFUSE_DUP_ID;
+        end else if (!orig_found) begin
           cause = GY_REFUSE_UNKNOWN_ORIG;
         end
       end

@@ -185,6 +185,7 @@ module tb_gy_ordtab;
           if (used >= WAYS) return GY_REFUSE_SET_FULL;
         end
         GY_OKIND_CANCEL: begin
+          if (present) return GY_REFUSE_DUP_ID;
           if (!orig_ok) return GY_REFUSE_UNKNOWN_ORIG;
         end
         default: begin
@@ -745,6 +746,26 @@ module tb_gy_ordtab;
     settle();
   endtask
 
+  // A cancel's own ID must be free on every session, ahead of the original check
+  task automatic test_cancel_dup();
+    order(1, 64'hC00);
+    order(1, 64'hC01);
+    tick(4);
+    send(1, GY_VREC_ACK, 64'hC00, 10);
+    send(1, GY_VREC_ACK, 64'hC01, 10);
+    tick(8);
+    expect_arm(GY_OKIND_CANCEL, 2, 64'hC00, 64'hC99, 1'b0, GY_REFUSE_DUP_ID);
+    expect_arm(GY_OKIND_CANCEL, 1, 64'hC00, 64'hC01, 1'b1, GY_REFUSE_DUP_ID);
+    // Reserved by an undecided order
+    expect_arm(GY_OKIND_NEW, 3, 64'hC02, '0, 1'b1, GY_REFUSE_NONE);
+    expect_arm(GY_OKIND_CANCEL, 1, 64'hC02, 64'hC01, 1'b1, GY_REFUSE_DUP_ID);
+    decide(3, 1'b0);
+    expect_arm(GY_OKIND_CANCEL, 1, 64'hC02, 64'hC01, 1'b0, GY_REFUSE_NONE);
+    send(1, GY_VREC_FILL, 64'hC00, 0, 10);
+    send(1, GY_VREC_FILL, 64'hC01, 0, 10);
+    settle();
+  endtask
+
   // Fills count down leaves; leaves 0 frees the order
   task automatic test_fill();
     order(1, 64'h300);
@@ -1207,6 +1228,7 @@ module tb_gy_ordtab;
       "full_set": test_full_set();
       "replace":  test_replace();
       "cancel":   test_cancel();
+      "cancel_dup": test_cancel_dup();
       "fill":     test_fill();
       "overfill": test_overfill();
       "sweep":    test_sweep();

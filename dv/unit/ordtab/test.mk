@@ -2,7 +2,7 @@
 # test.mk : gy_ordtab unit tests
 # =============================================================================
 
-ORDTAB_CASES   := new dup unknown full_set replace cancel fill overfill sweep rate banks random
+ORDTAB_CASES   := new dup unknown full_set replace cancel cancel_dup fill overfill sweep rate banks random
 ORDTAB_DIR     := $(BUILD_DIR)/dv_ordtab
 ORDTAB_SEED    ?= 1
 ORDTAB_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
