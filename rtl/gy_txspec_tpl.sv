@@ -177,8 +177,8 @@ module gy_txspec_tpl
   assign msg_wdata   = gy_lanes32(csr_mtpl_wr.data);
 
   // A write can meet the read of an undecided order of the same template.
-  // The read takes the old word and the order is aborted, so neither word
-  // reaches a committed frame.
+  // The read returns an undefined word and the order is aborted, so no word
+  // of that read reaches a committed frame.
   gy_ram_1r1w #(
       .WIDTH          (32),
       .DEPTH          (MsgDepth),
