@@ -1166,7 +1166,8 @@ static void arm_predict(uint64_t cycle, int si, int tpl, uint64_t clid, uint64_t
     pred->cause = GYM_REFUSE_THROTTLE;
     return;
   }
-  if (kind != KIND_CANCEL && ot_find(clid, 0, -1)) {
+  // A cancel carries a new client order ID of its own, checked as any other
+  if (ot_find(clid, 0, -1)) {
     pred->cause = GYM_REFUSE_DUP_ID;
     return;
   }
@@ -1402,6 +1403,15 @@ static uint64_t tx_rto_us(const tx_t *t) {
 
 static uint64_t us_to_cycles(uint64_t us) { return us * GYM_TICK_PERIOD / m.tick_step; }
 
+// Latest start of a timeout's retransmission past the RTO. The expiry is
+// acted on within the build's timer latency (Interface Specification,
+// section 5.3), counted in cycles whatever the tick step, and 64 cycles
+// more cover the commit that started the timer, the frame build and a
+// frame ahead on the port.
+static uint64_t rto_late(uint64_t want) {
+  return want + us_to_cycles(RTO_LATE_US) + want / 100 + (m.small ? 76 : 1842) + 64;
+}
+
 static uint32_t tx_limit(const tx_t *t) {
   return t->una + min_u32(min_u32(t->cwnd, t->wnd), GYM_RING_LIMIT);
 }
@@ -1540,7 +1550,7 @@ int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int 
     t->recover = t->max;
     t->timing = 0;
     t->retries++;
-    if (t->have_sample && seen > want + us_to_cycles(RTO_LATE_US) + want / 100) {
+    if (t->have_sample && seen > rto_late(want)) {
       t->backoff++;
       t->timer_start = start;
       t->expiry_reported = 0;
@@ -1705,7 +1715,7 @@ int gym_tx_tick(int si, uint64_t cycle, char *err) {
       t->wnd == 0)
     return 0;
   want = us_to_cycles(tx_rto_us(t));
-  late = want + us_to_cycles(RTO_LATE_US) + want / 100;
+  late = rto_late(want);
   if (cycle < t->timer_start + late) return 0;
   t->expiry_reported = 1;
   if (t->retries >= t->retry_limit && t->retry_limit > 0) return 0;

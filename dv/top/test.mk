@@ -75,6 +75,11 @@ TOP_LARGE     += store_tie
 TOP_SV        += dv/top/tb_tests_release.svh
 TOP_SMALL     += release_burst
 TOP_LARGE     += release_burst
+TOP_SV        += dv/top/tb_tests_txfaults.svh
+TOP_SMALL     += host_short_frame zero_window_probe zero_window_keepalive close_held_open \
+                 reset_held_open cancel_dup_id synack_bad_ack timeout_resend_order
+TOP_LARGE     += host_short_frame zero_window_probe zero_window_keepalive close_held_open \
+                 reset_held_open cancel_dup_id synack_bad_ack timeout_resend_order
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------

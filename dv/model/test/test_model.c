@@ -268,6 +268,8 @@ static void test_orders(void) {
   gym_tcp_peer_ack(1, 142, 142 + 65535);
   gym_arm_predict(20, 1, 0, 77, 0, &pr);
   CHECK(pr.cause == GYM_REFUSE_DUP_ID, "dup %d", pr.cause);
+  gym_arm_predict(20, 1, 1, 77, 99, &pr);
+  CHECK(pr.cause == GYM_REFUSE_DUP_ID, "cancel with a held new ID %d", pr.cause);
 
   // throttle of 2 in 50 cycles: arms at 10 and 30 admitted, 59 refused, 60 admitted
   CHECK(gym_arm_result(30, 1, 0, 80, 0, 0, err) == 0, "arm 30: %s", err);
