@@ -334,7 +334,8 @@
     gy_env_peer(0, PEER_SET_DEAF, 1, 0, 0);
     one_order(0, 64'd33001);
     t0 = cycle;
-    while (gy_env_model_query(0, MODEL_TX_TIMEOUTS) < 1 && cycle - t0 < 20 * SES_MS) wait_cycles(10);
+    while (gy_env_model_query(0, MODEL_TX_TIMEOUTS) < 1 && cycle - t0 < 20 * SES_MS)
+      wait_cycles(10);
     due = gy_env_model_query(0, MODEL_TX_TIMER_DUE);
     if (gy_env_model_query(0, MODEL_TX_TIMEOUTS) < 1 || due < 0) begin
       fail("no first timeout of the lost order");
@@ -366,15 +367,15 @@
           session_cmd(0, cmd);
           gy_env_recon_disarm(0);
           if (gy_env_peer_query(0, PEER_RST_RX) != rsts)
-            fail($sformatf("%s: the RST of the retry limit left before the %s command, so the case was not reached",
-                           kind, kind));
+            fail($sformatf({"%s: the RST of the retry limit left before the %s command, ",
+                            "so the case was not reached"}, kind, kind));
           wait_until(c + HELD_CMD_AT + HELD_TAIL);
         end
         held_stop = 1'b1;
       end
     join
-    $display("MEASURE %s %s reconnect_wait_at=%0d links=%0d last_cause=%0d", run_name, kind, c, links,
-             cause);
+    $display("MEASURE %s %s reconnect_wait_at=%0d links=%0d last_cause=%0d", run_name, kind, c,
+             links, cause);
     if (c < 0) begin
       fail($sformatf("%s: SESSION_STATE never showed CLOSED with the reconnect wait", kind));
       finish_test(RST_ALLOW);
@@ -383,7 +384,8 @@
 
     t0 = cycle;
     while (gy_env_peer_query(0, PEER_RST_RX) == rsts && cycle - t0 < 4000) @(posedge clk);
-    if (gy_env_peer_query(0, PEER_RST_RX) == rsts) fail($sformatf("%s: no RST after the chain", kind));
+    if (gy_env_peer_query(0, PEER_RST_RX) == rsts)
+      fail($sformatf("%s: no RST after the chain", kind));
     rst_at = cycle;
     wait_cycles(int'(longint'(2 * F) * SES_MS + 4 * timer_slack()));
     if (gy_env_peer_query(0, PEER_SYNS) != syns)
