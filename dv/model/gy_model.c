@@ -626,7 +626,8 @@ uint32_t gym_dups_dropped(int s) { return m.s[s].dups_dropped; }
 // appends whole messages, so a message's type is known at its first byte,
 // and a sequenced message among the N - R after a LOGIN_ACCEPT with R < N is
 // a duplicate in every byte. R > N is a framing error at the accept's last
-// byte, which leaves the accept open.
+// byte, which leaves the accept open, and so is the last byte of the fifth
+// session message of the connection.
 static int df_replay_byte(sess_t *ss, gym_df_t *d, uint32_t off, uint8_t *end_type) {
   int flags, total, length;
   uint8_t type;
@@ -661,6 +662,15 @@ static int df_replay_byte(sess_t *ss, gym_df_t *d, uint32_t off, uint8_t *end_ty
     } else {
       d->dup_left = (int)(n - r);
     }
+  }
+
+  // fifth session message of the connection
+  if ((flags & GYM_DF_END) && !d->dup &&
+      (*end_type == GYM_MSG_LOGIN_ACCEPT || *end_type == GYM_MSG_LOGIN_REJECT ||
+       *end_type == GYM_MSG_LOGOUT) && ++d->session_msgs >= 5) {
+    d->err = 1;
+    d->hdr = 3;
+    flags = (flags & ~GYM_DF_END) | GYM_DF_ERR;
   }
   return flags;
 }
@@ -1324,6 +1334,12 @@ void gym_tcp_state(int si, uint32_t *una, uint32_t *nxt, uint32_t *limit) {
   *una = s->snd_una;
   *nxt = s->snd_nxt_max;
   *limit = s->snd_una + (wnd < GYM_RING_LIMIT ? wnd : GYM_RING_LIMIT);
+}
+
+int gym_tcp_ack_acceptable(int si, int has_ack, uint32_t ack) {
+  sess_t *s = &m.s[si];
+  if (!s->tcp_open) return 1;
+  return has_ack && !seq_gt(ack, s->snd_nxt_max);
 }
 
 // ---- Send side: RTT, RTO and Reno ---------------------------------------------------------

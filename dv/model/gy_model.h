@@ -102,6 +102,7 @@ typedef struct {
   int      maybe;       // a session message among duplicates, judged before its type
   int      maybe_drop;  // the deframer dropped that message from the stream
   int      cut_due;     // the next delivered segment carries cut
+  int      session_msgs; // LOGIN_ACCEPT, LOGIN_REJECT and LOGOUT since the clear
 } gym_df_t;
 
 #define GYM_DF_START 1
@@ -216,6 +217,9 @@ void gym_tcp_peer_ack(int s, uint32_t ack, uint32_t right_edge);
 int  gym_tcp_engine_seg(int s, uint32_t seq, uint32_t len, int syn, int fin, int rst,
                         char *err);
 void gym_tcp_state(int s, uint32_t *una, uint32_t *nxt, uint32_t *limit);
+// Whether a data segment passes the ACK check of a synchronized state
+// (RFC 9293, section 3.10.7.4): the ACK bit set and SEG.ACK =< SND.NXT
+int  gym_tcp_ack_acceptable(int s, int has_ack, uint32_t ack);
 void gym_set_cwnd_floor(int s, uint32_t bytes);
 
 // ---- Reconnect ----------------------------------------------------------------------

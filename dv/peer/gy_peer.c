@@ -945,6 +945,26 @@ int gyp_send_range(int si, uint32_t off, int len, int bad_fcs, int bad_tcp) {
   return len;
 }
 
+// New bytes with the given TCP flags and an Ack field ack_off past RCV.NXT,
+// for the acceptance checks that a synchronized receiver applies to data
+int gyp_push_flags(int si, int len, uint8_t flags, int32_t ack_off) {
+  gyp_sess_t *s = &p.s[si];
+  uint32_t stream_end = stream_base(s) + s->out_len;
+  uint32_t rcv_nxt = s->rcv_nxt;
+  int n;
+  if (s->state != GYP_ESTABLISHED && s->state != GYP_CLOSE_WAIT) return 0;
+  if (s->snd_nxt != s->snd_max) return 0;
+  n = clip(s, s->snd_max, len, stream_end);
+  if (n <= 0) return 0;
+  s->rcv_nxt = rcv_nxt + (uint32_t)ack_off;
+  send_tcp(s, s->snd_max, flags, s->snd_max - stream_base(s), n, 0, 0, 0, 0);
+  s->rcv_nxt = rcv_nxt;
+  if (s->snd_una == s->snd_max) s->last_progress = p.now;
+  s->snd_max += n;
+  s->snd_nxt = s->snd_max;
+  return n;
+}
+
 void gyp_send_rst(int si) {
   gyp_sess_t *s = &p.s[si];
   send_tcp(s, s->snd_max, GY_TCP_RST | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);

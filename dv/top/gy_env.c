@@ -690,6 +690,13 @@ void gy_env_rx(int port, sv_long cycle, sv_ulong *data, int *ctrl) {
       gy_parsed_t hp;
       fm->tcp_flags = (gy_parse(f->data, f->len, &hp) > 0 && hp.is_tcp) ? hp.flags : 0;
     }
+    // Data that fails the ACK check of RFC 9293, section 3.10.7.4, must be
+    // dropped, so the model takes it as a frame with a MAC fault.
+    if (f->session >= 0 && f->pay_len > 0 && !(fm->tcp_flags & (GY_TCP_SYN | GY_TCP_RST)) &&
+        !gym_tcp_ack_acceptable(f->session, f->has_ack, f->ack)) {
+      fm->corrupt = 1;
+      fm->mac_fault = 1;
+    }
     fm->discard = env.in_reset || env.ready_cycle == 0;
     fm->start_cycle = (uint64_t)cycle;
     fm->start_lane = b->start_lane;
@@ -1512,6 +1519,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
     case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
     case PEER_SET_REPLAY_HB: gyp_set_replay_heartbeat(s, (int)a); break;
+    case PEER_PUSH_FLAGS: gyp_push_flags(s, (int)a, (uint8_t)b, (int32_t)c); break;
     case PEER_SET_SEG_CYCLE: {
       int sizes[3];
       sizes[0] = (int)a;
