@@ -75,6 +75,10 @@ TOP_LARGE     += store_tie
 TOP_SV        += dv/top/tb_tests_release.svh
 TOP_SMALL     += release_burst
 TOP_LARGE     += release_burst
+TOP_SV        += dv/top/tb_tests_rxfaults.svh
+TOP_SMALL     += rx_stamp_overlap rx_no_ack_bit rx_ack_above_nxt login_accept_framing_error \
+                 rx_ooo_reset_first_beat rx_ooo_merge_drain
+TOP_LARGE     += rx_stamp_overlap rx_no_ack_bit rx_ack_above_nxt login_accept_framing_error
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
