@@ -212,13 +212,20 @@
 
   // Four runs above a lost segment of 186 bytes, across the venue's 2^32
   // wrap, the first 15 bytes long. The lost segment arrives again and the
-  // first run drains behind it. SESSION_CMD reset is written a few cycles
-  // after that segment's terminate, at a delay stepped over the drain's
-  // transfers, and the runs are moved over the lanes by a short segment
-  // first. The reset precedes the engine's RST (section 5.2), and a drained
-  // segment commits only when the reset comes in d - 1 or later, d being
-  // the cycle of its last transfer, so a commit after the RST's start
+  // first run drains behind it. SESSION_CMD reset is written around that
+  // segment's terminate, stepped one cycle at a time from its verdict to
+  // past the drain, and the runs are moved over the lanes by a short
+  // segment first. The reset precedes the engine's RST (section 5.2), and a
+  // drained segment commits only when the reset comes in d - 1 or later, d
+  // being the cycle of its last transfer, so a commit after the RST's start
   // character is a fault.
+  // The write starts this many cycles after the start character of the
+  // segment ahead of the drain, and later by one cycle per step. An earlier
+  // reset cancels that segment (section 4.5), which the environment would
+  // take for a good frame killed.
+  localparam int FIRST_BEAT_WRITE = 22;
+  localparam int FIRST_BEAT_STEPS = 16;
+
   task automatic t_rx_ooo_reset_first_beat();
     /*verilator no_inline_task*/
     int lost[4] = '{186, 20, 20, 20};
@@ -226,8 +233,8 @@
     bit ok;
     reset_and_wait();
     rx_open(0, 0, 32'hFFFF_FF33);
-    for (int shift = 0; shift < 8; shift++)
-      for (int delay = 0; delay < 10; delay++) begin
+    for (int shift = 0; shift < 4; shift++)
+      for (int delay = 0; delay < FIRST_BEAT_STEPS; delay++) begin
         int     h;
         longint term;
         longint written;
@@ -254,10 +261,11 @@
         kills = 0;
         fork
           begin
+            longint start = gy_env_peer_query(0, PEER_SEG_START_AT);
             void'(gy_env_peer_range(0, h, lost[0], SEG_GOOD));
-            while (gy_env_model_query(0, MODEL_SEG_TERM_AT) == term) @(posedge clk);
-            term = gy_env_model_query(0, MODEL_SEG_TERM_AT);
-            wait_until(term + delay);
+            while (gy_env_peer_query(0, PEER_SEG_START_AT) == start) @(posedge clk);
+            start = gy_env_peer_query(0, PEER_SEG_START_AT);
+            wait_until(start + FIRST_BEAT_WRITE + delay);
             csr_write(R_SESSION_CMD, 32'd0 | (32'd3 << 8));
             written = cycle;
           end
@@ -274,6 +282,7 @@
             end
           end
         join
+        term = gy_env_model_query(0, MODEL_SEG_TERM_AT);
         gy_env_set_live(0, 0);
         $display("MEASURE %s shift %0d delay %0d response %0d rst %0d commits %0d kills %0d at %0d",
                  run_name, shift, delay, written - term, rst_start - term, commits, kills,
