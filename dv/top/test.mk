@@ -79,6 +79,8 @@ TOP_SV        += dv/top/tb_tests_rxfaults.svh
 TOP_SMALL     += rx_stamp_overlap rx_no_ack_bit rx_ack_above_nxt login_accept_framing_error \
                  rx_ooo_reset_first_beat rx_ooo_merge_drain
 TOP_LARGE     += rx_stamp_overlap rx_no_ack_bit rx_ack_above_nxt login_accept_framing_error
+# Seed on which merges and drained run ends of the three sessions meet
+top_small_rx_ooo_merge_drain: TOP_SEED := 7
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
