@@ -166,26 +166,44 @@
 
   // ---- LOGIN_ACCEPT before a framing error in one segment ------------------------------------
 
-  // One venue segment holds the LOGIN_ACCEPT and four LOGOUTs, the last of
-  // which is the fifth session message, a framing error at its last byte.
-  // The accept ends before the error lane, so its record is taken when the
-  // segment commits, and the session then logs out.
+  // A first connection leaves an order the venue never answers, and a
+  // session reset ends it. In the next connection one venue segment holds
+  // the LOGIN_ACCEPT and four LOGOUTs, the last of which is the fifth
+  // session message, a framing error at its last byte. The accept ends
+  // before the error lane, so its record is taken when the segment commits
+  // (section 4.4): SESSION_OUT_VSEQ takes its figure, the sweep reports the
+  // order lost, and the session then logs out.
   task automatic t_login_accept_framing_error();
     /*verilator no_inline_task*/
-    localparam int unsigned ACCEPT_NEXT = 174;
+    localparam int unsigned ACCEPT_NEXT = 1;
+    localparam longint unsigned ORDER_ID = 64'h0174;
+    ord_req_t    r;
+    ord_res_t    res;
     logic [31:0] vseq;
     int          n;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     rx_viss[0] = 32'h7000_0000;
-    configure_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000);
+    setup_session(0, 0, 1'b0, 32'h1000_0000, 32'h7000_0000);
+    quiesce(0);
+    gy_env_peer(0, PEER_SET_AUTO_REPLY, 0, 0, 0);
+    r = new_order(0, ORDER_ID);
+    do_order(r, res);
+    wait_cycles(2000);
+    csr_write(R_SESSION_CMD, 32'd0 | (32'd3 << 8));
+    gy_env_set_live(0, 0);
+    gy_env_recon_disarm(0);
+    for (n = 0; n < 20000 && gy_env_peer_query(0, PEER_RST_RX) == 0; n += 20) wait_cycles(20);
+    if (gy_env_peer_query(0, PEER_RST_RX) == 0) fail("no RST after the session reset");
+    wait_cycles(400);
+
     gy_env_peer(0, PEER_SET_SEGMENTATION, 0, 1, 1460);
     gy_env_peer(0, PEER_SET_ACCEPT_FIGURE, ACCEPT_NEXT, 0, 0);
     csr_write(R_SESSION_CMD, 32'd0 | (32'd1 << 8));
     gy_env_recon_open(0);
-    for (n = 0; n < 40000 && gy_env_peer_query(0, PEER_LOGINS) == 0; n += 20) wait_cycles(20);
-    if (gy_env_peer_query(0, PEER_LOGINS) == 0) begin
-      fail("no LOGIN from the engine");
+    for (n = 0; n < 40000 && gy_env_peer_query(0, PEER_LOGINS) < 2; n += 20) wait_cycles(20);
+    if (gy_env_peer_query(0, PEER_LOGINS) < 2) begin
+      fail("no LOGIN from the engine in the second connection");
       finish_test("");
     end
     for (int i = 0; i < 4; i++) gy_env_peer(0, PEER_SEND_LOGOUT, 0, 0, 0);
@@ -200,12 +218,17 @@
       fail($sformatf({"SESSION_OUT_VSEQ %0d after a LOGIN_ACCEPT naming %0d before a framing ",
                       "error in its segment, model %0d"}, vseq, ACCEPT_NEXT,
                      gy_env_model_query(0, MODEL_OUT_VSEQ)));
+    for (n = 0; n < 20000 && gy_env_model_query(0, MODEL_EVT_PENDING) != 0; n += 50)
+      wait_cycles(50);
+    if (gy_env_model_query(0, MODEL_EVT_PENDING) != 0)
+      fail($sformatf("no lost-order sweep after the LOGIN_ACCEPT: order %0d not reported LOST",
+                     ORDER_ID));
     for (n = 0; n < 40000 && gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0; n += 50)
       wait_cycles(50);
     if (gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0)
       fail("no LOGOUT from the engine after the committed framing error");
     wait_cycles(2000);
-    finish_test({RX_ALLOW, ",reset"});
+    finish_test({RX_ALLOW, ",same ports,reset"});
   endtask
 
   // ---- Session reset at the first beat of a drained segment ------------------------------------
