@@ -124,6 +124,8 @@ module gy_session
 
   logic                                                   fb_rtx_valid_s7;
   logic                                                   fb_cmd_retry_s7;
+  logic                                                   fb_err_post_s7;
+  logic                                                   fb_closed_s7;
   logic                                                   fb_cfg_done_s7;
   logic                                                   fb_cfg_retry_s7;
   logic         [GY_SS_TIMERS-1:0]                        fb_tmr_write_s7;
@@ -560,6 +562,8 @@ module gy_session
 
   assign fb_rtx_valid_s7 = rtx_issue_s7 && !rtx_slot_free;
   assign fb_cmd_retry_s7 = write_s7 && pipe_s7.dec.cmd_retry;
+  assign fb_err_post_s7  = write_s7 && pipe_s7.dec.err_post;
+  assign fb_closed_s7    = write_s7 && pipe_s7.dec.tcprx_reset;
   assign fb_cfg_done_s7  = write_s7 && pipe_s7.dec.cfg_done;
   assign fb_cfg_retry_s7 = write_s7 && pipe_s7.dec.cfg_retry;
 
@@ -587,6 +591,8 @@ module gy_session
       .rtx_cmd_held                     (session_rtx_cmd.valid),
       .fb_cmd_retry_s7                  (fb_cmd_retry_s7),
       .fb_cmd_s7                        (pipe_s7.dec.cmd),
+      .fb_err_post_s7                   (fb_err_post_s7),
+      .fb_closed_s7                     (fb_closed_s7),
       .fb_cfg_done_s7                   (fb_cfg_done_s7),
       .fb_cfg_retry_s7                  (fb_cfg_retry_s7),
       .fb_tmr_write_s7                  (fb_tmr_write_s7),

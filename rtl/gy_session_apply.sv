@@ -90,6 +90,7 @@ module gy_session_apply
       dec.free                    = 1'b1;
       next.cold.rc_wait           = 1'b0;
       next.cold.rc_lost           = 1'b0;
+      next.cold.fin_rtx           = 1'b0;
     end
 
     if (rc_disarm) begin
@@ -123,6 +124,7 @@ module gy_session_apply
       next.cold.retries           = '0;
       next.cold.ka_count          = '0;
       next.cold.after             = GY_SS_AFTER_NONE;
+      next.cold.fin_rtx           = 1'b0;
       dec.free                    = 1'b1;
       dec.tcprx_reset             = 1'b1;
       dec.cc_reset                = 1'b1;

@@ -54,6 +54,11 @@ module gy_session_cmp
                            || ((wl1_diff == '0) && !wl2_diff[GY_SEQ_W-1]);
     result.commit_adv = (commit_diff != '0) && !commit_diff[GY_SEQ_W-1];
     result.outstanding = (ctl.hot.una != ctl.hot.nxt);
+
+    // Sequence of a FIN sent, one below SND.NXT
+    result.ack_at_fin = (nxt_ack_diff == GY_SEQ_W'(1));
+    result.commit_at_fin = (commit_diff == '1);
+    result.fin_alone = ((ctl.hot.una + GY_SEQ_W'(1)) == ctl.hot.nxt);
     result.rtt_value = now_us - ctl.cold.rtt_start;
     result.in_vseq_sum = ctl.hot.in_vseq + GY_VSEQ_W'(frc.seq_count);
     result.out_vseq_inc = ctl.hot.out_vseq + 1'b1;

@@ -215,6 +215,12 @@ module gy_session_ctl
                 dec.cc_newack     = 1'b1;
                 dec.acked         = cmp_s2.ack_una_diff[15:0];
                 fin_acked         = is_fin_sent(hot.tcp_state) && ack_eq_nxt;
+                if (ack_eq_nxt) begin
+                  next.cold.fin_rtx = 1'b0;
+                end else if (cold.fin_rtx && cmp_s2.ack_at_fin) begin
+                  next.hot.req[GY_SS_REQ_FIN] = 1'b1;
+                  next.cold.fin_rtx           = 1'b0;
+                end
                 if (cold.fast_rec) begin
                   next.cold.fast_rec = 1'b0;
                   dec.cc_fast_exit   = 1'b1;
@@ -320,6 +326,12 @@ module gy_session_ctl
         if (txc.sequenced) begin
           next.hot.out_vseq = cmp_s2.out_vseq_inc;
         end
+
+        // FIN after the retransmission that ends below it
+        if ((txc.txk == GY_TXK_RTX) && cold.fin_rtx && cmp_s2.commit_at_fin) begin
+          next.hot.req[GY_SS_REQ_FIN] = 1'b1;
+          next.cold.fin_rtx           = 1'b0;
+        end
         if (txc.new_data && (hot.tcp_state == GY_TCP_ESTABLISHED)
             && ((hot.ven_state == GY_VEN_SWEEP) || (hot.ven_state == GY_VEN_LIVE))) begin
           dec.tmr_op[GY_SS_TMR_HB] = GY_SS_TOP_ARM;
@@ -360,7 +372,12 @@ module gy_session_ctl
         if (frc.activity && (hot.tcp_state == GY_TCP_ESTABLISHED) && is_logged(hot.ven_state)) begin
           dec.tmr_op[GY_SS_TMR_SIL] = GY_SS_TOP_ARM;
         end
-        if (frc.frame_err && (hot.tcp_state != GY_TCP_CLOSED)) begin
+        dec.err_post = frc.frame_err;
+      end
+
+      // Framing error, posted again behind the venue records of its segment
+      GY_SS_EV_ERR: begin
+        if (hot.tcp_state != GY_TCP_CLOSED) begin
           rc_disarm = 1'b1;
           if ((hot.tcp_state == GY_TCP_ESTABLISHED) && is_logged(hot.ven_state)) begin
             do_logout    = 1'b1;
@@ -410,13 +427,17 @@ module gy_session_ctl
 
       // CSR command
       GY_SS_EV_CMD: begin
+        next.cold.open_held = 1'b0;
         unique case (ev_s2.cmd)
           GY_SCMD_OPEN: begin
-            if (hot.tcp_state == GY_TCP_CLOSED) begin
+            // A held open that comes round again is dropped once a later
+            // command has been taken
+            if ((hot.tcp_state == GY_TCP_CLOSED) && (!ev_s2.cmd_again || cold.open_held)) begin
               if (hot.req != '0) begin
                 // An RST of the previous connection is still to go
-                dec.cmd_retry = 1'b1;
-                dec.cmd       = GY_SCMD_OPEN;
+                dec.cmd_retry       = 1'b1;
+                dec.cmd             = GY_SCMD_OPEN;
+                next.cold.open_held = 1'b1;
               end else begin
                 do_open              = 1'b1;
                 next.cold.rc_armed   = 1'b1;
@@ -513,8 +534,15 @@ module gy_session_ctl
                     dec.cc_loss        = 1'b1;
                     dec.rtx_eval       = 1'b1;
                     dec.rtx_from_una   = 1'b1;
+                    // A FIN above unacknowledged data waits until gy_rtx has
+                    // sent that data, so the first segment sent again
+                    // starts at SND.UNA
                     if (is_fin_sent(hot.tcp_state)) begin
-                      next.hot.req[GY_SS_REQ_FIN] = 1'b1;
+                      if (cmp_s2.fin_alone) begin
+                        next.hot.req[GY_SS_REQ_FIN] = 1'b1;
+                      end else begin
+                        next.cold.fin_rtx = 1'b1;
+                      end
                     end
                     // A closed window would discard the retransmission at
                     // grant, so a probe goes as well

@@ -28,6 +28,8 @@ module gy_session_flag
     input logic                        rtx_cmd_held,
     input logic                        fb_cmd_retry_s7,
     input gy_scmd_e                    fb_cmd_s7,
+    input logic                        fb_err_post_s7,
+    input logic                        fb_closed_s7,
     input logic                        fb_cfg_done_s7,
     input logic                        fb_cfg_retry_s7,
     input logic     [GY_SS_TIMERS-1:0] fb_tmr_write_s7,
@@ -41,6 +43,7 @@ module gy_session_flag
 
   typedef enum logic [2:0] {
     PickCmd,
+    PickErr,
     PickCfg,
     PickSwd,
     PickTmr,
@@ -51,6 +54,8 @@ module gy_session_flag
 
   logic         [SESSIONS-1:0]                   cmd_pend_q;
   gy_scmd_e     [SESSIONS-1:0]                   cmd_val_q;
+  logic         [SESSIONS-1:0]                   cmd_again_q;
+  logic         [SESSIONS-1:0]                   err_pend_q;
   logic         [SESSIONS-1:0]                   swd_pend_q;
   logic         [SESSIONS-1:0]                   rtx_pend_q;
   logic         [SESSIONS-1:0][GY_SS_TIMERS-1:0] tmr_pend_q;
@@ -94,8 +99,8 @@ module gy_session_flag
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
       cfg_ready[s] = cfg_valid_q && !cfg_busy_q && (32'(cfg_index_q) == s);
-      any_flag[s]   = (cmd_pend_q[s] || cfg_ready[s] || swd_pend_q[s] || rtx_ready[s]
-                       || (tmr_pend_q[s] != '0))
+      any_flag[s]   = (cmd_pend_q[s] || err_pend_q[s] || cfg_ready[s] || swd_pend_q[s]
+                       || rtx_ready[s] || (tmr_pend_q[s] != '0))
                    && !(pick_valid_q && pick_one_q[s]);
       upper_flag[s] = any_flag[s] && (s >= 32'(rr_index_q));
     end
@@ -140,6 +145,8 @@ module gy_session_flag
       session_timer[s] = GY_SS_TMR_RTO;
       if (cmd_pend_q[s]) begin
         session_kind[s] = PickCmd;
+      end else if (err_pend_q[s]) begin
+        session_kind[s] = PickErr;
       end else if (cfg_ready[s]) begin
         session_kind[s] = PickCfg;
       end else if (swd_pend_q[s]) begin
@@ -178,6 +185,7 @@ module gy_session_flag
   always_comb begin
     unique case (pick_kind_q)
       PickCmd: still_set = cmd_pend_q[pick_index_q];
+      PickErr: still_set = err_pend_q[pick_index_q];
       PickCfg: still_set = cfg_ready[pick_index_q];
       PickSwd: still_set = swd_pend_q[pick_index_q];
       PickTmr: still_set = tmr_pend_q[pick_index_q][pick_timer_q];
@@ -218,10 +226,12 @@ module gy_session_flag
     pick_ev.session = gy_sess_t'(pick_index_q);
     pick_ev.timer   = pick_timer_q;
     pick_ev.epoch   = tmr_epoch_q[pick_index_q][pick_timer_q];
-    pick_ev.cmd     = cmd_val_q[pick_index_q];
+    pick_ev.cmd       = cmd_val_q[pick_index_q];
+    pick_ev.cmd_again = cmd_again_q[pick_index_q];
     pick_ev.cfg     = cfg_q;
     unique case (pick_kind_q)
       PickCmd: pick_ev.kind = GY_SS_EV_CMD;
+      PickErr: pick_ev.kind = GY_SS_EV_ERR;
       PickCfg: pick_ev.kind = GY_SS_EV_CFG;
       PickSwd: pick_ev.kind = GY_SS_EV_SWD;
       PickTmr: pick_ev.kind = GY_SS_EV_TMR;
@@ -265,6 +275,8 @@ module gy_session_flag
     if (!rst_n) begin
       cmd_pend_q  <= '0;
       cmd_val_q   <= '{default: GY_SCMD_NONE};
+      cmd_again_q <= '0;
+      err_pend_q  <= '0;
       swd_pend_q  <= '0;
       rtx_pend_q  <= '0;
       tmr_pend_q  <= '0;
@@ -274,6 +286,7 @@ module gy_session_flag
       if (load) begin
         unique case (pick_kind_q)
           PickCmd: cmd_pend_q[pick_index_q] <= 1'b0;
+          PickErr: err_pend_q[pick_index_q] <= 1'b0;
           PickSwd: swd_pend_q[pick_index_q] <= 1'b0;
           PickTmr: tmr_pend_q[pick_index_q][pick_timer_q] <= 1'b0;
           PickRtx: rtx_pend_q[pick_index_q] <= 1'b0;
@@ -291,10 +304,18 @@ module gy_session_flag
         end
       end
 
-      // Stage 7 results
+      // Stage 7 results. A command posted again is marked, so that stage 2
+      // can tell it from a later command of software.
       if (fb_cmd_retry_s7 && !cmd_pend_q[fb_index_s7]) begin
-        cmd_pend_q[fb_index_s7] <= 1'b1;
-        cmd_val_q[fb_index_s7]  <= fb_cmd_s7;
+        cmd_pend_q[fb_index_s7]  <= 1'b1;
+        cmd_val_q[fb_index_s7]   <= fb_cmd_s7;
+        cmd_again_q[fb_index_s7] <= 1'b1;
+      end
+      if (fb_closed_s7) begin
+        err_pend_q[fb_index_s7] <= 1'b0;
+      end
+      if (fb_err_post_s7) begin
+        err_pend_q[fb_index_s7] <= 1'b1;
       end
       if (fb_rtx_valid_s7) begin
         rtx_pend_q[fb_index_s7] <= 1'b1;
@@ -302,8 +323,9 @@ module gy_session_flag
 
       // New events
       if (csr_session_cmd.valid && (csr_session_cmd.cmd != GY_SCMD_NONE)) begin
-        cmd_pend_q[cmd_index] <= 1'b1;
-        cmd_val_q[cmd_index]  <= csr_session_cmd.cmd;
+        cmd_pend_q[cmd_index]  <= 1'b1;
+        cmd_val_q[cmd_index]   <= csr_session_cmd.cmd;
+        cmd_again_q[cmd_index] <= 1'b0;
       end
       if (ordtab_session_sweep_done_valid) begin
         swd_pend_q[swd_index] <= 1'b1;

@@ -87,10 +87,10 @@ module gy_session_in
   gy_vrec_t [PORTS-1:0] rec_head;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_queue
-    // Commits of kinds that change no session state are not queued
+    // Pure ACK and host commits change no session state and are not queued
     assign txc_push[p] = txspec_commit[p].valid && txspec_commit[p].commit && (gy_ss_is_request(
         txspec_commit[p].kind
-    ) || (txspec_commit[p].kind == GY_TXK_ORDER));
+    ) || (txspec_commit[p].kind == GY_TXK_ORDER) || (txspec_commit[p].kind == GY_TXK_RTX));
 
     always_comb begin
       txc_entry[p].session = txspec_commit[p].session;
@@ -211,6 +211,13 @@ module gy_session_in
   logic             slow_found;
   logic [SlowW-1:0] slow_pick;
 
+  // A framing error waits for every venue record already committed, so the
+  // records of its own segment are taken before the logout or reset
+  logic err_behind_rec;
+
+  assign err_behind_rec = (flag_in_ev.kind == GY_SS_EV_ERR)
+                       && ((rec_empty != '1) || (frame_session_rec_valid != '0));
+
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       fast_req[3*p]   = !seg_empty[p];
@@ -218,7 +225,7 @@ module gy_session_in
       fast_req[3*p+2] = !frc_empty[p];
       slow_req[p]     = !rec_empty[p];
     end
-    slow_req[PORTS] = flag_in_valid;
+    slow_req[PORTS] = flag_in_valid && !err_behind_rec;
     if (!issue_enable) begin
       fast_req = '0;
       slow_req = '0;

@@ -70,7 +70,8 @@ package gy_session_pkg;
     GY_SS_EV_CFG,
     GY_SS_EV_SWD,
     GY_SS_EV_TMR,
-    GY_SS_EV_RTX
+    GY_SS_EV_RTX,
+    GY_SS_EV_ERR
   } gy_ss_ev_e;
 
   typedef enum logic [1:0] {
@@ -157,6 +158,7 @@ package gy_session_pkg;
     gy_vrec_e     vrec;
     gy_vseq_t     vseq;
     gy_scmd_e     cmd;
+    logic         cmd_again;
     gy_ss_cfg_t   cfg;
     gy_ss_tmr_e   timer;
     gy_ss_epoch_t epoch;
@@ -209,6 +211,8 @@ package gy_session_pkg;
     logic                            rc_armed;
     logic                            rc_lost;
     logic                            rc_wait;
+    logic                            open_held;
+    logic                            fin_rtx;
   } gy_ss_cold_t;
 
   // Control group, read and written in stage 2
@@ -252,6 +256,9 @@ package gy_session_pkg;
     logic      window_fresh;
     logic      commit_adv;
     logic      outstanding;
+    logic      ack_at_fin;
+    logic      commit_at_fin;
+    logic      fin_alone;
     gy_seq_t   ack_una_diff;
     gy_ss_us_t rtt_value;
     gy_vseq_t  in_vseq_sum;
@@ -289,6 +296,7 @@ package gy_session_pkg;
     logic                          cfg_retry;
     logic                          cmd_retry;
     gy_scmd_e                      cmd;
+    logic                          err_post;
   } gy_ss_dec_t;
 
   // Stage 2 actions from the event decode to the apply step

@@ -172,7 +172,8 @@ module gy_session_chk
 
     assign txc_event = txspec_commit[p].valid && txspec_commit[p].commit
                     && (gy_ss_is_request(txspec_commit[p].kind)
-                        || (txspec_commit[p].kind == GY_TXK_ORDER));
+                        || (txspec_commit[p].kind == GY_TXK_ORDER)
+                        || (txspec_commit[p].kind == GY_TXK_RTX));
     assign frc_event = frame_session_commit[p].valid
                     && ((frame_session_commit[p].seq_count != '0)
                         || frame_session_commit[p].activity || frame_session_commit[p].frame_err);
