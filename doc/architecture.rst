@@ -1116,15 +1116,23 @@ assertions in every test that keeps to the specified rate.
    Source                Queue       Event
    ===================== =========== ===========================================
    tcprx_session_seg     4 per port  Segment descriptor
-   txspec_commit         4 per port  Commit of an order or session message
+   txspec_commit         4 per port  Commit of an order, session message or
+                                     retransmission
    frame_session_commit  8 per port  Inbound count, activity, error
    frame_session_rec     2 per port  Login accept or reject, logout
-   Flags                 1           Command, configuration, sweep done, timer,
-                                     retry
+   Flags                 1           Command, framing error, configuration,
+                                     sweep done, timer, retry
    ===================== =========== ===========================================
 
 A flagged session is picked round robin through a log-depth search, and its
 highest flag is loaded into the candidate register in the next cycle.
+
+A committed framing error is not acted on at its frame commit event. That
+event posts a framing-error flag from stage 7, and the candidate register
+holds the resulting event while any committed venue record of either port
+has not been taken. The records of the erroring segment are committed before
+its frame commit event reaches stage 7, so they always reach stage 2 first.
+A close of the session withdraws a framing-error flag not yet loaded.
 
 5.3 Context pipeline
 --------------------
@@ -1183,7 +1191,11 @@ deflates cwnd to ssthresh. SRTT and RTTVAR are kept scaled by 8 and 4 with
 shift gains, and the RTO is SRTT + 4 RTTVAR clamped between the configured
 minimum (at least 1 ms) and 60 s. A timeout doubles the RTO, sets cwnd to one
 SMSS, sets the recovery point to SND.NXT and retransmits from SND.UNA, and arms
-are refused until SND.UNA passes the recovery point. One segment at a time is
+are refused until SND.UNA passes the recovery point. A timeout in a FIN-sent
+state requests the FIN at once only when nothing but the FIN is outstanding.
+Otherwise ``fin_rtx`` is set, and the FIN is requested by the retransmission
+commit that ends at SND.NXT - 1 or by an ACK of SND.NXT - 1, so the first
+segment sent again starts at SND.UNA. One segment at a time is
 timed, none after a retransmission, and at the retry limit a timeout closes the
 session.
 
@@ -1240,7 +1252,10 @@ opens the session as the open command does, or rearms the timer for 1 ms
 while the RST of the old connection is still requested. An open command or
 a configuration commit that finds a pending RST in CLOSED is retried from
 stage 7, so the RST leaves with the old SND.NXT before the open loads the
-new ISS. The wait length
+new ISS. A retried command is marked in the flags, and a held open sets
+``open_held`` in the cold group, which every command in stage 2 clears. A
+retried open acts only while ``open_held`` is set, so a close or reset
+written at any time after the open replaces it. The wait length
 returns to zero at the open command and on entry to LIVE. The inbound and
 outbound venue sequences are hot fields that no close or open touches, so
 the login of the new connection asks for replay from the inbound count
