@@ -276,6 +276,16 @@ int gym_df_byte(gym_df_t *d, uint8_t byte, uint8_t *end_type) {
   }
   if (d->msg_len < GYM_MSG_MAX) d->msg[d->msg_len++] = byte;
   if (d->hdr == 3 && d->remaining == 0) {
+    // The fifth session message since the clear is a framing error at its
+    // last byte (Interface Specification, section 4.4)
+    if (d->type == GYM_MSG_LOGIN_ACCEPT || d->type == GYM_MSG_LOGIN_REJECT ||
+        d->type == GYM_MSG_LOGOUT) {
+      if (d->ses_msgs == 4) {
+        d->err = 1;
+        return flags | GYM_DF_ERR;
+      }
+      d->ses_msgs++;
+    }
     flags |= GYM_DF_END;
     *end_type = d->type;
     d->hdr = 0;
@@ -1402,6 +1412,13 @@ static uint64_t tx_rto_us(const tx_t *t) {
 
 static uint64_t us_to_cycles(uint64_t us) { return us * GYM_TICK_PERIOD / m.tick_step; }
 
+// An expiry is acted on within the timer latency of the Interface
+// Specification, section 5.3 (h = 0 at the worst event rate), which matters
+// at fast tick steps, where a microsecond is a few cycles
+static uint64_t rto_late_cycles(uint64_t want) {
+  return want + us_to_cycles(RTO_LATE_US) + want / 100 + (m.small ? 76 : 1842);
+}
+
 static uint32_t tx_limit(const tx_t *t) {
   return t->una + min_u32(min_u32(t->cwnd, t->wnd), GYM_RING_LIMIT);
 }
@@ -1540,7 +1557,7 @@ int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int 
     t->recover = t->max;
     t->timing = 0;
     t->retries++;
-    if (t->have_sample && seen > want + us_to_cycles(RTO_LATE_US) + want / 100) {
+    if (t->have_sample && seen > rto_late_cycles(want)) {
       t->backoff++;
       t->timer_start = start;
       t->expiry_reported = 0;
@@ -1705,7 +1722,7 @@ int gym_tx_tick(int si, uint64_t cycle, char *err) {
       t->wnd == 0)
     return 0;
   want = us_to_cycles(tx_rto_us(t));
-  late = want + us_to_cycles(RTO_LATE_US) + want / 100;
+  late = rto_late_cycles(want);
   if (cycle < t->timer_start + late) return 0;
   t->expiry_reported = 1;
   if (t->retries >= t->retry_limit && t->retry_limit > 0) return 0;

@@ -102,6 +102,7 @@ typedef struct {
   int      maybe;       // a session message among duplicates, judged before its type
   int      maybe_drop;  // the deframer dropped that message from the stream
   int      cut_due;     // the next delivered segment carries cut
+  int      ses_msgs;    // LOGIN_ACCEPT, LOGIN_REJECT and LOGOUT ended since the clear
 } gym_df_t;
 
 #define GYM_DF_START 1
