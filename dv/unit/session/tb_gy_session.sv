@@ -1752,6 +1752,41 @@ module tb_gy_session;
     check_eq(session_hot[s].snd_nxt, iss + IssStep, "ISS of the held OPEN");
   endtask
 
+  // CLOSE or RESET written 1 to 24 cycles after an OPEN that is held while
+  // the RST of the lost connection waits. The held OPEN goes round the
+  // pipeline meanwhile, so the later command meets it in every stage and in
+  // the flags. It replaces the OPEN: no SYN after the RST, CLOSED, no wait.
+  task automatic test_held_open_cmds();
+    int          s = 2 % SESSIONS;
+    int          waited;
+    int unsigned nxt;
+    int unsigned iss = 32'h0050_0000;
+    gy_scmd_e    later;
+    for (int pass = 0; pass < 48; pass++) begin
+      later = (pass < 24) ? GY_SCMD_CLOSE : GY_SCMD_RESET;
+      configure(s, 0, iss, 0, 0, 1, 0, 50, 100);
+      command(s, GY_SCMD_OPEN);
+      wait_req(s, GY_TXK_SYN, 40, waited);
+      connect(s, iss, 4);
+      nxt = session_hot[s].snd_nxt + GY_VLEN_NEW_ORDER;
+      commit(0, s, GY_TXK_ORDER, session_hot[s].snd_nxt, GY_VLEN_NEW_ORDER, 1'b1);
+      wait_req(s, GY_TXK_RST, 3 * RtoFloorUs, waited);
+      check(session_csr_wait[s], $sformatf("pass %0d: waiting after the retry limit", pass));
+      command(s, GY_SCMD_OPEN);
+      tick(1 + pass % 24);
+      command(s, later);
+      tick(2 * TimerSlack);
+      check(req_is(s, GY_TXK_RST), $sformatf("pass %0d: RST still requested", pass));
+      commit(0, s, GY_TXK_RST, nxt, 0);
+      tick(4 * TimerSlack);
+      check(!session_txsched_req_valid[s],
+            $sformatf("pass %0d: %s %0d cycles after a held OPEN, then a request", pass,
+                      later.name(), 1 + pass % 24));
+      check(session_hot[s].tcp_state == GY_TCP_CLOSED, $sformatf("pass %0d: CLOSED", pass));
+      check(!session_csr_wait[s], $sformatf("pass %0d: no reconnect wait", pass));
+    end
+  endtask
+
   // Keepalive, FIN-WAIT-2 and TIME-WAIT from the configuration
   task automatic test_timers();
     RefSession   r = new();
@@ -2074,6 +2109,7 @@ module tb_gy_session;
       "session_venue_errors":  test_venue_errors();
       "session_reconnect":     test_reconnect();
       "session_reconnect_cmds": test_reconnect_cmds();
+      "session_held_open_cmds": test_held_open_cmds();
       "session_timers":        test_timers();
       "session_rst_abort":     test_rst_abort();
       "session_rst_states":    test_rst_states();
