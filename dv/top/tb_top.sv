@@ -933,6 +933,7 @@ module tb_top;
   `include "tb_tests_release.svh"
   `include "tb_tests_txfaults.svh"
   `include "tb_tests_rxfaults.svh"
+  `include "tb_tests_command.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -991,6 +992,7 @@ module tb_top;
       if (!found) run_release_test(test_name, found);
       if (!found) run_txfault_test(test_name, found);
       if (!found) run_rxfault_test(test_name, found);
+      if (!found) run_command_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");
