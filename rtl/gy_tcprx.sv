@@ -45,10 +45,14 @@ module gy_tcprx
 
   gy_seq_t       [SESSIONS-1:0] rcv_nxt_q;
   gy_tcp_state_e [SESSIONS-1:0] tcp_state;
+  gy_seq_t       [SESSIONS-1:0] snd_una;
+  gy_seq_t       [SESSIONS-1:0] snd_nxt;
 
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
       tcp_state[s] = session_hot[s].tcp_state;
+      snd_una[s]   = session_hot[s].snd_una;
+      snd_nxt[s]   = session_hot[s].snd_nxt;
     end
   end
 
@@ -168,6 +172,8 @@ module gy_tcprx
         .rxparse_verdict   (rxparse_verdict[p]),
         .rcv_nxt           (rcv_nxt_q),
         .tcp_state         (tcp_state),
+        .snd_una           (snd_una),
+        .snd_nxt           (snd_nxt),
         .rcv_scale         (rcv_scale),
         .rcv_mss           (cfg_mss_q),
         .session_port      (cfg_port_q),

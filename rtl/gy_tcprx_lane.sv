@@ -19,6 +19,8 @@ module gy_tcprx_lane
     // per-session state
     input gy_seq_t       [SESSIONS-1:0]                  rcv_nxt,
     input gy_tcp_state_e [SESSIONS-1:0]                  tcp_state,
+    input gy_seq_t       [SESSIONS-1:0]                  snd_una,
+    input gy_seq_t       [SESSIONS-1:0]                  snd_nxt,
     input logic          [SESSIONS-1:0][GY_WSCALE_W-1:0] rcv_scale,
     input logic          [SESSIONS-1:0][           15:0] rcv_mss,
     input gy_port_t      [SESSIONS-1:0]                  session_port,
@@ -55,9 +57,11 @@ module gy_tcprx_lane
   localparam int unsigned LagW = $clog2(GY_TRX_ROOM_LAG + 1);
 
   // ---- Header stage ----------------------------------------------------------
-  // RCV.NXT, the window scale and the record room are read in the cycle of
-  // the header pulse, and the differences are registered for the
-  // classification that follows.
+  // RCV.NXT, SND.NXT, the window scale and the record room are read in the
+  // cycle of the header pulse, and the differences are registered for the
+  // classification that follows. SND.NXT only grows while a segment is
+  // parsed, and the venue cannot acknowledge a byte committed after the
+  // header, so the value at the pulse is exact for the acknowledgment check.
 
   typedef struct packed {
     gy_sess_t      session;
@@ -68,6 +72,8 @@ module gy_tcprx_lane
     logic          rst;
     gy_seq_t       seq;
     gy_seq_t       ack_num;
+    logic          ack_above;
+    logic          ack_of_syn;
     gy_len_t       pay_len;
     gy_seq_t       seq_dist;
     gy_seq_t       end_dist;
@@ -102,12 +108,18 @@ module gy_tcprx_lane
 
   gy_ooo_runs_t                    hdr_runs;
   gy_seq_t                         first_dist;
+  gy_seq_t                         hdr_snd_una;
+  gy_seq_t                         hdr_snd_nxt;
+  gy_seq_t                         ack_dist;
 
   assign hdr_rcv_nxt = rcv_nxt[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_runs    = ooo_runs[SessW'(rxparse_tcprx_hdr.session)];
   assign first_dist  = rxparse_tcprx_hdr.seq - hdr_runs[0].fin;
   assign hdr_state   = tcp_state[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_scale   = rcv_scale[SessW'(rxparse_tcprx_hdr.session)];
+  assign hdr_snd_una = snd_una[SessW'(rxparse_tcprx_hdr.session)];
+  assign hdr_snd_nxt = snd_nxt[SessW'(rxparse_tcprx_hdr.session)];
+  assign ack_dist    = rxparse_tcprx_hdr.ack_num - hdr_snd_nxt;
   assign hdr_load    = rxparse_tcprx_hdr.valid;
   assign hdr_reset   = reset_valid && (reset_session == rxparse_tcprx_hdr.session);
   assign open_reset  = reset_valid && hdr_valid_q && (reset_session == hdr_q.session);
@@ -187,6 +199,8 @@ module gy_tcprx_lane
       hdr_q.rst <= rxparse_tcprx_hdr.rst;
       hdr_q.seq <= rxparse_tcprx_hdr.seq;
       hdr_q.ack_num <= rxparse_tcprx_hdr.ack_num;
+      hdr_q.ack_above <= !ack_dist[GY_SEQ_W-1] && (ack_dist != '0);
+      hdr_q.ack_of_syn <= (ack_dist == '0) && (hdr_snd_una != hdr_snd_nxt);
       hdr_q.pay_len <= rxparse_tcprx_hdr.pay_len;
       hdr_q.seq_dist <= rxparse_tcprx_hdr.seq - hdr_rcv_nxt;
       hdr_q.end_dist <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(rxparse_tcprx_hdr.pay_len) - hdr_rcv_nxt;
@@ -230,6 +244,8 @@ module gy_tcprx_lane
   logic synced;
   logic data_state;
   logic synack;
+  logic ack_pass;
+  logic ack_high;
   logic new_data;
   logic fin_ok;
   logic fin_accept;
@@ -259,8 +275,17 @@ module gy_tcprx_lane
                && !hdr_q.foreign;
   assign data_state = (hdr_q.state == GY_TCP_ESTABLISHED) || (hdr_q.state == GY_TCP_FIN_WAIT_1)
                    || (hdr_q.state == GY_TCP_FIN_WAIT_2);
+  // A SYN-ACK is taken in SYN-SENT only when SEG.ACK is SND.NXT with the SYN
+  // outstanding. Any other is discarded whole, with no ACK, no RST and no
+  // change of RCV.NXT or the deframer state.
   assign synack = hdr_q.syn && hdr_q.ack && !hdr_q.rst && (hdr_q.state == GY_TCP_SYN_SENT)
-               && !hdr_q.foreign;
+               && !hdr_q.foreign && hdr_q.ack_of_syn;
+
+  // Acknowledgment check of a synchronized state. A segment without the ACK
+  // flag is dropped, and one that acknowledges beyond SND.NXT is dropped
+  // and answered with an ACK.
+  assign ack_pass = hdr_q.ack && !hdr_q.ack_above;
+  assign ack_high = hdr_q.ack && hdr_q.ack_above;
 
   assign new_data = seq_le0 && end_pos;
   assign fin_ok = hdr_q.fin && seq_le0 && !end_neg;
@@ -278,14 +303,14 @@ module gy_tcprx_lane
   // Data above RCV.NXT inside the window goes to the out-of-order store, and
   // so does all data of a session whose drain is under way, because the
   // drain may already have delivered bytes above the RCV.NXT read here.
-  assign takes_data = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && new_data
-                   && !hdr_q.drain_busy;
-  assign store = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && has_pay
-              && end_pos && ((!seq_le0 && in_wnd) || (seq_le0 && hdr_q.drain_busy));
+  assign takes_data = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && ack_pass
+                   && new_data && !hdr_q.drain_busy;
+  assign store = hdr_valid_q && synced && data_state && !hdr_q.syn && !hdr_q.rst && ack_pass
+              && has_pay && end_pos && ((!seq_le0 && in_wnd) || (seq_le0 && hdr_q.drain_busy));
   assign deliver = takes_data && room_ok;
   assign refused = takes_data && !room_ok;
-  assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && fin_ok && !refused
-                   && !hdr_q.drain_busy;
+  assign fin_accept = synced && data_state && !hdr_q.syn && !hdr_q.rst && ack_pass && fin_ok
+                   && !refused && !hdr_q.drain_busy;
 
   // A FIN sent again in TIME-WAIT sits at RCV.NXT - 1. It fails the window
   // check and is acknowledged like any old segment, and it is also passed on
@@ -301,8 +326,10 @@ module gy_tcprx_lane
   assign hush       = store && hdr_q.drain_busy && hdr_q.in_first;
   assign ack_now    = synack
                    || (synced && !hdr_q.rst && !hush
-                       && (hdr_q.syn || !acceptable || ahead || fin_accept || refused
-                           || (new_data && !data_state) || (hdr_q.fin && !fin_accept)));
+                       && (hdr_q.syn || !acceptable || ack_high
+                           || (ack_pass && (ahead || fin_accept || refused
+                                            || (new_data && !data_state)
+                                            || (hdr_q.fin && !fin_accept)))));
 
   // Stored segments are counted by the store when it drops them
   assign dropped = hdr_q.foreign || (has_pay && !((deliver || store) && !hdr_cancel_q));

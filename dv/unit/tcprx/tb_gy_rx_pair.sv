@@ -550,6 +550,8 @@ module tb_gy_rx_pair;
     rxparse_tcprx_beat          = '0;
     rxparse_verdict             = '0;
     session_hot                 = '0;
+    // the SYN is outstanding, and every segment acknowledges it with SEG.ACK 0
+    for (int s = 0; s < SESSIONS; s++) session_hot[s].snd_una = 32'hFFFF_FFFF;
     csr_session_cfg             = '0;
     session_tcprx_reset_valid   = 1'b0;
     session_tcprx_reset_session = '0;

@@ -17,6 +17,10 @@ module tb_gy_tcprx;
   localparam int unsigned SES_SEG = 4;
   // Cycles from a beat leaving the lane to the room that counts its records
   localparam int unsigned ROOM_LAG = 4;
+  // SND.UNA and SND.NXT of every session, with the SYN outstanding, and the
+  // SEG.ACK of every segment unless a test gives another
+  localparam logic [31:0] SND_UNA = 32'h1234_5677;
+  localparam logic [31:0] SND_NXT = 32'h1234_5678;
 
   // ---- Clock and reset -------------------------------------------------------
 
@@ -169,10 +173,20 @@ module tb_gy_tcprx;
         && (int'(room_ses) - hold_ses >= need_ses);
   endfunction
 
+  // SEG.ACK is checked against SND.UNA and SND.NXT as RFC 9293 does: in
+  // SYN-SENT (section 3.10.7.3) and in the fifth check of a synchronized
+  // state (section 3.10.7.4)
+  function automatic bit synack_acks_syn(input logic [31:0] ack_num, input logic [31:0] una,
+                                         input logic [31:0] nxt);
+    return (seq_diff(ack_num, una) > 0) && (seq_diff(ack_num, nxt) <= 0);
+  endfunction
+
   function automatic expect_t rules(input gy_tcp_state_e state, input logic [31:0] rcv,
                                     input logic [31:0] seq, input int unsigned len, input bit syn,
                                     input bit ack, input bit fin, input bit rst,
-                                    input longint unsigned wnd, input bit fits);
+                                    input longint unsigned wnd, input bit fits,
+                                    input logic [31:0] ack_num, input logic [31:0] una,
+                                    input logic [31:0] nxt);
     expect_t   x;
     int signed d;
     int signed e;
@@ -180,15 +194,19 @@ module tb_gy_tcprx;
     bit        data_ok;
     bit        fin_ok;
     bit        acceptable;
+    bit        ack_pass;
+    bit        ack_high;
     x = '{default: 0};
     x.rcv_next = rcv;
     d = seq_diff(seq, rcv);
     e = d + int'(len);
+    ack_high = ack && (seq_diff(ack_num, nxt) > 0);
+    ack_pass = ack && !ack_high;
     synced = (state != GY_TCP_CLOSED) && (state != GY_TCP_SYN_SENT);
     data_ok = (state == GY_TCP_ESTABLISHED) || (state == GY_TCP_FIN_WAIT_1)
            || (state == GY_TCP_FIN_WAIT_2);
     if (state == GY_TCP_SYN_SENT) begin
-      if (syn && ack && !rst) begin
+      if (syn && ack && !rst && synack_acks_syn(ack_num, una, nxt)) begin
         x.advance   = 1;
         x.rcv_next  = seq + 1;
         x.ack_now   = 1;
@@ -203,7 +221,7 @@ module tb_gy_tcprx;
     if (!synced || rst) begin
       return x;
     end
-    if (!syn && data_ok && (d <= 0) && (e > 0)) begin
+    if (!syn && data_ok && ack_pass && (d <= 0) && (e > 0)) begin
       x.deliver = fits;
       x.refused = !fits;
       x.trim    = -d;
@@ -211,13 +229,19 @@ module tb_gy_tcprx;
     end
     // Data ahead of RCV.NXT goes to the out-of-order store, which keeps it
     // in these tests
-    x.stored = !syn && data_ok && (d > 0) && (longint'(d) < longint'(wnd)) && (len > 0);
-    if (!syn && data_ok && (x.deliver || (fin_ok && !x.refused))) begin
+    x.stored = !syn && data_ok && ack_pass && (d > 0) && (longint'(d) < longint'(wnd))
+            && (len > 0);
+    if (!syn && data_ok && ack_pass && (x.deliver || (fin_ok && !x.refused))) begin
       x.advance  = 1;
       x.rcv_next = seq + len + (fin ? 1 : 0);
     end
-    x.ack_now = syn || !acceptable || ((d > 0) && (len > 0 || fin)) || (fin && x.advance)
-             || (fin && !x.advance) || ((d <= 0) && (e > 0) && !data_ok) || x.refused;
+    // Unacceptable segments and SYNs are answered before the ACK flag is
+    // looked at. Past that, a segment without it is dropped silently and one
+    // above SND.NXT is answered.
+    x.ack_now = syn || !acceptable || ack_high
+             || (ack_pass && (((d > 0) && (len > 0 || fin)) || (fin && x.advance)
+                              || (fin && !x.advance) || ((d <= 0) && (e > 0) && !data_ok)
+                              || x.refused));
     return x;
   endfunction
 
@@ -286,8 +310,10 @@ module tb_gy_tcprx;
                          input bit ack = 1, input bit fin = 0, input bit rst = 0,
                          input bit good = 1, input int unsigned lane0 = 6,
                          input int unsigned salt = 0, input bit trunc = 0, input bit opt_wscale = 0,
-                         input int reset_at = -1, input int unsigned gap = 6);
+                         input int reset_at = -1, input int unsigned gap = 6,
+                         input logic [31:0] ack_num = SND_NXT);
     expect_t                x;
+    bit                     synack_taken;
     int unsigned            beats;
     int unsigned            beat_cycle    [$];
     int unsigned            hdr_cycle;
@@ -329,7 +355,7 @@ module tb_gy_tcprx;
     rxparse_tcprx_hdr[port].fin          = fin;
     rxparse_tcprx_hdr[port].rst          = rst;
     rxparse_tcprx_hdr[port].seq          = seq;
-    rxparse_tcprx_hdr[port].ack_num      = 32'h1234_5678;
+    rxparse_tcprx_hdr[port].ack_num      = ack_num;
     rxparse_tcprx_hdr[port].window       = 16'd4000 + 16'(salt);
     rxparse_tcprx_hdr[port].pay_len      = GY_LEN_W'(len);
     rxparse_tcprx_hdr[port].mss_valid    = syn;
@@ -392,7 +418,11 @@ module tb_gy_tcprx;
     fits = room_fits(int'(frame_tcprx_room[port].app), int'(frame_tcprx_room[port].ses), lag_beats,
                      len);
     wnd = longint'(16'hFFFF) << model_scale[session];
-    x = rules(state, rcv_before, seq, len, syn, ack, fin, rst, wnd, fits);
+    x = rules(state, rcv_before, seq, len, syn, ack, fin, rst, wnd, fits, ack_num,
+              session_hot[session].snd_una, session_hot[session].snd_nxt);
+    synack_taken = syn && ack && !rst && (state == GY_TCP_SYN_SENT)
+                && synack_acks_syn(ack_num, session_hot[session].snd_una,
+                                   session_hot[session].snd_nxt);
 
     // a reset from the header up to the cycle before the verdict cancels the
     // frame, and a frame cancelled before its first sent beat sends none
@@ -529,7 +559,7 @@ module tb_gy_tcprx;
         nclear++;
       end
     end
-    if (good && !cancel && syn && ack && state == GY_TCP_SYN_SENT) begin
+    if (good && !cancel && synack_taken) begin
       if (clears.size() != nclear + 1 || clears[nclear] != session) begin
         fail("no deframer clear for the SYN-ACK");
       end
@@ -547,7 +577,7 @@ module tb_gy_tcprx;
     if (good && !cancel && x.stored) begin
       model_held[session] += len;
     end
-    if (good && !cancel && syn && ack && state == GY_TCP_SYN_SENT) begin
+    if (good && !cancel && synack_taken) begin
       model_scale[session] = opt_wscale ? model_cfg_scale[session] : 0;
     end
     if (reset_seen) begin
@@ -775,6 +805,10 @@ module tb_gy_tcprx;
     idle_inputs();
     session_hot              = '0;
     txspec_tcprx_rcv_session = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      session_hot[s].snd_una = SND_UNA;
+      session_hot[s].snd_nxt = SND_NXT;
+    end
     for (int s = 0; s < SESSIONS; s++) begin
       model_rcv[s]       = '0;
       model_held[s] = 0;
@@ -1184,6 +1218,7 @@ module tb_gy_tcprx;
       rxparse_tcprx_hdr[1].session = GY_SESS_W'(5);
       rxparse_tcprx_hdr[1].syn     = 1'b1;
       rxparse_tcprx_hdr[1].ack     = 1'b1;
+      rxparse_tcprx_hdr[1].ack_num = SND_NXT;
       rxparse_tcprx_hdr[1].seq     = irs;
       @(negedge clk);
       rxparse_tcprx_hdr[1].valid = 1'b0;
@@ -1287,6 +1322,65 @@ module tb_gy_tcprx;
       // the same bytes on the session's own port are taken
       segment(1, 2, model_rcv[2], 8, .salt(50));
       tx_ack(1, 2, model_rcv[2]);
+      end_test();
+    end
+
+    if (want("tcprx_synack_unacked")) begin
+      begin_test("tcprx_synack_unacked");
+      // SYN-ACKs in SYN-SENT whose SEG.ACK is not ISS + 1 are discarded with
+      // nothing sent, RCV.NXT unchanged and no deframer clear
+      close_session(6);
+      configure(6, model_cfg_scale[6], model_mss[6], 0);
+      session_hot[6].tcp_state = GY_TCP_SYN_SENT;
+      segment(0, 6, 32'h8100_0000, 0, .syn(1), .ack(1), .ack_num(SND_NXT + 32'h1_0000));
+      check_ack(6, 0, "SYN-ACK above SND.NXT");
+      segment(0, 6, 32'h8100_0000, 0, .syn(1), .ack(1), .ack_num(SND_UNA));
+      check_ack(6, 0, "SYN-ACK of ISS");
+      segment(0, 6, 32'h8100_0000, 0, .syn(1), .ack(1), .ack_num(SND_UNA - 32'd7));
+      check_ack(6, 0, "SYN-ACK below ISS");
+      // before the SYN is sent no SEG.ACK acknowledges it
+      session_hot[6].snd_nxt = SND_UNA;
+      segment(0, 6, 32'h8100_0000, 0, .syn(1), .ack(1), .ack_num(SND_UNA));
+      check_ack(6, 0, "SYN-ACK before the SYN");
+      session_hot[6].snd_nxt = SND_NXT;
+      // the SYN-ACK of the SYN opens the session
+      segment(0, 6, 32'h8100_0000, 0, .syn(1), .ack(1), .ack_num(SND_NXT));
+      check_ack(6, 1, "SYN-ACK of the SYN");
+      session_hot[6].tcp_state = GY_TCP_ESTABLISHED;
+      tx_ack(0, 6, model_rcv[6]);
+      segment(0, 6, model_rcv[6], 30, .salt(51));
+      tx_ack(0, 6, model_rcv[6]);
+      end_test();
+    end
+
+    if (want("tcprx_ack_check")) begin
+      begin_test("tcprx_ack_check");
+      // Data without the ACK flag is dropped with no ACK, and data whose
+      // SEG.ACK is above SND.NXT is dropped and answered, at RCV.NXT and
+      // above it alike. Neither delivers, stores or moves RCV.NXT.
+      open_session(1, 4, 32'h2400_0000);
+      segment(1, 4, model_rcv[4], 3, .ack(0), .salt(52));
+      check_ack(4, 0, "heartbeat without the ACK flag");
+      segment(1, 4, model_rcv[4], 3, .ack_num(SND_NXT + 32'd1), .salt(53));
+      check_ack(4, 1, "heartbeat acknowledging SND.NXT + 1");
+      tx_ack(1, 4, model_rcv[4]);
+      segment(1, 4, model_rcv[4], 3, .lane0(2), .ack_num(SND_NXT + 32'd5000), .salt(54));
+      check_ack(4, 1, "heartbeat acknowledging SND.NXT + 5000");
+      tx_ack(1, 4, model_rcv[4]);
+      segment(1, 4, model_rcv[4] - 10, 40, .ack(0), .salt(55));
+      segment(1, 4, model_rcv[4] + 100, 40, .ack(0), .salt(56));
+      check_ack(4, 0, "gap without the ACK flag");
+      segment(1, 4, model_rcv[4] + 100, 40, .ack_num(SND_NXT + 32'd2), .salt(57));
+      check_ack(4, 1, "gap acknowledging beyond SND.NXT");
+      tx_ack(1, 4, model_rcv[4]);
+      if (u_dut.ooo_runs[4][0].valid) fail("segment held in the store");
+      segment(1, 4, model_rcv[4], 0, .fin(1), .ack(0));
+      if (out_segs[1][out_segs[1].size()-1].seg.fin) fail("FIN without the ACK flag passed on");
+      check_ack(4, 0, "FIN without the ACK flag");
+      // an old SEG.ACK is no reason to drop
+      segment(1, 4, model_rcv[4], 3, .ack_num(SND_UNA - 32'd100), .salt(58));
+      segment(1, 4, model_rcv[4], 3, .salt(59));
+      tx_ack(1, 4, model_rcv[4]);
       end_test();
     end
 
