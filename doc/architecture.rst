@@ -655,11 +655,12 @@ next header, which is at e + 1 or later, so no merge of the session falls
 in the cycle before the end. A session reset of the end's session in
 e + 1, e + 2 or e + 3 cancels the end: the engine clears the pending end in
 the first two cycles and masks its valid in the third. A discard is decided
-in a quiet start cycle d and written in d + 2, so the merge of any verdict
-up to d - 3 is in the runs it reads, and the next merge of the port is at
-d + 7 or later. The bound checker asserts that a merge and an end or
-discard never write one session in the same cycle, and that no end writes
-a session reset since e + 1.
+in a quiet start cycle d in which no merge of the port lands, and written in
+d + 2. The merge of any verdict up to d - 4 is then in the runs it reads,
+the check after that merge comes no later than d, and the next merge of the
+port is at d + 7 or later. The bound checker asserts that a merge and an
+end or discard never write one session in the same cycle, and that no end
+writes a session reset since e + 1.
 
 A merge and a drain end of one port write the run table through separate
 inputs of the rows. The timing above keeps them in different cycles, but if
@@ -752,11 +753,13 @@ one cycle after a verdict of the port, the check after a merge one cycle
 after S3, and the drain end one cycle before the end. Verdicts of one port
 are at least a minimum frame apart. A run stopped by a header reads in the
 cycle after that header, and the frame's own S1 comes at least one cycle
-later, because its verdict follows its header. A discarded run starts only
-after 6 quiet cycles. None of them meet, therefore, and a checker bound to
-the merge module asserts it. Each read port is an AND-OR over the rows with
-a decoded select, which maps to about half the cells of a binary
-multiplexer tree of the same 292 bits (the runs and RCV.NXT).
+later, because its verdict follows its header. A discard reads one cycle
+after its start, and it does not start in the first quiet cycle after a
+verdict when that is the cycle of the verdict's merge, because the check
+after the merge reads in the next cycle. None of them meet, therefore, and
+a checker bound to the merge module asserts it. Each read port is an AND-OR
+over the rows with a decoded select, which maps to about half the cells of a
+binary multiplexer tree of the same 292 bits (the runs and RCV.NXT).
 
 A row has three write inputs. A merge writes the whole row from its port's
 bus, and a drain end drops the first run or moves its start, so a merge and

@@ -458,6 +458,7 @@ module gy_tcprx_ooo
         .room_app      (lane_room_app[p]),
         .room_ses      (lane_room_ses[p]),
         .wr_busy       (wr_busy[p] || (rmw_valid_q && (rmw_port_q == PortW'(p)))),
+        .merge_done    (merge_done[p]),
         .reset_valid   (reset_valid),
         .reset_session (reset_session),
         .look_session  (look_session[p]),

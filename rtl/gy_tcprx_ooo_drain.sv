@@ -24,6 +24,7 @@ module gy_tcprx_ooo_drain
     input logic [GY_ROOM_APP_W:0] room_app,
     input logic [4:0] room_ses,
     input logic       wr_busy,
+    input logic       merge_done,
     input logic       reset_valid,
     input gy_sess_t   reset_session,
 
@@ -155,7 +156,12 @@ module gy_tcprx_ooo_drain
   assign room_start = !room_app[GY_ROOM_APP_W]
                    && (room_app[GY_ROOM_APP_W-1:0] >= GY_ROOM_APP_W'(need_app_q))
                    && !room_ses[4] && (room_ses[3:0] >= need_ses_q);
-  assign discard    = engine_idle && need_valid_q && fresh && quiet && !wr_busy && need_discard_q;
+  // A discard reads the runs for its end in the next cycle, on the read port
+  // that the check after a merge of the port uses in that cycle. The first
+  // quiet cycle is the one in which the merge of the last verdict lands, so
+  // a discard waits out a merge cycle.
+  assign discard    = engine_idle && need_valid_q && fresh && quiet && !wr_busy && !merge_done
+                   && need_discard_q;
   assign start      = engine_idle && need_valid_q && fresh && quiet && !wr_busy && !need_discard_q
                    && room_start;
 

@@ -744,6 +744,33 @@ module tb_gy_rx_pair;
       end_test();
     end
 
+    if (want("rx_pair_ooo_discard_merge")) begin
+      logic [31:0] base;
+      logic [31:0] other;
+      test_name = "rx_pair_ooo_discard_merge";
+      errors    = 0;
+      // Live bytes pass the first run of session 3, so that run waits for a
+      // discard. A stored segment of session 5 follows at once, and the first
+      // quiet cycle after its verdict is the cycle in which its merge lands.
+      // The discard's end and the check after the merge both read the runs.
+      make_stream(60);
+      base  = 32'h2400_0000;
+      other = 32'h5500_0000;
+      fresh(base);
+      open(other, 5);
+      send(base, 100, 40, 0);
+      step(12);
+      if (runs_held() != 1) fail("no run held before the live segment");
+      send(base, 0, 160, 0);
+      send(other, 200, 4, 0, .sess(5));
+      step(40);
+      if (rcv_nxt() != base + 32'd160) fail("RCV.NXT of session 3 after the live segment");
+      if (runs_held() != 0) fail("the passed run of session 3 was not discarded");
+      if (runs_held(5) != 1) fail("session 5 holds no run");
+      if (rcv_nxt(5) != other) fail("RCV.NXT of session 5 moved");
+      end_test();
+    end
+
     if (want("rx_pair_ooo_fifth")) begin
       logic [31:0] base;
       test_name = "rx_pair_ooo_fifth";
