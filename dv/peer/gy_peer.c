@@ -971,6 +971,17 @@ void gyp_send_rst_at(int si, int32_t seq_off, int with_ack, int32_t ack_off, int
   s->state = GYP_CLOSED;
 }
 
+// SYN-ACK at the venue's ISS whose ACK is its RCV.NXT plus ack_off, with the
+// venue's own state unchanged, so a test can send one that the engine in
+// SYN-SENT must discard
+void gyp_send_synack_at(int si, int32_t ack_off) {
+  gyp_sess_t *s = &p.s[si];
+  uint32_t rcv_nxt = s->rcv_nxt;
+  s->rcv_nxt = rcv_nxt + (uint32_t)ack_off;
+  send_tcp(s, s->cfg.iss, GY_TCP_SYN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
+  s->rcv_nxt = rcv_nxt;
+}
+
 // Venue FIN: an active close from ESTABLISHED, or the FIN held back in
 // CLOSE-WAIT
 void gyp_send_fin(int si) {

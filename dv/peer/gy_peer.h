@@ -261,6 +261,7 @@ int  gyp_push_segment(int s, int len, int bad_fcs, int bad_tcp, int err_char);
 int  gyp_send_range(int s, uint32_t off, int len, int bad_fcs, int bad_tcp);
 void gyp_send_rst(int s);
 void gyp_send_rst_at(int s, int32_t seq_off, int with_ack, int32_t ack_off, int close);
+void gyp_send_synack_at(int s, int32_t ack_off);
 void gyp_send_fin(int s);
 void gyp_resend_fin(int s);
 int  gyp_unsent(int s);

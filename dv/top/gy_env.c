@@ -1509,6 +1509,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SEND_RST_AT:
       gyp_send_rst_at(s, (int32_t)a, (int)(b & 1), (int32_t)c, (int)((b >> 1) & 1));
       break;
+    case PEER_SEND_SYNACK_AT: gyp_send_synack_at(s, (int32_t)a); break;
     case PEER_SET_TICK_STEP: gym_set_tick_step((uint32_t)a); break;
     case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
     case PEER_SET_REPLAY_HB: gyp_set_replay_heartbeat(s, (int)a); break;

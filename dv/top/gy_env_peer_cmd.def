@@ -40,6 +40,7 @@ PEER_SET_WSCALE         = 86,  // a window scale offered in the next SYN-ACK
 PEER_SEND_RST_AT        = 87,  // a SEQ less SND.NXT, b bit 0 ACK flag and bit 1 venue closes, c Ack less RCV.NXT
 PEER_DROP_TX_NEW        = 63,  // a on, new data of session s lost while retransmissions pass
 PEER_SET_FIN_WITH_ACK   = 88,  // a on, the venue's FIN also acknowledges the engine's, with no ACK before it
+PEER_SEND_SYNACK_AT     = 89,  // a Ack less RCV.NXT of a SYN-ACK at the venue's ISS, the venue's state unchanged
 PEER_SET_TICK_STEP      = 120, // a TIME_TICK_STEP written, the model's cycle and microsecond conversions follow it
 PEER_SET_REPLAY_OFFSET  = 140, // a R - N of every later LOGIN_ACCEPT, the venue replays from R
 PEER_SET_SEG_CYCLE      = 141, // a, b and c the lengths of later segments in turn

@@ -75,6 +75,12 @@ TOP_LARGE     += store_tie
 TOP_SV        += dv/top/tb_tests_release.svh
 TOP_SMALL     += release_burst
 TOP_LARGE     += release_burst
+TOP_SV        += dv/top/tb_tests_accept.svh
+TOP_SMALL     += rx_ooo_impair
+TOP_SMALL     += synack_unacked
+TOP_LARGE     += synack_unacked
+# Seed 2 brings a discard and the check after a merge to one read cycle
+top_small_rx_ooo_impair: TOP_SEED := 2
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
