@@ -934,6 +934,7 @@ module tb_top;
   `include "tb_tests_txfaults.svh"
   `include "tb_tests_rxfaults.svh"
   `include "tb_tests_command.svh"
+  `include "tb_tests_accept.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -993,6 +994,7 @@ module tb_top;
       if (!found) run_txfault_test(test_name, found);
       if (!found) run_rxfault_test(test_name, found);
       if (!found) run_command_test(test_name, found);
+      if (!found) run_accept_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");

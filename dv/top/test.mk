@@ -89,6 +89,12 @@ top_small_rx_ooo_merge_drain: TOP_SEED := 7
 TOP_SV        += dv/top/tb_tests_command.svh
 TOP_SMALL     += cmd_held_open login_frame_err fin_after_rtx
 TOP_LARGE     += login_frame_err fin_after_rtx
+TOP_SV        += dv/top/tb_tests_accept.svh
+TOP_SMALL     += rx_ooo_impair
+TOP_SMALL     += synack_unacked
+TOP_LARGE     += synack_unacked
+# Seed 2 brings a discard and the check after a merge to one read cycle
+top_small_rx_ooo_impair: TOP_SEED := 2
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
