@@ -16,6 +16,7 @@ module gy_frame
     input gy_rx_verdict_t rxparse_verdict,
     input logic           tcprx_frame_clear_valid,
     input gy_sess_t       tcprx_frame_clear_session,
+    input logic           rxparse_frame_hdr_valid,
     input gy_ts_t         time_frame_rx_ts,
 
     // ---- Record room to the acceptance lane -----------------------------------
@@ -82,7 +83,6 @@ module gy_frame
   logic     verdict_good;
   logic     verdict_valid_q;
   logic     verdict_good_q;
-  gy_ts_t   seg_ts_q;
   gy_sess_t seg_session_q;
   logic     seg_drained_q;
   logic     seg_drained;
@@ -129,12 +129,6 @@ module gy_frame
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_first) begin
-      seg_ts_q <= time_frame_rx_ts;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_session_q <= '0;
@@ -145,29 +139,50 @@ module gy_frame
     end
   end
 
+  // ---- Frame stamp -----------------------------------------------------------
+  // The port's stamp is taken at the header, because gy_time rewrites it at
+  // every start character and the first delivered beat of a frame can come
+  // after the next frame has started. A live segment closes within 4 cycles
+  // of its terminate and the next header comes 9 or more cycles after it.
+
+  gy_ts_t hdr_ts_q;
+
+  always_ff @(posedge clk) begin
+    if (rxparse_frame_hdr_valid) begin
+      hdr_ts_q <= time_frame_rx_ts;
+    end
+  end
+
   // ---- Deframer clear --------------------------------------------------------
   // A clear marks the session idle in a flag, which a write-back of the
   // session removes, so a clear never waits for the state RAM. A clear that
   // meets the session's open segment no later than its verdict kills it,
   // because gy_tcprx cancels the frame for the session reset behind it. A
   // later clear lets the segment commit and drops its write-back.
+  //
+  // A drained beat selected in the cycle before a session reset reaches this
+  // stage with the reset's clear, so a clear that meets the first beat of its
+  // session kills the new segment. That segment reads the session as cleared.
 
   logic [SESSIONS-1:0] cleared_q;
   logic                cleared_rd_q;
   logic                clear_open;
   logic                clear_hit;
+  logic                clear_first;
   logic                cancel_q;
   logic                cancel;
 
-  assign clear_open = tcprx_frame_clear_valid && (tcprx_frame_clear_session == seg_session_q);
-  assign clear_hit  = clear_open && seg_open_q && !verdict_valid_q;
-  assign cancel     = cancel_q || clear_hit;
+  assign clear_open  = tcprx_frame_clear_valid && (tcprx_frame_clear_session == seg_session_q);
+  assign clear_hit   = clear_open && seg_open_q && !verdict_valid_q;
+  assign clear_first = tcprx_frame_clear_valid && beat_first
+                    && (tcprx_frame_clear_session == tcprx_frame_beat.session);
+  assign cancel      = cancel_q || clear_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cancel_q <= 1'b0;
-    end else if (close || clear_hit) begin
-      cancel_q <= !close;
+    end else if (beat_first || close || clear_hit) begin
+      cancel_q <= beat_first ? clear_first : !close;
     end
   end
 
@@ -220,7 +235,7 @@ module gy_frame
     if (!rst_n) begin
       cleared_rd_q <= 1'b0;
     end else if (beat_first) begin
-      cleared_rd_q <= cleared_q[SessW'(tcprx_frame_beat.session)];
+      cleared_rd_q <= cleared_q[SessW'(tcprx_frame_beat.session)] || clear_first;
     end
   end
 
@@ -420,7 +435,7 @@ module gy_frame
       dec_tuser.kill      <= report && !commit;
       dec_tuser.drained   <= seg_drained_q;
       dec_tuser.frame_err <= frame_err;
-      dec_tuser.ts        <= seg_drained_q ? '0 : seg_ts_q;
+      dec_tuser.ts        <= seg_drained_q ? '0 : hdr_ts_q;
     end
   end
 

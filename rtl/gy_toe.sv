@@ -272,6 +272,7 @@ module gy_toe
       .rxparse_verdict           (rxparse_verdict[p]),
       .tcprx_frame_clear_valid   (tcprx_frame_clear_valid),
       .tcprx_frame_clear_session (tcprx_frame_clear_session),
+      .rxparse_frame_hdr_valid   (rxparse_tcprx_hdr[p].valid),
       .time_frame_rx_ts          (time_frame_rx_ts[p]),
       .frame_tcprx_room          (frame_tcprx_room[p]),
       .dec_tvalid                (dec_tvalid[p]),

@@ -15,6 +15,7 @@ module gy_frame_chk
     input gy_rx_verdict_t                               rxparse_verdict,
     input logic                                         tcprx_frame_clear_valid,
     input gy_sess_t                                     tcprx_frame_clear_session,
+    input logic                                         rxparse_frame_hdr_valid,
     input gy_ts_t                                       time_frame_rx_ts,
     input gy_room_t                                     frame_tcprx_room,
     input logic                                         dec_tvalid,
@@ -165,9 +166,9 @@ module gy_frame_chk
 
   // ---- Deframer clear --------------------------------------------------------
   // The segment is followed here from the input beats and the verdict alone.
-  // A clear of its session that arrives no later than its verdict kills it,
-  // and no state is written back for a session in the cycle of its clear or
-  // the two after it.
+  // A clear of its session that arrives with its first beat or later, and no
+  // later than its verdict, kills it. No state is written back for a session
+  // in the cycle of its clear or the two after it.
 
   logic     chk_open_q;
   gy_sess_t chk_session_q;
@@ -188,7 +189,8 @@ module gy_frame_chk
       chk_open_q    <= 1'b1;
       chk_session_q <= tcprx_frame_beat.session;
       chk_verdict_q <= rxparse_verdict.valid;
-      chk_kill_q    <= 1'b0;
+      chk_kill_q    <= tcprx_frame_clear_valid
+                    && (tcprx_frame_clear_session == tcprx_frame_beat.session);
     end else if (close) begin
       chk_open_q    <= 1'b0;
       chk_verdict_q <= 1'b0;
@@ -223,11 +225,40 @@ module gy_frame_chk
       tcprx_frame_clear_session, 2
   )) == state_waddr))));
 
-  // gy_tcprx sends no beat of a session in the cycle its clear arrives
+  // gy_tcprx sends no live first beat of a session in the cycle its clear
+  // arrives. A drained first beat selected in the cycle before a session
+  // reset meets the reset's clear here.
   a_clear_not_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (tcprx_frame_clear_valid && beat_first)
+    (tcprx_frame_clear_valid && beat_first && !tcprx_frame_beat.drained)
       |-> (tcprx_frame_clear_session != tcprx_frame_beat.session));
+`endif
+
+  // ---- Frame stamp -----------------------------------------------------------
+  // A live segment takes the stamp of the last header, so a header comes
+  // before each live segment and none from its first beat to its close.
+
+  logic stamp_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_fresh_q <= 1'b0;
+    end else if (rxparse_frame_hdr_valid) begin
+      stamp_fresh_q <= 1'b1;
+    end else if (beat_first && !tcprx_frame_beat.drained) begin
+      stamp_fresh_q <= 1'b0;
+    end
+  end
+
+`ifndef FORMAL
+  a_stamp_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_first && !tcprx_frame_beat.drained) |-> stamp_fresh_q);
+
+  a_stamp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rxparse_frame_hdr_valid
+      |-> !((beat_first && !tcprx_frame_beat.drained) || (seg_open_q && !seg_drained_q && !close)));
 `endif
 
   // ---- Decoded stream --------------------------------------------------------

@@ -24,6 +24,7 @@ module fv_frame
     input gy_rx_verdict_t rxparse_verdict,
     input logic           tcprx_frame_clear_valid,
     input gy_sess_t       tcprx_frame_clear_session,
+    input logic           rxparse_frame_hdr_valid,
     input gy_ts_t         time_frame_rx_ts,
     input logic           session_frame_rec_ready,
     input logic           ordtab_frame_rec_ready,
@@ -74,6 +75,7 @@ module fv_frame
       .rxparse_verdict          (rxparse_verdict),
       .tcprx_frame_clear_valid  (tcprx_frame_clear_valid),
       .tcprx_frame_clear_session(tcprx_frame_clear_session),
+      .rxparse_frame_hdr_valid  (rxparse_frame_hdr_valid),
       .time_frame_rx_ts         (time_frame_rx_ts),
       .frame_tcprx_room         (frame_tcprx_room),
       .dec_tvalid               (dec_tvalid),
@@ -203,6 +205,32 @@ module fv_frame
     return e;
   endfunction
 
+  // ---- Frame stamp -----------------------------------------------------------
+  // The stamp of a live segment is the port's stamp at its frame's header.
+  // A header precedes every live segment and none comes while one is open.
+
+  gy_ts_t hdr_ts_q;
+  logic   hdr_seen_q;
+  logic   hdr_fresh_q;
+
+  always_ff @(posedge clk) begin
+    if (rxparse_frame_hdr_valid) begin
+      hdr_ts_q <= time_frame_rx_ts;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_seen_q  <= 1'b0;
+      hdr_fresh_q <= 1'b0;
+    end else if (rxparse_frame_hdr_valid) begin
+      hdr_seen_q  <= 1'b1;
+      hdr_fresh_q <= 1'b1;
+    end else if (tcprx_frame_beat.valid && tcprx_frame_beat.first && !tcprx_frame_beat.drained) begin
+      hdr_fresh_q <= 1'b0;
+    end
+  end
+
   // ---- Segment tracking ------------------------------------------------------
 
   logic     beat_first;
@@ -216,6 +244,7 @@ module fv_frame
   gy_ts_t   seg_ts_q;
   logic     verdict_seg;
   logic     clear_seg;
+  logic     clear_first;
   logic     close;
   logic     commit;
   logic [2:0] seg_budget_q;
@@ -226,6 +255,10 @@ module fv_frame
   assign verdict_seg = rxparse_verdict.valid && seg_open_q && !seg_drained_q;
   assign clear_seg   = tcprx_frame_clear_valid && seg_open_q
                     && (tcprx_frame_clear_session == seg_session_q);
+  // A clear that meets the first beat of its session kills the new segment,
+  // which starts from the cleared state
+  assign clear_first = tcprx_frame_clear_valid && beat_first
+                    && (tcprx_frame_clear_session == tcprx_frame_beat.session);
   assign close       = seg_open_q && seg_last_q && (seg_drained_q || seg_verdict_q || verdict_seg);
   // A clear no later than the verdict cancels the segment, and any clear
   // while a drained run is open
@@ -253,11 +286,11 @@ module fv_frame
         seg_open_q    <= 1'b1;
         seg_verdict_q <= rxparse_verdict.valid;
         seg_good_q    <= rxparse_verdict.good;
-        seg_kill_q    <= 1'b0;
+        seg_kill_q    <= clear_first;
         seg_budget_q  <= seg_ses_budget;
         seg_drained_q <= tcprx_frame_beat.drained;
         seg_session_q <= tcprx_frame_beat.session;
-        seg_ts_q      <= time_frame_rx_ts;
+        seg_ts_q      <= hdr_ts_q;
       end
       if (tcprx_frame_beat.valid) begin
         seg_last_q <= tcprx_frame_beat.last;
@@ -372,10 +405,22 @@ module fv_frame
       // which the bound checker asserts in simulation
       assume (!u_frame.no_room);
 
-      // Clears name a real session and never meet its first beat
+      // Clears name a real session. A clear meets the first beat of its
+      // session only when that beat is drained.
       if (tcprx_frame_clear_valid) begin
         assume (tcprx_frame_clear_session < gy_sess_t'(SESSIONS));
-        assume (!(beat_first && (tcprx_frame_clear_session == tcprx_frame_beat.session)));
+        assume (!(beat_first && !tcprx_frame_beat.drained
+                  && (tcprx_frame_clear_session == tcprx_frame_beat.session)));
+      end
+
+      // A live segment follows its own header, and no header comes from its
+      // first beat to its close
+      if (beat_first && !tcprx_frame_beat.drained) begin
+        assume (hdr_fresh_q);
+      end
+      if (rxparse_frame_hdr_valid) begin
+        assume (!(beat_first && !tcprx_frame_beat.drained));
+        assume (!(seg_open_q && !seg_drained_q && !close));
       end
     end
   end
@@ -410,7 +455,16 @@ module fv_frame
     end
   end
 
-  assign start_state = tcprx_frame_beat.first ? committed_q[tcprx_frame_beat.session] : work_q;
+  function automatic ref_t cleared_of(input ref_t r);
+    ref_t q;
+    q      = '0;
+    q.vseq = r.vseq;
+    return q;
+  endfunction
+
+  assign start_state = !tcprx_frame_beat.first ? work_q
+                     : clear_first ? cleared_of(committed_q[tcprx_frame_beat.session])
+                                   : committed_q[tcprx_frame_beat.session];
 
   // A message whose first byte ends a transfer is judged when its second
   // length byte is in the next cycle's transfer of the segment, and is
@@ -633,8 +687,14 @@ module fv_frame
   // segments deliver nothing, not even a mark, until it is cleared
   logic beat_dead;
 
-  assign beat_dead = tcprx_frame_beat.first ? committed_q[tcprx_frame_beat.session].err
-                                            : seg_dead_q;
+  assign beat_dead = tcprx_frame_beat.first ? start_state.err : seg_dead_q;
+
+  // Cut mark owed to a new segment, with a clear in its first cycle taking
+  // the message it finds open
+  logic beat_cut;
+
+  assign beat_cut = cut_q[tcprx_frame_beat.session]
+                 || (clear_first && is_open(committed_q[tcprx_frame_beat.session]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -642,7 +702,7 @@ module fv_frame
       seg_cut_q  <= 1'b0;
     end else if (beat_first) begin
       seg_dead_q <= beat_dead;
-      seg_cut_q  <= cut_q[tcprx_frame_beat.session];
+      seg_cut_q  <= beat_cut;
     end
   end
 
@@ -777,7 +837,7 @@ module fv_frame
     exp_q1.start       <= exp_start;
     exp_q1.ends        <= exp_end;
     exp_q1.types       <= exp_type;
-    exp_q1.cut         <= tcprx_frame_beat.first && cut_q[tcprx_frame_beat.session];
+    exp_q1.cut         <= tcprx_frame_beat.first && beat_cut;
     exp_q1.ses         <= ses_ends;
     exp_q1.seq         <= seq_ends;
     exp_q1.app         <= app_ends;
@@ -1358,7 +1418,9 @@ module fv_frame
       f_lemma_open : assert (u_frame.seg_open_q == seg_open_q);
       f_lemma_verdict : assert (u_frame.verdict_valid_q == (seg_verdict_q && !seg_drained_q));
       f_lemma_cancel : assert (u_frame.cancel_q == seg_kill_q);
-      f_lemma_ts : assert (!(seg_open_q || ref_carry_valid_q) || (u_frame.seg_ts_q == seg_ts_q));
+      f_lemma_hdr_seen : assert (!hdr_fresh_q || hdr_seen_q);
+      f_lemma_hdr_ts : assert (!hdr_seen_q || (u_frame.hdr_ts_q == hdr_ts_q));
+      f_lemma_ts : assert (!(seg_open_q && !seg_drained_q) || (u_frame.hdr_ts_q == seg_ts_q));
       f_lemma_good : assert (!u_frame.verdict_valid_q || (u_frame.verdict_good_q == seg_good_q));
       f_lemma_session : assert (!seg_open_q || (u_frame.seg_session_q == seg_session_q));
       f_lemma_drained : assert (!seg_open_q || (u_frame.seg_drained_q == seg_drained_q));
