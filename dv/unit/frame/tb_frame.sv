@@ -43,6 +43,7 @@ module tb_frame;
   gy_rx_verdict_t   rxparse_verdict;
   logic             tcprx_frame_clear_valid;
   gy_sess_t         tcprx_frame_clear_session;
+  logic             rxparse_frame_hdr_valid;
   gy_ts_t           time_frame_rx_ts;
   gy_room_t         frame_tcprx_room;
   logic             dec_tvalid;
@@ -68,6 +69,7 @@ module tb_frame;
       .rxparse_verdict          (rxparse_verdict),
       .tcprx_frame_clear_valid  (tcprx_frame_clear_valid),
       .tcprx_frame_clear_session(tcprx_frame_clear_session),
+      .rxparse_frame_hdr_valid  (rxparse_frame_hdr_valid),
       .time_frame_rx_ts         (time_frame_rx_ts),
       .frame_tcprx_room         (frame_tcprx_room),
       .dec_tvalid               (dec_tvalid),
@@ -213,6 +215,7 @@ module tb_frame;
   int unsigned n_room_exact;
   int unsigned n_commits_at_reset;
   int unsigned n_ts_checked;
+  int unsigned n_ts_late;
   int unsigned n_kill_delivered;
   int unsigned n_dups;
   int unsigned n_replays;
@@ -533,10 +536,9 @@ module tb_frame;
     seg.end_state = work;
     seg.cut       = committed[session].cut;
     seg.ts        = plan.ts;
-    // time_frame_rx_ts has no stated timing. It is held from two cycles after
-    // the start character to two cycles after the next one, and TUSER.ts is
-    // compared only when that level covers the first beat and its output.
-    seg.ts_check  = plan.beat_cycle[0] + 2 < plan.next_start + TS_DELAY;
+    // The port's stamp moves on to the next frame two cycles after its start
+    // character, and a first beat from then on is a late one
+    seg.ts_late   = plan.beat_cycle[0] >= plan.next_start + TS_DELAY;
     seg.pending_at_start = (popped_records > committed_records) ? 0 :
                            int'(committed_records - popped_records);
     seg.pending_session = (popped_session_records > committed_session_records) ? 0 :
@@ -699,11 +701,21 @@ module tb_frame;
     end
   endfunction
 
+  // The header is parsed in the cycle after the last header byte is on the
+  // wire, which is the cycle after the first payload byte of a frame without
+  // options
+  function automatic longint hdr_cycle(frame_plan plan);
+    int unsigned header = plan.vlan ? HDR_TAGGED : HDR_UNTAGGED;
+    int unsigned offset = plan.lane4 ? 4 : 0;
+    return plan.start + 2 + (header + offset) / 8;
+  endfunction
+
   task automatic drive(longint n);
     gy_acc_beat_t   beat;
     gy_rx_verdict_t verdict;
     logic           clear_valid;
     gy_sess_t       clear_session;
+    logic           hdr_valid;
     int             done[$];
 
     // Idle fields carry random values
@@ -719,6 +731,7 @@ module tb_frame;
     verdict.session = gy_sess_t'(rng.next());
     clear_valid   = 1'b0;
     clear_session = gy_sess_t'(rng.next());
+    hdr_valid     = 1'b0;
 
     // New frame
     if (!draining && frames_started < frames_total && n * 8 >= next_pos) begin
@@ -727,11 +740,13 @@ module tb_frame;
       frames_started++;
       // The first frame after a reset started before the clock process resumed
       if (plan.start + TS_DELAY < n) ts_level = plan.ts;
+      if (hdr_cycle(plan) < n) hdr_valid = 1'b1;
     end
 
     foreach (plans[p]) begin
       frame_plan plan = plans[p];
       if (n == plan.start + TS_DELAY) ts_level = plan.ts;
+      if (n == hdr_cycle(plan)) hdr_valid = 1'b1;
       if (plan.kind == KIND_DATA && !plan.built && n == plan.first_pay + BEAT_DELAY)
         build_content(plan);
       if (plan.built) begin
@@ -764,6 +779,7 @@ module tb_frame;
     rxparse_verdict           <= verdict;
     tcprx_frame_clear_valid   <= clear_valid;
     tcprx_frame_clear_session <= clear_session;
+    rxparse_frame_hdr_valid   <= hdr_valid;
     time_frame_rx_ts          <= ts_level;
   endtask
 
@@ -861,8 +877,9 @@ module tb_frame;
         fail($sformatf("%s: beat %0d end_type[%0d] %02h, expected %02h", seg_name(seg), b, k,
                        dec_tuser.end_type[k], seg.end_types[b][8*k+:8]));
     end
-    if (b == 0 && seg.ts_check) begin
+    if (b == 0) begin
       n_ts_checked++;
+      if (seg.ts_late) n_ts_late++;
       if (dec_tuser.ts != seg.ts)
         fail($sformatf("%s: ts %h, expected %h", seg_name(seg), dec_tuser.ts, seg.ts));
     end
@@ -1426,6 +1443,14 @@ module tb_frame;
           set_weights(1, 1, 1, 3, 3, 2, 2, 2, 1);
           pick_sessions(6);
         end
+        "frame_stamp_late": begin
+          frames_total     = 3000;
+          len_mode         = LEN_SHORT;
+          overlap_pct      = 70;
+          dup_pct          = 0;
+          gap_max          = 0;
+          pick_sessions(4);
+        end
         "frame_commit_mark": begin
           frames_total     = 1500;
           len_mode         = LEN_SHORT;
@@ -1496,6 +1521,10 @@ module tb_frame;
             n_cut_then_commit < 10)
           why = $sformatf("clears owing a cut %0d, clears with no message open %0d, cut again after a kill %0d, cut segments committed %0d",
                           n_cut_set, n_cut_clear_idle, n_cut_after_kill, n_cut_then_commit);
+      "frame_stamp_late":
+        if (n_ts_late < 20 || n_kills < 20 || n_commits < 500)
+          why = $sformatf("first beats after the next frame's stamp %0d, kills %0d, commits %0d",
+                          n_ts_late, n_kills, n_commits);
       "frame_commit_mark":
         if (n_tail_gap[0] == 0 || n_tail_gap[1] == 0 || n_tail_gap[2] + n_tail_gap[3] == 0)
           why = $sformatf("terminate to last payload gaps 0:%0d 1:%0d 2:%0d 3+:%0d", n_tail_gap[0],
@@ -1526,6 +1555,7 @@ module tb_frame;
     tcprx_frame_beat.valid    = 1'b0;
     rxparse_verdict.valid     = 1'b0;
     tcprx_frame_clear_valid   = 1'b0;
+    rxparse_frame_hdr_valid   = 1'b0;
     rst_n                     = 1'b0;
     $display("reset in cycle %0d with %0d frames planned and %0d segments open", now,
              plans.size(), unresolved.size());
@@ -1583,6 +1613,7 @@ module tb_frame;
     rxparse_verdict           = '0;
     tcprx_frame_clear_valid   = 1'b0;
     tcprx_frame_clear_session = '0;
+    rxparse_frame_hdr_valid   = 1'b0;
     time_frame_rx_ts          = '0;
     session_frame_rec_ready   = 1'b0;
     ordtab_frame_rec_ready    = 1'b0;
@@ -1679,7 +1710,8 @@ module tb_frame;
              n_most_records_beat, n_most_session_held);
     $display("committed segments with four session records %0d, ending on a fifth session message %0d, on an out-of-range length %0d",
              n_four_session, n_fifth_session, n_error_at_end);
-    $display("timestamps checked %0d", n_ts_checked);
+    $display("timestamps checked %0d, of first beats after the next frame's stamp %0d",
+             n_ts_checked, n_ts_late);
     $display("replays %0d, duplicates dropped %0d, LOGIN_ACCEPT and duplicate start in one beat %0d, beats of duplicates only %0d, three ends with a duplicate %0d",
              n_replays, n_dups, n_accept_dup_beats, n_hidden_beats, n_dup_three_beats);
     $display("duplicate count carried over a commit %0d, over a kill %0d, session messages hidden at a segment end %0d, R above N committed %0d",

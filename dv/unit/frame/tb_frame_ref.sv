@@ -578,7 +578,7 @@ package tb_frame_ref;
     int unsigned pending_at_start;
     int unsigned pending_session;
     gy_ts_t      ts;
-    bit          ts_check;
+    bit          ts_late;
     bit          cut;
     logic [7:0]  hidden[$];
 

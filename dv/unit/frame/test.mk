@@ -7,7 +7,7 @@ FRAME_TESTS     := frame_random_1 frame_random_2 frame_random_3 frame_random_4 \
                    frame_fifo_full_kill frame_kill_framing_error frame_commit_mark \
                    frame_session_records frame_reset_mid \
                    frame_error_split_length frame_replay frame_replay_bytes \
-                   frame_replay_ahead frame_cut
+                   frame_replay_ahead frame_cut frame_stamp_late
 FRAME_SMALL     := frame_small_random_5 frame_small_random_6
 FRAME_DIR       := $(BUILD_DIR)/dv_unit_frame
 FRAME_SIM       := $(FRAME_DIR)/tb_frame

@@ -29,6 +29,7 @@ module tb_gy_frame_smoke #(
   gy_rx_verdict_t          rxparse_verdict;
   logic                    tcprx_frame_clear_valid;
   gy_sess_t                tcprx_frame_clear_session;
+  logic                    rxparse_frame_hdr_valid;
   gy_ts_t                  time_frame_rx_ts;
   gy_room_t                frame_tcprx_room;
   logic                    dec_tvalid;
@@ -54,6 +55,7 @@ module tb_gy_frame_smoke #(
       .rxparse_verdict          (rxparse_verdict),
       .tcprx_frame_clear_valid  (tcprx_frame_clear_valid),
       .tcprx_frame_clear_session(tcprx_frame_clear_session),
+      .rxparse_frame_hdr_valid  (rxparse_frame_hdr_valid),
       .time_frame_rx_ts         (time_frame_rx_ts),
       .frame_tcprx_room         (frame_tcprx_room),
       .dec_tvalid               (dec_tvalid),
@@ -255,6 +257,7 @@ module tb_gy_frame_smoke #(
       tcprx_frame_beat        = '0;
       rxparse_verdict         = '0;
       tcprx_frame_clear_valid = 1'b0;
+      rxparse_frame_hdr_valid = 1'b0;
       time_frame_rx_ts.ns     = time_frame_rx_ts.ns + 30'd3;
     end
   endtask
@@ -410,10 +413,20 @@ module tb_gy_frame_smoke #(
     nx = xfers.size();
     nc = commits.size();
 
+    // header in the cycle before the first beat, which takes its stamp
+    @(negedge clk);
+    time_frame_rx_ts.ns     = time_frame_rx_ts.ns + 30'd3;
+    rxparse_verdict         = '0;
+    tcprx_frame_beat        = '0;
+    tcprx_frame_clear_valid = 1'b0;
+    rxparse_frame_hdr_valid = 1'b1;
+    first_ns                = time_frame_rx_ts.ns;
+
     // drive, one cycle per offset from the first beat
     for (int unsigned t = 0; t <= verdict_at + 12; t++) begin
       @(negedge clk);
       time_frame_rx_ts.ns     = time_frame_rx_ts.ns + 30'd3;
+      rxparse_frame_hdr_valid = 1'b0;
       rxparse_verdict         = '0;
       tcprx_frame_beat        = '0;
       tcprx_frame_clear_valid = (int'(t) == clear_at);
@@ -433,9 +446,6 @@ module tb_gy_frame_smoke #(
             tcprx_frame_beat.keep[l]      = 1'b1;
             tcprx_frame_beat.data[8*l+:8] = bytes[k];
           end
-        end
-        if (t == 0) begin
-          first_ns = time_frame_rx_ts.ns;
         end
         beat_cycle.push_back(cycle);
       end
@@ -741,6 +751,7 @@ module tb_gy_frame_smoke #(
     tcprx_frame_beat          = '0;
     rxparse_verdict           = '0;
     tcprx_frame_clear_valid   = 1'b0;
+    rxparse_frame_hdr_valid   = 1'b0;
     tcprx_frame_clear_session = '0;
     time_frame_rx_ts          = '0;
     session_frame_rec_ready   = 1'b1;
