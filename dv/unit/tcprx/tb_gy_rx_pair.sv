@@ -96,6 +96,7 @@ module tb_gy_rx_pair;
       .rxparse_verdict          (rxparse_verdict[0]),
       .tcprx_frame_clear_valid  (tcprx_frame_clear_valid),
       .tcprx_frame_clear_session(tcprx_frame_clear_session),
+      .rxparse_frame_hdr_valid  (rxparse_tcprx_hdr[0].valid),
       .time_frame_rx_ts         (time_frame_rx_ts),
       .frame_tcprx_room         (frame_tcprx_room[0]),
       .dec_tvalid               (dec_tvalid),
@@ -148,11 +149,20 @@ module tb_gy_rx_pair;
   int unsigned  drain_cycles[$];
   int unsigned  empty_cuts;
   bit           last_sel_seen;
+  bit           first_sel_seen;
+  int unsigned  writebacks;
 
   always @(posedge clk) begin
     if (live && u_tcprx.u_ooo.g_drain[0].u_drain.emit
         && u_tcprx.u_ooo.g_drain[0].u_drain.run_last) begin
       last_sel_seen <= 1'b1;
+    end
+    if (live && u_tcprx.u_ooo.g_drain[0].u_drain.emit
+        && !u_tcprx.u_ooo.g_drain[0].u_drain.open_q) begin
+      first_sel_seen <= 1'b1;
+    end
+    if (live && u_frame.writeback && (u_frame.state_waddr == 3'(SESSION))) begin
+      writebacks <= writebacks + 1;
     end
   end
 
@@ -414,6 +424,19 @@ module tb_gy_rx_pair;
       waited++;
     end
     if (!last_sel_seen) fail("no run end");
+  endtask
+
+  // Wait for the drain engine to select the first transfer of a drained
+  // segment. It returns in the cycle after that selection.
+  task automatic wait_first_sel(input int unsigned limit);
+    int unsigned waited;
+    first_sel_seen = 1'b0;
+    waited         = 0;
+    while (!first_sel_seen && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    if (!first_sel_seen) fail("no drained segment started");
   endtask
 
   function automatic logic [31:0] rcv_nxt(input int unsigned sess = SESSION);
@@ -1419,6 +1442,54 @@ module tb_gy_rx_pair;
           end
         end
       end
+      end_test();
+    end
+
+    if (want("rx_pair_drain_reset_first")) begin
+      logic [31:0] base;
+      int unsigned kills_before;
+      int unsigned commits_before;
+      int unsigned writebacks_before;
+      test_name = "rx_pair_drain_reset_first";
+      errors    = 0;
+      // A reset of the draining session in the cycle after the drain selects
+      // the first transfer of a segment. That transfer reaches the deframer
+      // with the clear. The segment has no last transfer yet, or its last
+      // transfer will be on the stream 2 cycles after the reset, so it is
+      // killed with no write-back of its deframer state (section 4.9.3).
+      // The run is 400 bytes, then one transfer of 5 bytes.
+      make_stream(60);
+      for (int unsigned variant = 0; variant < 2; variant++) begin
+        base = 32'hA500_0000 + 32'(variant * 32'h0100_0000);
+        fresh(base);
+        send(base, 200, (variant == 0) ? 400 : 5, 0);
+        step(12);
+        kills_before      = drained_kills;
+        commits_before    = drained_runs;
+        writebacks_before = writebacks;
+        send(base, 0, 200, 0);
+        wait_first_sel(400);
+        session_tcprx_reset_valid   = 1'b1;
+        session_tcprx_reset_session = GY_SESS_W'(SESSION);
+        step(40);
+        if (drained_kills != kills_before + 1 || drained_runs != commits_before) begin
+          fail($sformatf("run %0d: %0d kills, %0d commits of the drained segment", variant,
+                         drained_kills - kills_before, drained_runs - commits_before));
+        end
+        if (writebacks != writebacks_before + 1) begin
+          fail($sformatf("run %0d: %0d deframer write-backs, want 1 for the live segment",
+                         variant, writebacks - writebacks_before));
+        end
+        if (rcv_nxt() != 0) fail($sformatf("run %0d: RCV.NXT after the reset", variant));
+        if (runs_held() != 0) fail($sformatf("run %0d: runs held after the reset", variant));
+      end
+      base = 32'hA700_0000;
+      fresh(base);
+      send(base, 200, stream.size() - 200, 0);
+      step(12);
+      send(base, 0, 200, 0);
+      step(300);
+      expect_all(base, "after the resets");
       end_test();
     end
 

@@ -41,7 +41,7 @@ PAIR_TESTS   := rx_pair_lag rx_pair_room rx_pair_reset rx_pair_ooo_drain rx_pair
                 rx_pair_ooo_kill rx_pair_ooo_reset rx_pair_ooo_writeback
 PAIR_TESTS   += rx_pair_ooo_merge_end rx_pair_ooo_full_short rx_pair_ooo_join rx_pair_ooo_drain_last
 PAIR_TESTS   += rx_pair_drain_between rx_pair_drain_empty_cut rx_pair_drain_runt_flood \
-                rx_pair_drain_reset_end rx_pair_drain_ack
+                rx_pair_drain_reset_end rx_pair_drain_ack rx_pair_drain_reset_first
 PAIR_DIR     := $(BUILD_DIR)/dv_unit_rx_pair
 PAIR_SIM     := $(PAIR_DIR)/tb_gy_rx_pair
 PAIR_SEED    ?= 3
