@@ -319,7 +319,20 @@ reset) marks the session idle in a flag, so a clear never waits for the RAM. A
 cleared session reads as idle except for its inbound sequence count. A clear
 that meets the session's open segment before its verdict kills the segment. A
 later one leaves the session cleared, but the committed segment's state is
-still written, so the RAM holds the count that its commit summary reported.
+still written, so the RAM holds the count that its commit summary reported. A
+clear that arrives with the first beat of a segment of its session kills that
+segment as well, and the segment reads the session as cleared. Only a drained
+beat selected in the cycle before a session reset meets the clear this way,
+because the lane holds back a live beat of a session being reset.
+
+The stamp of a live segment is taken from gy_time's port stamp at the frame's
+header, one cycle after the last header byte, and held in ``hdr_ts_q``.
+gy_time rewrites the port stamp one cycle after each start pulse, so a segment
+whose first delivered byte comes late in its frame would otherwise see the
+next frame's stamp. The segment closes no later than 4 cycles after the
+frame's terminate and the next header of the port comes at least 9 cycles
+after it, so the register holds the frame's own stamp for every transfer of
+the segment. A drained segment carries a zero stamp.
 
 For every lane i the precompute stage takes the message whose length bytes are
 in lanes i and i + 1 and whose type is in lane i + 2. It gives the lane of the
@@ -707,7 +720,9 @@ gy_frame asserts this spacing in simulation.
 A session reset of the draining session ends the run. With a segment open
 and no last transfer selected, the engine sends a transfer with TKEEP zero
 and TLAST, which the deframer kills because the session's clear follows
-it. A segment whose last transfer is already selected is killed when the
+it. A first transfer selected in the cycle before the reset reaches gy_frame
+together with the clear, and the deframer kills that segment too. A segment
+whose last transfer is already selected is killed when the
 clear reaches gy_frame no later than its close (a reset up to 2 cycles
 before the transfer is on ``dec_tdata``) and otherwise commits with its
 write-back dropped, as a live frame after its verdict. The segments already
