@@ -321,7 +321,8 @@ that meets the session's open segment before its verdict kills the segment. A
 later one leaves the session cleared, but the committed segment's state is
 still written, so the RAM holds the count that its commit summary reported. A
 clear that arrives with the first beat of a segment of its session kills that
-segment as well, and the segment reads the session as cleared. Only a drained
+segment as well, and the segment decodes from the state that the clear found,
+as a segment open at its clear does. Only a drained
 beat selected in the cycle before a session reset meets the clear this way,
 because the lane holds back a live beat of a session being reset.
 

@@ -162,7 +162,8 @@ module gy_frame
   //
   // A drained beat selected in the cycle before a session reset reaches this
   // stage with the reset's clear, so a clear that meets the first beat of its
-  // session kills the new segment. That segment reads the session as cleared.
+  // session kills the new segment. That segment still decodes from the state
+  // the clear found, as a segment open at its clear does.
 
   logic [SESSIONS-1:0] cleared_q;
   logic                cleared_rd_q;
@@ -235,7 +236,7 @@ module gy_frame
     if (!rst_n) begin
       cleared_rd_q <= 1'b0;
     end else if (beat_first) begin
-      cleared_rd_q <= cleared_q[SessW'(tcprx_frame_beat.session)] || clear_first;
+      cleared_rd_q <= cleared_q[SessW'(tcprx_frame_beat.session)];
     end
   end
 

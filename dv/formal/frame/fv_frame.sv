@@ -256,7 +256,7 @@ module fv_frame
   assign clear_seg   = tcprx_frame_clear_valid && seg_open_q
                     && (tcprx_frame_clear_session == seg_session_q);
   // A clear that meets the first beat of its session kills the new segment,
-  // which starts from the cleared state
+  // which still decodes from the state the clear found
   assign clear_first = tcprx_frame_clear_valid && beat_first
                     && (tcprx_frame_clear_session == tcprx_frame_beat.session);
   assign close       = seg_open_q && seg_last_q && (seg_drained_q || seg_verdict_q || verdict_seg);
@@ -455,16 +455,7 @@ module fv_frame
     end
   end
 
-  function automatic ref_t cleared_of(input ref_t r);
-    ref_t q;
-    q      = '0;
-    q.vseq = r.vseq;
-    return q;
-  endfunction
-
-  assign start_state = !tcprx_frame_beat.first ? work_q
-                     : clear_first ? cleared_of(committed_q[tcprx_frame_beat.session])
-                                   : committed_q[tcprx_frame_beat.session];
+  assign start_state = tcprx_frame_beat.first ? committed_q[tcprx_frame_beat.session] : work_q;
 
   // A message whose first byte ends a transfer is judged when its second
   // length byte is in the next cycle's transfer of the segment, and is
@@ -687,14 +678,8 @@ module fv_frame
   // segments deliver nothing, not even a mark, until it is cleared
   logic beat_dead;
 
-  assign beat_dead = tcprx_frame_beat.first ? start_state.err : seg_dead_q;
-
-  // Cut mark owed to a new segment, with a clear in its first cycle taking
-  // the message it finds open
-  logic beat_cut;
-
-  assign beat_cut = cut_q[tcprx_frame_beat.session]
-                 || (clear_first && is_open(committed_q[tcprx_frame_beat.session]));
+  assign beat_dead = tcprx_frame_beat.first ? committed_q[tcprx_frame_beat.session].err
+                                            : seg_dead_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -702,7 +687,7 @@ module fv_frame
       seg_cut_q  <= 1'b0;
     end else if (beat_first) begin
       seg_dead_q <= beat_dead;
-      seg_cut_q  <= beat_cut;
+      seg_cut_q  <= cut_q[tcprx_frame_beat.session];
     end
   end
 
@@ -837,7 +822,7 @@ module fv_frame
     exp_q1.start       <= exp_start;
     exp_q1.ends        <= exp_end;
     exp_q1.types       <= exp_type;
-    exp_q1.cut         <= tcprx_frame_beat.first && beat_cut;
+    exp_q1.cut         <= tcprx_frame_beat.first && cut_q[tcprx_frame_beat.session];
     exp_q1.ses         <= ses_ends;
     exp_q1.seq         <= seq_ends;
     exp_q1.app         <= app_ends;
