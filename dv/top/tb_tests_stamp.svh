@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_tests_stamp.svh : Receive timestamps of late-delivered segments
+// tb_tests_stamp.svh : Late first transfers, stamps and session resets
 // =============================================================================
 
   // ---- Start characters ahead of a first transfer ----------------------------------------
@@ -77,6 +77,76 @@
     finish_test(RX_ALLOW);
   endtask
 
+  // ---- Session reset at a drained first transfer -----------------------------------------
+
+  // Cycles in which the deframer clear of a session reset reaches gy_frame
+  // with the first beat of a segment of that session. That segment has its
+  // first transfer on dec_tdata 2 cycles later and must end with a kill mark
+  // (section 4.9.3).
+  int     reset_first_meets;
+  longint reset_first_out[PORTS];
+  bit     reset_first_open[PORTS];
+
+  always @(posedge clk) begin : reset_first_monitor
+    if (rst_n && !finished)
+      for (int p = 0; p < PORTS; p++) begin
+        if (u_dut.tcprx_frame_clear_valid && u_dut.tcprx_frame_beat[p].valid &&
+            u_dut.tcprx_frame_beat[p].first &&
+            u_dut.tcprx_frame_beat[p].session == u_dut.tcprx_frame_clear_session) begin
+          reset_first_meets++;
+          reset_first_out[p] = cycle + 2;
+        end
+        if (dec_tvalid[p] && dec_tuser[p].seg_first && cycle == reset_first_out[p])
+          reset_first_open[p] = 1'b1;
+        if (dec_tvalid[p] && dec_tlast[p] && reset_first_open[p]) begin
+          reset_first_open[p] = 1'b0;
+          if (!dec_tuser[p].kill)
+            fail($sformatf("port %0d: a segment whose first beat met its session's clear was not killed",
+                           p));
+        end
+      end
+  end
+
+  // A live segment fills the hole below a held run of 15 bytes, so the run
+  // drains right behind it, and SESSION_CMD resets the session offset cycles
+  // after the venue sends it. Over the sweep one reset arrives in the cycle
+  // after the drain selects the run's first transfer, which reaches the
+  // deframer with the clear. Every drained segment must end as section 4.9.3
+  // of the Interface Specification gives it, which the environment and the
+  // bound checkers watch, and the session opens again after each reset.
+  task automatic t_rx_reset_first();
+    /*verilator no_inline_task*/
+    int h;
+    bit ok;
+    reset_and_wait();
+    rx_open(0);
+    reset_first_meets = 0;
+    for (int offset = 38; offset < 70; offset++) begin
+      rx_manual(0, 2);
+      gy_env_peer(0, PEER_SET_RX_GAP, 5, 5, 0);
+      h = rx_next_off(0);
+      rx_new(0, 186, SEG_BAD_FCS, 1'b0);
+      rx_new(0, 15);
+      void'(gy_env_peer_range(0, h, 186, SEG_GOOD));
+      wait_cycles(offset);
+      csr_write(R_SESSION_CMD, 32'd0 | (32'd3 << 8));
+      gy_env_set_live(0, 0);
+      wait_cycles(300);
+      if (gy_env_peer_query(0, PEER_RST_RX) == 0)
+        fail($sformatf("no RST after the session reset %0d cycles after the fill", offset));
+      gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+      open_session(0, ok);
+      if (!ok) finish_test("");
+    end
+    if (reset_first_meets == 0) fail("no session reset met a drained first transfer");
+    $display("MEASURE %s resets_at_first_transfer=%0d", run_name, reset_first_meets);
+    rx_manual(0, 2);
+    rx_new(0, 700, SEG_GOOD, 1'b0);
+    gy_env_peer(0, PEER_SET_SEGMENTATION, 1, 1, 1460);
+    rx_finish(0);
+    finish_test({RX_ALLOW, ",same ports,reset"});
+  endtask
+
   // ---- Dispatch ------------------------------------------------------------------------------
 
   task automatic run_stamp_test(input string name, output bit found);
@@ -84,6 +154,7 @@
     found = 1'b1;
     case (name)
       "rx_stamp_late": t_rx_stamp_late();
+      "rx_reset_first": t_rx_reset_first();
       default:         found = 1'b0;
     endcase
   endtask

@@ -980,7 +980,8 @@ module tb_top;
                            test_name == "tx_loss_random" || test_name == "tx_rto_chain" ||
                            test_name == "replay_reorder" || test_name == "store_race" ||
                            test_name == "release_burst" ||
-                           test_name.substr(0, 5) == "drain_")));
+                           test_name.substr(0, 5) == "drain_" ||
+                           test_name == "rx_reset_first")));
     begin
       bit found;
       run_closure_test(test_name, found);

@@ -76,7 +76,7 @@ TOP_SV        += dv/top/tb_tests_release.svh
 TOP_SMALL     += release_burst
 TOP_LARGE     += release_burst
 TOP_SV        += dv/top/tb_tests_stamp.svh
-TOP_SMALL     += rx_stamp_late
+TOP_SMALL     += rx_stamp_late rx_reset_first
 TOP_LARGE     += rx_stamp_late
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
