@@ -935,6 +935,7 @@ module tb_top;
   `include "tb_tests_rxfaults.svh"
   `include "tb_tests_command.svh"
   `include "tb_tests_accept.svh"
+  `include "tb_tests_stamp.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -983,7 +984,8 @@ module tb_top;
                            test_name == "tx_loss_random" || test_name == "tx_rto_chain" ||
                            test_name == "replay_reorder" || test_name == "store_race" ||
                            test_name == "release_burst" ||
-                           test_name.substr(0, 5) == "drain_")));
+                           test_name.substr(0, 5) == "drain_" ||
+                           test_name == "rx_reset_first")));
     begin
       bit found;
       run_closure_test(test_name, found);
@@ -995,6 +997,7 @@ module tb_top;
       if (!found) run_rxfault_test(test_name, found);
       if (!found) run_command_test(test_name, found);
       if (!found) run_accept_test(test_name, found);
+      if (!found) run_stamp_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");

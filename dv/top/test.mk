@@ -95,6 +95,9 @@ TOP_SMALL     += synack_unacked
 TOP_LARGE     += synack_unacked
 # Seed 2 brings a discard and the check after a merge to one read cycle
 top_small_rx_ooo_impair: TOP_SEED := 2
+TOP_SV        += dv/top/tb_tests_stamp.svh
+TOP_SMALL     += rx_stamp_late rx_reset_first
+TOP_LARGE     += rx_stamp_late
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
