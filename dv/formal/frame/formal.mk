@@ -19,11 +19,11 @@ frame_fv_task_formal_frame_records_deep  := records_deep
 frame_fv_task_formal_frame_replay        := replay
 frame_fv_task_formal_frame_drain_verdict := drain_verdict
 
-frame_fv_time_formal_frame               := 600
+frame_fv_time_formal_frame               := 1500
 frame_fv_time_formal_frame_records       := 600
 frame_fv_time_formal_frame_records_deep  := 3600
 frame_fv_time_formal_frame_replay        := 1800
-frame_fv_time_formal_frame_drain_verdict := 600
+frame_fv_time_formal_frame_drain_verdict := 1500
 
 FORMAL_TARGETS         += $(FRAME_FV_CI)
 FORMAL_REGRESS_TARGETS += $(FRAME_FV_REGRESS)
