@@ -821,11 +821,12 @@ order is granted or refused.
 ACK and message candidates are picked one cycle ahead, round robin among the
 sessions of the port. A message candidate is checked in the cycle after its
 pick. Login, logout and heartbeat must fit SND.NXT plus their length under the
-send limit, and SYN, FIN, RST, keepalive and zero-window probe are exempt. New
-data also waits while a commit of the session that moved SND.NXT is not yet
-shown on ``session_hot``, which a four-entry table of recent commits tracks. A
-failing candidate gives up its turn, and a granted kind is not granted again
-for the session until its request drops or changes kind. A staged
+send limit, a keepalive needs SND.UNA equal to SND.NXT, and SYN, FIN, RST and
+zero-window probe are exempt. New data and keepalives also wait while a commit
+of the session that moved SND.NXT is not yet shown on ``session_hot``, which a
+four-entry table of recent commits tracks. A failing candidate gives up its
+turn, and a granted kind is not granted again for the session until its
+request drops or changes kind. A staged
 retransmission is checked over three cycles (capture, offsets from SND.UNA,
 compare) against the span SND.NXT - SND.UNA and the room below the send limit.
 A segment inside [SND.UNA, SND.NXT] with a nonzero length that ends at or below
@@ -1083,9 +1084,15 @@ the status registers. They are written in stage 7 of the pipeline.
    ========== =================================== ==============================
 
 The pending frame requests of a session are flops beside them, and the highest
-one is offered to gy_txsched in the order RST, SYN, FIN, logout, login,
-heartbeat, zero-window probe and keepalive. A request is cleared by the commit
-of a frame of its kind. The undecided-order flag is kept in gy_txsched.
+one that can be sent is offered to gy_txsched in the order RST, SYN, FIN,
+logout, login, heartbeat, zero-window probe and keepalive. A login, logout or
+heartbeat that does not fit the send limit written with it is passed over, so
+a probe or keepalive below it still goes out while the window is zero. A
+request is cleared by the commit of a frame of its kind. Stage 2 also
+withdraws a keepalive request when data is outstanding, when the session
+leaves ESTABLISHED or when a received segment restarts the keepalive time, and
+a probe request when the window opens. The undecided-order flag is kept in
+gy_txsched.
 
 5.2 Events
 ----------

@@ -366,6 +366,21 @@ module gy_session
       .dec_s2     (dec_s2)
   );
 
+  // ---- s2: lapsed requests ------------------------------------------------------
+  // A received segment that rewrites the state timer restarts the keepalive
+  // time, which makes a keepalive still waiting to be sent stale.
+
+  gy_ss_ctl_t ctl_kept_s2;
+  logic       ka_restart_s2;
+
+  assign ka_restart_s2 = (pipe_s2.ev.kind == GY_SS_EV_SEG)
+                      && (dec_s2.tmr_op[GY_SS_TMR_ST] != GY_SS_TOP_KEEP);
+
+  always_comb begin
+    ctl_kept_s2         = ctl_next_s2;
+    ctl_kept_s2.hot.req = gy_ss_req_kept(ctl_next_s2, ka_restart_s2);
+  end
+
   // ---- s3 to s6: arithmetic groups ---------------------------------------------
 
   gy_ss_srtt_t    srtt_in_s3;
@@ -414,7 +429,7 @@ module gy_session
 
   always_comb begin
     next_s3     = pipe_s2;
-    next_s3.ctl = ctl_next_s2;
+    next_s3.ctl = ctl_kept_s2;
     next_s3.dec = dec_s2;
     if (same(vld[2], pipe_s2.session, vld[4], pipe_s4.session)) begin
       next_s3.srtt8 = pipe_s4.srtt8;
@@ -457,6 +472,7 @@ module gy_session
 
   logic                         write_s7;
   logic      [     INDEX_W-1:0] index_s7;
+  gy_ss_req_t                   offer_s7;
   gy_ss_us_t                    dl_us_s7;
   gy_ss_ms_t [GY_SS_TIMERS-1:1] dl_ms_s7;
 
@@ -466,6 +482,11 @@ module gy_session
   assign dl_ms_s7[GY_SS_TMR_HB] = pipe_s7.calc.dl_hb;
   assign dl_ms_s7[GY_SS_TMR_SIL] = pipe_s7.calc.dl_sil;
   assign dl_ms_s7[GY_SS_TMR_ST] = pipe_s7.calc.dl_st;
+
+  // The send limit and SND.NXT that gy_txsched checks change only here, so
+  // the offer made with them holds until the next write of the session.
+  assign offer_s7 = gy_ss_req_ready(pipe_s7.ctl.hot.req, pipe_s7.ctl.hot.nxt,
+                                    pipe_s7.calc.send_limit);
 
   always_comb begin
     ram_we    = init_valid || write_s7;
@@ -502,8 +523,8 @@ module gy_session
       session_hot[index_s7].in_vseq       <= pipe_s7.ctl.hot.in_vseq;
       req_q[index_s7]                     <= pipe_s7.ctl.hot.req;
       session_csr_wait[index_s7]          <= pipe_s7.ctl.cold.rc_wait;
-      session_txsched_req_valid[index_s7] <= (pipe_s7.ctl.hot.req != '0);
-      session_txsched_req_kind[index_s7]  <= gy_ss_req_pick(pipe_s7.ctl.hot.req);
+      session_txsched_req_valid[index_s7] <= (offer_s7 != '0);
+      session_txsched_req_kind[index_s7]  <= gy_ss_req_pick(offer_s7);
     end
   end
 

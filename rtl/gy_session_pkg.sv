@@ -417,6 +417,43 @@ package gy_session_pkg;
     return GY_SS_MODE_OFF;
   endfunction
 
+  // Requests that can be granted. Login, logout and heartbeat carry new data
+  // and are passed over while they do not fit the send limit, so that a probe
+  // or keepalive below them is offered meanwhile.
+  function automatic gy_ss_req_t gy_ss_req_ready(input gy_ss_req_t req, input gy_seq_t nxt,
+                                                 input gy_seq_t send_limit);
+    gy_ss_req_t ready;
+    gy_seq_t    room;
+    room  = send_limit - nxt;
+    ready = req;
+    if (room[GY_SEQ_W-1] || (room < GY_SEQ_W'(GY_VLEN_LOGIN))) begin
+      ready[GY_SS_REQ_LOGIN] = 1'b0;
+    end
+    if (room[GY_SEQ_W-1] || (room < GY_SEQ_W'(GY_VLEN_LOGOUT))) begin
+      ready[GY_SS_REQ_LOGOUT] = 1'b0;
+    end
+    if (room[GY_SEQ_W-1] || (room < GY_SEQ_W'(GY_VLEN_HEARTBEAT))) begin
+      ready[GY_SS_REQ_HEARTBEAT] = 1'b0;
+    end
+    return ready;
+  endfunction
+
+  // Requests whose condition has lapsed are withdrawn. A keepalive is due
+  // only in ESTABLISHED with nothing outstanding and no segment received
+  // since its expiry, and a probe only while the window is zero.
+  function automatic gy_ss_req_t gy_ss_req_kept(input gy_ss_ctl_t ctl, input logic ka_restart);
+    gy_ss_req_t kept;
+    kept = ctl.hot.req;
+    if ((ctl.hot.tcp_state != GY_TCP_ESTABLISHED) || (ctl.hot.una != ctl.hot.nxt)
+        || ka_restart) begin
+      kept[GY_SS_REQ_KEEPALIVE] = 1'b0;
+    end
+    if ((ctl.cold.wnd != '0) || !gy_ss_may_send(ctl.hot.tcp_state)) begin
+      kept[GY_SS_REQ_ZWP] = 1'b0;
+    end
+    return kept;
+  endfunction
+
   function automatic logic gy_ss_arm_ok(input gy_ss_ctl_t ctl);
     return (ctl.hot.tcp_state == GY_TCP_ESTABLISHED) && (ctl.hot.ven_state == GY_VEN_LIVE)
         && !ctl.cold.rto_rec;

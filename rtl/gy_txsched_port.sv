@@ -156,13 +156,16 @@ module gy_txsched_port
                  && (session_txsched_req_kind[msg_cand_q] == msg_kind_q);
   assign msg_hot = session_hot[msg_cand_q];
 
-  // New data must fit the send limit; SYN, FIN, RST, keepalive and probe are exempt
+  // New data must fit the send limit. A keepalive needs nothing outstanding,
+  // and a commit of the session not yet shown in SND.NXT counts as
+  // outstanding. SYN, FIN, RST and probe are exempt.
   always_comb begin
     case (msg_kind_q)
       GY_TXK_LOGIN, GY_TXK_LOGOUT, GY_TXK_HEARTBEAT:
       msg_ok = !unsettled[msg_cand_q] &&
           gy_fits_limit(msg_hot.send_limit, msg_hot.snd_nxt, gy_txk_msg_len(msg_kind_q));
-      GY_TXK_SYN, GY_TXK_FIN, GY_TXK_RST, GY_TXK_KEEPALIVE, GY_TXK_ZWP: msg_ok = 1'b1;
+      GY_TXK_KEEPALIVE: msg_ok = !unsettled[msg_cand_q] && (msg_hot.snd_una == msg_hot.snd_nxt);
+      GY_TXK_SYN, GY_TXK_FIN, GY_TXK_RST, GY_TXK_ZWP: msg_ok = 1'b1;
       default: msg_ok = 1'b0;
     endcase
   end
@@ -440,7 +443,7 @@ module gy_txsched_port
   assign unused_port = ^{arm_port_order.kind, stage.pay_sum, stage_hot.tcp_state,
                          stage_hot.ven_state, stage_hot.arm_ok,
                          stage_hot.out_vseq, stage_hot.in_vseq, msg_hot.tcp_state,
-                         msg_hot.ven_state, msg_hot.port, msg_hot.arm_ok, msg_hot.snd_una,
+                         msg_hot.ven_state, msg_hot.port, msg_hot.arm_ok,
                          msg_hot.out_vseq, msg_hot.in_vseq, rtx_last_q.valid,
                          rtx_last_q.pay_sum,
                          txspec_commit.port, txspec_commit.ack_num,

@@ -496,12 +496,15 @@ task automatic test_exempt();
   hot[s].tcp_state = GY_TCP_ESTABLISHED;
   idle(10);
 
+  // A keepalive also needs nothing outstanding
+  hot[s].snd_una = nxt;
   request_msg(s, GY_TXK_KEEPALIVE);
   expect_msg(s, GY_TXK_KEEPALIVE, 30, f);
   if (!f.ok || f.flags != 8'h10 || f.seq != nxt - 32'd1 || f.payload.size() != 0) begin
     fail($sformatf("keepalive flags %02h seq %08h", f.flags, f.seq));
   end
   idle(10);
+  hot[s].snd_una = una;
   request_msg(s, GY_TXK_ZWP);
   expect_msg(s, GY_TXK_ZWP, 30, f);
   if (!f.ok || f.flags != 8'h10 || f.seq != una - 32'd1) begin
@@ -1555,6 +1558,11 @@ task automatic close_request(input int s, input gy_txk_e kind);
     GY_TXK_ACK: tcprx_txsched_ack_req[s] = 1'b1;
     GY_TXK_RTX: begin
       stage[port_of(s)] = '{1'b1, gy_sess_t'(s), hot[s].snd_una, gy_len_t'(40), close_rtx_sum};
+    end
+    GY_TXK_KEEPALIVE: begin
+      // A keepalive needs nothing outstanding
+      hot[s].snd_una = hot[s].snd_nxt;
+      request_msg(s, kind);
     end
     default: request_msg(s, kind);
   endcase
