@@ -931,6 +931,7 @@ module tb_top;
   `include "tb_tests_replay.svh"
   `include "tb_tests_store.svh"
   `include "tb_tests_release.svh"
+  `include "tb_tests_persist.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -987,6 +988,7 @@ module tb_top;
       if (!found) run_replay_test(test_name, found);
       if (!found) run_store_test(test_name, found);
       if (!found) run_release_test(test_name, found);
+      if (!found) run_persist_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");

@@ -75,6 +75,9 @@ TOP_LARGE     += store_tie
 TOP_SV        += dv/top/tb_tests_release.svh
 TOP_SMALL     += release_burst
 TOP_LARGE     += release_burst
+TOP_SV        += dv/top/tb_tests_persist.svh
+TOP_SMALL     += persist_probe
+TOP_LARGE     += persist_probe
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------

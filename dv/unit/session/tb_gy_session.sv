@@ -1365,6 +1365,86 @@ module tb_gy_session;
     check(req_is(s, GY_TXK_RST), "keepalive limit sends RST");
   endtask
 
+  // A heartbeat that the closed window holds back is not offered, so the
+  // keepalive and the probe below it go out. Keepalive and probe requests
+  // whose condition has lapsed are withdrawn.
+  task automatic test_zwp_held();
+    RefSession r = new();
+    RefSession q = new();
+    int        s = 3 % SESSIONS;
+    int        t = 7 % SESSIONS;
+    int        waited;
+    int        start;
+    bring_up(s, 0, 32'h00A0_0000, r, 100, 0, 3, 1000);
+
+    // Window closed with nothing outstanding while the heartbeat falls due
+    ack_seg(0, s, peer_seq[s], r.nxt, 0);
+    void'(r.ack(peer_seq[s], r.nxt, 0, 0));
+    start = cycle;
+    settle();
+    check_seq(s, r, "window closed");
+    tick(100 * MsCycles + TimerSlack);
+    check(!session_txsched_req_valid[s], "a heartbeat above the send limit is not offered");
+
+    // Keepalive at twice the heartbeat interval, withdrawn by a segment
+    wait_req(s, GY_TXK_KEEPALIVE, 100 * MsCycles + TimerSlack, waited);
+    check(cycle - start >= 199 * MsCycles, $sformatf(
+          "keepalive %0d cycles after the last segment, expected %0d", cycle - start,
+          200 * MsCycles));
+    ack_seg(0, s, peer_seq[s], r.nxt, 0);
+    void'(r.ack(peer_seq[s], r.nxt, 0, 0));
+    settle();
+    check(!session_txsched_req_valid[s], "keepalive withdrawn by a received segment");
+
+    // Probe at the persist timer, and its answer opens the window
+    wait_req(s, GY_TXK_ZWP, RtoFloorUs + TimerSlack, waited);
+    check(cycle - start >= RtoFloorUs - 40, $sformatf(
+          "probe %0d us after the window closed, expected %0d", cycle - start, RtoFloorUs));
+    commit(0, s, GY_TXK_ZWP, r.una - 1, 0);
+    settle();
+    check(!session_txsched_req_valid[s], "ZWP request cleared by its commit");
+    ack_seg(0, s, peer_seq[s], r.nxt, 500);
+    void'(r.ack(peer_seq[s], r.nxt, 500, 0));
+    settle();
+    check_seq(s, r, "window open");
+    check(req_is(s, GY_TXK_HEARTBEAT), "held heartbeat offered once the window opens");
+    commit(0, s, GY_TXK_HEARTBEAT, r.nxt, GY_VLEN_HEARTBEAT);
+    r.commit(r.nxt, GY_VLEN_HEARTBEAT, 1'b0, 1'b0);
+    settle();
+    check(!session_txsched_req_valid[s], "HEARTBEAT request cleared by its commit");
+    ack_seg(0, s, peer_seq[s], r.nxt, 500);
+    void'(r.ack(peer_seq[s], r.nxt, 500, 0));
+
+    // Keepalive of 50 ms with the heartbeat off, withdrawn by new data
+    bring_up(t, 0, 32'h00B0_0000, q, 0, 0, 3, 1000, 1, 0, 0, 50);
+    wait_req(t, GY_TXK_KEEPALIVE, 50 * MsCycles + TimerSlack, waited);
+    commit(0, t, GY_TXK_ORDER, q.nxt, GY_VLEN_NEW_ORDER, 1'b1);
+    q.commit(q.nxt, GY_VLEN_NEW_ORDER, 1'b0, 1'b0);
+    settle();
+    check(!session_txsched_req_valid[t], "keepalive withdrawn while data is outstanding");
+
+    // Probe withdrawn by a window update before it was sent
+    ack_seg(0, t, peer_seq[t], q.nxt, 0);
+    void'(q.ack(peer_seq[t], q.nxt, 0, 0));
+    start = cycle;
+    settle();
+    while (!req_is(t, GY_TXK_ZWP) && (cycle - start < 2 * RtoFloorUs)) begin
+      if (req_is(t, GY_TXK_KEEPALIVE)) begin
+        commit(0, t, GY_TXK_KEEPALIVE, q.nxt - 1, 0);
+        ack_seg(0, t, peer_seq[t], q.nxt, 0);
+        void'(q.ack(peer_seq[t], q.nxt, 0, 0));
+        settle();
+      end
+      tick();
+    end
+    check(req_is(t, GY_TXK_ZWP), "probe requested with the window closed");
+    ack_seg(0, t, peer_seq[t], q.nxt, 500);
+    void'(q.ack(peer_seq[t], q.nxt, 500, 0));
+    settle();
+    check_seq(t, q, "window reopened");
+    check(!session_txsched_req_valid[t], "probe withdrawn once the window opens");
+  endtask
+
   // gy_rtx holding its command input: the second command waits and is
   // recomputed from SND.UNA
   task automatic test_rtx_busy();
@@ -2067,6 +2147,7 @@ module tb_gy_session;
       "session_wrap":          test_wrap();
       "session_aba":           test_aba();
       "session_zwp":           test_zwp();
+      "session_zwp_held":      test_zwp_held();
       "session_keepalive":     test_keepalive();
       "session_rtx_busy":      test_rtx_busy();
       "session_silence":       test_silence();

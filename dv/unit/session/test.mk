@@ -10,6 +10,7 @@ SESSION_CASES   := session_open session_ack_window session_dupack session_rto \
                    session_silence session_reset_traffic \
                    session_reconnect session_reconnect_cmds session_timers
 SESSION_CASES   += session_rst_abort session_event_burst session_rst_states
+SESSION_CASES   += session_zwp_held
 
 # These cases drive events of one kind in consecutive cycles, above the rate
 # that the specification allows, to exercise forwarding and reset in
