@@ -354,6 +354,31 @@ module gy_session_chk
       session_txsched_req_valid[s] |->
         !(session_txsched_req_kind[s] inside {GY_TXK_ORDER, GY_TXK_RTX, GY_TXK_ACK, GY_TXK_HOST}));
 
+    // Offered requests can be sent with the hot fields beside them
+    gy_seq_t offer_room;
+    gy_seq_t offer_len;
+
+    assign offer_room = hot.send_limit - hot.snd_nxt;
+    assign offer_len  = (session_txsched_req_kind[s] == GY_TXK_LOGIN) ? GY_SEQ_W'(GY_VLEN_LOGIN)
+                      : (session_txsched_req_kind[s] == GY_TXK_LOGOUT) ? GY_SEQ_W'(GY_VLEN_LOGOUT)
+                      : GY_SEQ_W'(GY_VLEN_HEARTBEAT);
+
+    a_req_new_data_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (session_txsched_req_valid[s]
+       && (session_txsched_req_kind[s] inside {GY_TXK_LOGIN, GY_TXK_LOGOUT, GY_TXK_HEARTBEAT})) |->
+        (!offer_room[GY_SEQ_W-1] && (offer_room >= offer_len)));
+
+    a_req_keepalive_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (session_txsched_req_valid[s] && (session_txsched_req_kind[s] == GY_TXK_KEEPALIVE)) |->
+        ((hot.tcp_state == GY_TCP_ESTABLISHED) && (hot.snd_una == hot.snd_nxt)));
+
+    a_req_probe_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (session_txsched_req_valid[s] && (session_txsched_req_kind[s] == GY_TXK_ZWP)) |->
+        (hot.send_limit == hot.snd_una));
+
     // Reconnect wait: entered only by a close, left by an open or a cancel,
     // and no SYN is requested while it runs
     logic wait_q;
