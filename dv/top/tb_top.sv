@@ -936,6 +936,7 @@ module tb_top;
   `include "tb_tests_command.svh"
   `include "tb_tests_accept.svh"
   `include "tb_tests_stamp.svh"
+  `include "tb_tests_persist.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -998,6 +999,7 @@ module tb_top;
       if (!found) run_command_test(test_name, found);
       if (!found) run_accept_test(test_name, found);
       if (!found) run_stamp_test(test_name, found);
+      if (!found) run_persist_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");

@@ -98,6 +98,9 @@ top_small_rx_ooo_impair: TOP_SEED := 2
 TOP_SV        += dv/top/tb_tests_stamp.svh
 TOP_SMALL     += rx_stamp_late rx_reset_first
 TOP_LARGE     += rx_stamp_late
+TOP_SV        += dv/top/tb_tests_persist.svh
+TOP_SMALL     += persist_probe
+TOP_LARGE     += persist_probe
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
