@@ -939,3 +939,139 @@ than ``rx_pair_ooo_full_short`` and ``rx_pair_ooo_merge_end``. The spacing
 of drained commits in section 5.3 was taken from the fourth review and not
 worked again, because the restructure left the drain engine's waits
 unchanged.
+
+The faults below were seen at the ports of ``gy_toe`` with inputs that the
+specification allows. Each was mended at its cause in the RTL, and each test
+named failed on the RTL before the mend.
+
+.. list-table:: Findings at the ports
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - NR-40
+     - serious
+     - A host transmit frame of one transfer is popped and committed in its
+       grant cycle. The commit carried the kind and session of the frame
+       before, the grant cleared the committed and host-done flags in the
+       same cycle, and the port's transmit side stopped for good.
+     - gy_txspec_asm takes the kind and session of a commit in the grant
+       cycle from the grant, such a commit sets both flags, and ``sof`` is
+       cleared after every beat.
+     - ``tx_host_short``, ``top_small_host_short_frame``,
+       ``top_large_host_short_frame``
+   * - NR-41
+     - serious
+     - With the peer window at zero a heartbeat waits for the send limit,
+       and the session offered only its highest request, so the
+       zero-window probe and the keepalive below it were never sent and
+       the session went silent. Stale keepalive and probe requests left
+       after a window update.
+     - The session offers the highest request that can be sent. A
+       keepalive request is withdrawn when data is outstanding, the state
+       changes or a segment restarts its timer, and a probe request when
+       the window opens. gy_txsched_port checks a keepalive again at grant.
+     - ``session_zwp_held_small``, ``session_zwp_held_large``,
+       ``top_small_persist_probe``, ``top_large_persist_probe``,
+       ``top_*_zero_window_probe``, ``top_*_zero_window_keepalive``
+   * - NR-42
+     - serious
+     - A segment whose first delivered byte comes after the next frame's
+       start character took that frame's receive stamp (a retransmission
+       overlapping RCV.NXT with one or two new bytes).
+     - gy_frame takes the stamp at the frame's header, which always comes
+       before the next start character's stamp is written, and holds it
+       for the segment.
+     - ``frame_stamp_late``, ``top_*_rx_stamp_late``,
+       ``top_*_rx_stamp_overlap``
+   * - NR-43
+     - serious
+     - Arm lookups of the order table read key copies A and B in the cycle
+       the update pipeline wrote the same word, and a fakeregfile macro
+       returns an undefined word then. Cancels were refused UNKNOWN_ORIG
+       and a new order was placed into a full set.
+     - gy_ordtab compares each way's write address with the arm read
+       address and forwards the written key. The macro model returns an
+       unknown word on such a read for every user of the macro.
+     - ``ordtab_cancel_small``, ``ordtab_replace_small``,
+       ``ordtab_random_small``, ``ordtab_random_large``, ``ram_1r1w_macro``
+   * - NR-44
+     - serious
+     - A close or reset written while an open held behind a pending RST
+       was in the session pipeline did not replace it. The held open was
+       posted again behind the close and the session logged in again.
+     - A reposted command is marked and acts only while the new context
+       bit ``open_held`` is set, which every command clears in stage 2.
+     - ``session_held_open_cmds_small``, ``session_held_open_cmds_large``,
+       ``top_small_cmd_held_open``, ``top_*_close_held_open``,
+       ``top_*_reset_held_open``
+   * - NR-45
+     - minor
+     - A cancel whose own client order ID was held by a live order was
+       refused UNKNOWN_ORIG, or accepted and sent with that ID.
+     - The cancel branch of the refusal cause tests the new ID ahead of
+       UNKNOWN_ORIG. The reference model had the same fault and was
+       corrected.
+     - ``ordtab_cancel_dup_small``, ``ordtab_cancel_dup_large``,
+       ``top_*_cancel_dup_id``
+   * - NR-46
+     - minor
+     - A LOGIN_ACCEPT followed by a framing error in the same segment was
+       ignored, because the framing error was acted on at the frame-commit
+       event, ahead of the segment's records.
+     - The frame commit posts a framing-error flag, which gy_session_in
+       holds until the committed venue records of both ports are taken.
+     - ``top_*_login_frame_err``, ``top_*_login_accept_framing_error``
+   * - NR-47
+     - minor
+     - A SYN-ACK in SYN-SENT that did not acknowledge the SYN was answered
+       with a pure ACK.
+     - The lane takes a SYN-ACK only when SEG.ACK = SND.NXT with the SYN
+       outstanding, and discards any other whole.
+     - ``tcprx_synack_unacked``, ``top_*_synack_unacked``,
+       ``top_*_synack_bad_ack``
+   * - NR-48
+     - minor
+     - Data of a segment without the ACK bit, or with SEG.ACK above
+       SND.NXT, was delivered and committed.
+     - SEG.ACK - SND.NXT is registered at the header. Such a segment
+       delivers nothing, is not stored and takes no FIN, and the second
+       kind is answered with an ACK of RCV.NXT.
+     - ``tcprx_ack_check``, ``top_*_rx_no_ack_bit``,
+       ``top_*_rx_ack_above_nxt``
+   * - NR-49
+     - minor
+     - At a timeout the FIN above unacknowledged data was sent again before
+       the retransmission from SND.UNA.
+     - The FIN is requested at once only when it alone is outstanding.
+       Otherwise it waits for a retransmission commit that ends at
+       SND.NXT - 1 or an ACK of SND.NXT - 1. Retransmission commits are
+       session events.
+     - ``top_*_fin_after_rtx``, ``top_*_timeout_resend_order``
+   * - NR-50
+     - serious
+     - A session reset that met the first beat of a drained segment let the
+       segment commit after the engine's RST had started, and its deframer
+       state was written back after the clear (``a_clear_not_first``).
+     - A clear that arrives with the first beat of its own session kills
+       that segment, which decodes from the state the clear found and
+       writes nothing back. The assertion now covers live first beats,
+       which the lane holds back, and ``a_clear_kills`` covers the drained
+       case, because a one-transfer drained segment must still carry its
+       kill mark.
+     - ``rx_pair_drain_reset_first``, ``top_small_rx_reset_first``,
+       ``top_small_rx_ooo_reset_first_beat``, ``make formal`` (deframer
+       proofs offer the meeting)
+   * - NR-51
+     - minor
+     - A discard could start in the cycle that a merge of its port lands,
+       so its end and the check after the merge read the run port in one
+       cycle, and the check was dropped (``a_one_reader``).
+     - A discard does not start in a cycle in which a merge of its port
+       lands.
+     - ``rx_pair_ooo_discard_merge``, ``top_small_rx_ooo_impair``,
+       ``top_small_rx_ooo_merge_drain``
