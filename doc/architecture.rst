@@ -229,12 +229,18 @@ good.
 3.3 Acceptance lanes
 --------------------
 
-On the header pulse an acceptance lane reads RCV.NXT, the TCP state and the
-receive window scale of the session from flops, and the record room of its
-deframer, and registers the distances of SEG.SEQ and of the segment end from
-RCV.NXT. The class is combinational from these registers, so it is ready for a
-payload beat in the cycle after the pulse. Comparisons use the sign of a 32-bit
-difference and hold across wraparound. The classes are given below.
+On the header pulse an acceptance lane reads RCV.NXT, SND.UNA, SND.NXT, the
+TCP state and the receive window scale of the session from flops, and the
+record room of its deframer, and registers the distances of SEG.SEQ and of
+the segment end from RCV.NXT, whether SEG.ACK lies above SND.NXT and whether
+it equals SND.NXT with the SYN outstanding. SND.NXT only grows while a segment
+is parsed, and the venue cannot acknowledge a byte committed after the header,
+so the value at the pulse is exact for these checks. The class is
+combinational from these registers, so it is ready for a payload beat in the
+cycle after the pulse. Comparisons use the sign of a 32-bit difference and
+hold across wraparound. A segment passes the ACK check when it has the ACK
+flag and SEG.ACK is not above SND.NXT, and only such a segment can be In
+order, FIN or Stored. The classes are given below.
 
 .. table:: Acceptance classes
 
@@ -244,9 +250,9 @@ difference and hold across wraparound. The classes are given below.
    In order   SEG.SEQ <= RCV.NXT < segment end in    Delivered, RCV.NXT - SEG.SEQ
               ESTABLISHED, FIN-WAIT-1 or FIN-WAIT-2, leading bytes masked
               no SYN or RST, room for its records
-   SYN-ACK    SYN and ACK without RST in SYN-SENT    RCV.NXT = SEG.SEQ + 1,
-                                                     deframer cleared, immediate
-                                                     ACK
+   SYN-ACK    SYN and ACK without RST in SYN-SENT,   RCV.NXT = SEG.SEQ + 1,
+              SEG.ACK = SND.NXT with the SYN         deframer cleared, immediate
+              outstanding                            ACK
    FIN        FIN with SEG.SEQ <= RCV.NXT <= segment RCV.NXT past the FIN,
               end in a data state                    immediate ACK
    FIN again  FIN at RCV.NXT - 1 in TIME-WAIT, no    Passed to gy_session as a
@@ -258,6 +264,11 @@ difference and hold across wraparound. The classes are given below.
    Dropped    Duplicate, outside the window, no      Immediate ACK
               room, SYN after the open, data in
               another state
+   ACK high   Acceptable, SEG.ACK above SND.NXT, in  Dropped, immediate ACK
+              a synchronized state
+   Ignored    Acceptable without the ACK flag in a   Dropped, nothing sent
+              synchronized state, or any other
+              SYN-ACK in SYN-SENT
    ========== ====================================== ============================
 
 New data is taken only when every record its payload can make fits the
@@ -371,7 +382,8 @@ its close.
 
 The commit or kill mark rides the last data transfer when the segment closes in
 the cycle that deframes its last beat, and otherwise follows on a null transfer
-(TKEEP zero, TLAST high). ``ts`` is latched at the first beat. A drained
+(TKEEP zero, TLAST high). ``ts`` of a live segment is the stamp held at its
+frame's header. A drained
 segment (``drained`` set on its beats) has no frame verdict. It closes with
 its last beat as a good segment, and port verdicts that arrive meanwhile
 belong to frames that delivered nothing to the deframer. One segment per port is in flight. It closes once its last beat
@@ -1179,8 +1191,9 @@ below.
 A group is final in every stage after its home stage. In stage 1 each group
 comes from the youngest older event of the same session that has passed the
 group's home stage, or else from the RAM and the flops. The stage 8 copy
-replaces a RAM read that meets the write of the same word, which returns the
-old word. An event directly behind another of the same session takes each group
+replaces a RAM read that meets the write of the same word, because the
+fakeregfile macros of the large build return an undefined word for such a
+read. An event directly behind another of the same session takes each group
 from the stage ahead in the group's home stage, and while events advance, a
 group not yet final takes the copy of an older event of the session that has
 just passed its home stage. The pipeline never stalls.
@@ -1319,7 +1332,9 @@ busy a pick needs 3 slow grants in the large build, which take 9 cycles, and
 2 in the small build, which take 3 cycles on average. With SESSIONS picks
 in a round, a flag with nothing of its own session ahead waits about
 10 x SESSIONS cycles in the large build and 4 x SESSIONS in the small
-build, sweep included. Serving timers ahead of the fast queues would not shorten
+build, sweep included. A framing-error event held in the candidate register
+for the venue records (section 5.2) holds every flag behind it, and that
+wait comes on top. Serving timers ahead of the fast queues would not shorten
 this, because the fast queues must be served within 9 cycles to hold one
 entry each.
 

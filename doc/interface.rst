@@ -154,7 +154,10 @@ PORT_BUSY         3      The session's port already has a waiting order
 UNDECIDED         4      The session has an undecided order
 SEND_LIMIT        5      SND.NXT plus the message length exceeds the send limit
 THROTTLE          6      N admissions already inside the last W cycles
-DUP_ID            7      New ID already in the order table, on any session
+DUP_ID            7      The arm's client order ID, of any kind of arm (a
+                         cancel's own ID included), is held on any session by
+                         an order in the table or an undecided new order or
+                         replace
 UNKNOWN_ORIG      8      Cancel or replace of an ID that no order of the
                          arm's own session holds
 SET_FULL          9      No free way in the new ID's set
@@ -176,13 +179,21 @@ An accepted arm is admitted in its cycle 1, and an aborted order gives its
 admission back. The throttle window therefore counts the accepted orders
 that were not aborted, each from its own cycle 1.
 
-Client order IDs are unique over the whole order table, so a new ID that an
-order of another session holds is refused DUP_ID. Every other match is made
-within one session, because each session is its own connection to the
-venue. A venue record matches only an order of the session that received
-it and reports UNKNOWN_ID otherwise, the original of a cancel or replace
-must be an order of the arm's session, and the ACK of a replace retires the
-original of the same session.
+Client order IDs are unique over the whole order table, so an arm is refused
+DUP_ID when an order of another session holds its client order ID. A cancel's
+own ID is checked as well, although a cancel never enters the table. Every
+other match is made within one session, because each session is its own
+connection to the venue. A venue record matches only an order of the session
+that received it and reports UNKNOWN_ID otherwise, the original of a cancel or
+replace must be an order of the arm's session, and the ACK of a replace
+retires the original of the same session.
+
+The arm checks read the order table in cycle 1. A venue record, the retire of
+a replaced original and the lost-order sweep write their change to the table
+in the cycle in which their event is on ``ord_evt``. An arm sees every change
+written in its cycle 1 or earlier and none written later, so an order freed
+in the arm's cycle 2 or later still holds its ID and its way for that arm and
+can still be found as the arm's original.
 
 SEND_LIMIT compares with the send limit of cycle 1 (section 3.4). The
 SND.NXT it uses counts every frame of the session committed up to cycle 2
@@ -445,7 +456,10 @@ when the segment commits, so a killed segment leaves the session unchanged
 and its retransmission is decoded afresh. After a committed framing error
 the session delivers nothing more until its deframer state is cleared by a
 session reset or by a SYN-ACK in SYN-SENT, and the session logs out and
-resets the connection.
+resets the connection. The session acts on the error only once it has taken
+every committed session record of both ports, so the records of the messages
+that end before the error lane (a LOGIN_ACCEPT, for example) take effect
+first.
 
 4.5 Session reset during a frame
 --------------------------------
@@ -469,13 +483,29 @@ that finds no free block is dropped and acknowledged (section 4.9.1), so the
 store needs no room in the window. A segment is in the window when
 0 <= SEG.SEQ - RCV.NXT < 0xFFFF << S.
 
-An ACK is sent at once for a SYN-ACK in SYN-SENT, for any unacceptable or
-duplicate segment, for data or a FIN above RCV.NXT (stored or not), for the
-end of every drained run (section 4.9.2), for an accepted FIN and for every
-second segment of at least the MSS. A segment taken into the store while
-its session's drain is under way (section 4.9.3) that starts at or below the
-end of the session's first run, both as read at its header, gets no ACK of
-its own, whatever its sequence or the outcome of its merge. Its bytes extend
+In SYN-SENT a SYN-ACK is taken only when SEG.ACK = ISS + 1 and the SYN has
+been sent. Any other SYN-ACK, and one that arrives before the SYN has been
+sent, is discarded. Nothing is sent for it, and RCV.NXT, the window scale
+and the deframer state are unchanged. RFC 9293 (section 3.10.7.3) would
+answer it with an RST, which the engine does not send.
+
+In a synchronized state a segment is checked in the order of RFC 9293, section
+3.10.7.4, so an unacceptable segment and a SYN are acknowledged before the ACK
+field is looked at. A segment that passes the sequence check without the ACK
+flag is dropped and gets no ACK. One whose SEG.ACK is above SND.NXT, as
+SND.NXT stands when its header is parsed, is dropped and acknowledged at once
+with the current RCV.NXT. Neither delivers a byte, is taken into the store or
+has its FIN taken.
+
+An ACK is sent at once for a SYN-ACK taken in SYN-SENT, for a segment in a
+synchronized state that is unacceptable, a duplicate, a SYN or has SEG.ACK
+above SND.NXT, for the end of every drained run (section 4.9.2), and, when
+the segment passes the acknowledgment check, for data or a FIN above RCV.NXT
+(stored or not), for an accepted FIN and for every second segment of at
+least the MSS. A segment taken into the store while its session's drain is
+under way (section 4.9.3) that starts at or below the end of the session's
+first run, both as read at its header, gets no ACK of its own, whatever its
+sequence or the outcome of its merge. Its bytes extend
 the run that is draining, so an ACK of it would repeat RCV.NXT, and the
 venue would count it as a duplicate of in-order data. A drained run is at
 most 1,467 bytes long, so the ACKs of run ends advance at least once every
@@ -506,7 +536,8 @@ kill          1       Segment killed (on the TLAST transfer)
 drained       1       Bytes come from the out-of-order store, set on every
                       transfer of a drained run
 frame_err     1       A framing error was found in this segment
-ts            94      Receive timestamp of the frame, zero in a drained run
+ts            94      Receive timestamp of the segment's frame (section 4.8),
+                      zero in a drained run
 ============= ======= ==========================================================
 
 4.8 Timestamps
@@ -522,6 +553,10 @@ Start lane ns           frac (2^-16 ns)
 0          0            0
 4          1            18350
 ========== ============ ================
+
+A live segment carries the timestamp of its own frame wherever its first
+delivered byte lies, for example in a retransmission whose only new bytes are
+its last.
 
 4.9 Out-of-order store
 ----------------------
@@ -549,10 +584,11 @@ throughout.
 '''''''''''''''''''''''''''''''''''
 
 A segment with payload is taken into the store when its session is in
-ESTABLISHED, FIN-WAIT-1 or FIN-WAIT-2, it carries no SYN or RST, it is in
-the window (section 4.6) and either SEG.SEQ is above RCV.NXT or the
-session's drain is under way at its header (section 4.9.3). The record room
-rule of section 4.3 does not apply to it, and a FIN in it is not taken.
+ESTABLISHED, FIN-WAIT-1 or FIN-WAIT-2, it carries no SYN or RST, it passes
+the acknowledgment check and is in the window (section 4.6) and either
+SEG.SEQ is above RCV.NXT or the session's drain is under way at its header
+(section 4.9.3). The record room rule of section 4.3 does not apply to it,
+and a FIN in it is not taken.
 
 Its new bytes are those at or above RCV.NXT and not held by the session,
 both as they stand at the header. Only new bytes are written, so a killed
@@ -700,12 +736,14 @@ A drained run starts in a quiet cycle in which all of the following hold:
   bytes.
 
 A first run to be discarded takes the place of a start, in a cycle that
-meets the first three conditions. The discard writes the session's runs 2
-cycles after that cycle, formed from the runs as they stand 1 cycle after
-it. A merge lands no later than the cycle of the discard (a quiet cycle
-follows the port's last verdict by at least 3 cycles), so the discard never
-removes bytes that a merge has added. The next merge of the port comes at
-least 7 cycles after the discard and reads the runs that it wrote.
+meets the first three conditions and in which no merge of the port lands.
+The discard writes the session's runs 2 cycles after that cycle, formed from
+the runs as they stand 1 cycle after it. A merge lands 3 cycles after its
+verdict and a quiet cycle follows the port's last verdict by at least 3
+cycles, so the merge of every earlier verdict lands before the cycle of the
+discard, and the discard never removes bytes that a merge has added. The
+next merge of the port comes at least 7 cycles after the discard and reads
+the runs that it wrote.
 
 Ready sessions of a port are served in rotation. The session of a run that
 starts in cycle S is chosen in S - 2, among the sessions that were ready in
@@ -877,16 +915,24 @@ or would be, on ``dec_tdata``:
 
 * A segment that has no last transfer yet when the reset arrives ends with
   a kill mark on a null transfer (TKEEP zero, TLAST and ``drained`` set),
-  and its records are rolled back.
+  and its records are rolled back. This includes a segment whose first
+  transfer was selected in the cycle before the reset. That transfer is
+  still on ``dec_tdata``, 3 cycles after the reset, and the null transfer
+  follows it.
 * A reset in cycle d - 2 or earlier kills a segment whose last transfer is
-  already selected, with its mark on that transfer.
+  already selected, with its mark on that transfer. A segment of one
+  transfer selected in the cycle before the reset (d - 3) is killed this
+  way.
 * A reset in cycle d - 1 or later lets the segment commit without writing
   back its deframer state, as a live frame after its verdict (section 4.5).
 
-The drained segments that closed before stay committed. The end of the run
-(RCV.NXT, the runs and the ACK request) is cancelled by a reset of its
-session in any cycle up to d - 1 of its last segment, so a reset session
-never holds runs again. A reset while no drained segment is open ends the
+No transfer is selected in the cycle of the reset. A killed segment decodes
+from the deframer state as it stood before the reset, and the session's next
+segment is the first to read the cleared state (section 5.2). The drained
+segments that closed before stay committed. The end of the run (RCV.NXT,
+the runs and the ACK request) is cancelled by a reset of its session in any
+cycle up to d - 1 of its last segment, so a reset session never holds runs
+again. A reset while no drained segment is open ends the
 run with no transfer. A reset of any other session, the session of an open
 live frame included, does not end the run.
 
@@ -1165,8 +1211,9 @@ during a wait.
                           While the RST of the lost connection is still
                           pending, the open is held until that RST has been
                           sent, so the RST carries the sequence numbers of the
-                          connection it closes. A later command replaces the
-                          held open
+                          connection it closes. A close or reset written at
+                          any time before the held open is carried out
+                          replaces it
    SESSION_CMD close      Ends the wait. The session stays CLOSED and is disarmed
    SESSION_CMD reset      As close. No RST is sent
    Configuration commit   Applies as to any CLOSED session (port, ISS, timers).
@@ -1183,11 +1230,11 @@ arm it.
 
 The session state machine retires one event per cycle. Three kinds of event
 arrive without backpressure: a received segment of a session, the commit of
-a delivered segment, live or drained, and the commit of a sent order or
-session message (pure ACKs and retransmissions make none). Each kind has its
-own queue per port, of 4 entries (8 for delivered-segment commits), and the
-queues are served round robin in every cycle in which one of them holds an
-event.
+a delivered segment, live or drained, and the commit of a sent order,
+session message or retransmission (pure ACKs and host frames make none).
+Each kind has its own queue per port, of 4 entries (8 for delivered-segment
+commits), and the queues are served round robin in every cycle in which one
+of them holds an event.
 
 A received frame with its preamble and the shortest receive gap takes at
 least 77 bytes (64 + 8 + 5), a sent frame at least 81 bytes (64 + 8 + 9),
@@ -1239,30 +1286,30 @@ more than one entry. A delivered-segment commit queue holds at most two, one
 drained commit and one live commit. The bound checker
 asserts these fill levels.
 
-Timer expiries, commands, configuration commits, sweep completions and
-venue session records are not counted in the bound. They wait as
-per-session flags or behind a ready handshake and take the cycles that the
+Timer expiries, commands, framing errors, configuration commits, sweep
+completions and venue session records are not counted in the bound. They wait
+as per-session flags or behind a ready handshake and take the cycles that the
 three kinds leave free, so none is lost. The worst case for verification is
 both ports receiving back-to-back 64-byte segments at the 5-byte gap, each
-carrying a complete venue message for a session, with a drained run of
-another session under way on each port, while both ports send minimum-size
-orders or heartbeats, with timers expiring on every session.
+carrying a complete venue message for a session, with a drained run of another
+session under way on each port, while both ports send minimum-size orders or
+heartbeats, with timers expiring on every session.
 
 The timer latency is the time from the microsecond tick that reaches a
 deadline to the cycle in which the session acts on the expiry. A sweep reads
 the deadlines of every session once in SESSIONS cycles and sets a flag for
 each expired timer. Flags are served one per pick, round robin over the
-sessions, and a session with several flags gives the one listed first in
-the order command, configuration commit, sweep completion, retransmission
-timer, state timer, silence timer, heartbeat timer. A pick takes a cycle
-left free by the three kinds, shared round robin with the venue session
-records of each port. At the rates above at least 1 cycle in any 9 is free
-in the large build and 5 in any 9 in the small build. With every source busy
-a pick therefore gets at least 1 cycle in any 27 in the large build and 2 in
-any 9 in the small build, and n picks take at most 27n + 26 cycles in the
-large build and 9 x ceil(n / 2) + 8 cycles in the small build. An expiry
-whose session has h flags ahead of it in that order is acted on within the
-latency below, which holds at the worst rate of this section.
+sessions, and a session with several flags gives the one listed first in the
+order command, framing error, configuration commit, sweep completion,
+retransmission timer, state timer, silence timer, heartbeat timer. A pick
+takes a cycle left free by the three kinds, shared round robin with the venue
+session records of each port. At the rates above at least 1 cycle in any 9 is
+free in the large build and 5 in any 9 in the small build. With every source
+busy a pick therefore gets at least 1 cycle in any 27 in the large build and 2
+in any 9 in the small build, and n picks take at most 27n + 26 cycles in the
+large build and 9 x ceil(n / 2) + 8 cycles in the small build. An expiry whose
+session has h flags ahead of it in that order is acted on within the latency
+below, which holds at the worst rate of this section.
 
 .. table:: Timer latency
 
@@ -1272,6 +1319,12 @@ latency below, which holds at the worst rate of this section.
    Large    (27h + 28) x SESSIONS + 50        1,842 cycles
    Small    (9h + 11) x SESSIONS / 2 + 32     76 cycles
    ======== ================================= =======================
+
+A picked framing error is acted on only once every venue session record
+committed on either port has been taken (section 4.4), and no other flag of
+any session is served while it waits. At most ten such records wait per
+port, eight in the deframer's session FIFO (section 4.3) and two queued at
+the session. The latency above does not include this wait.
 
 When fewer events arrive, the latency is shorter. Without drained runs the
 three kinds leave at least 3 cycles in any 9 free in the large build and 6
@@ -1325,7 +1378,11 @@ SND.NXT - SND.UNA.
                          sample. ssthresh = max(flight / 2, 2 SMSS), cwnd = SMSS,
                          the recovery point is SND.NXT, and the session resends
                          from SND.UNA. Arms are refused (SESSION) until SND.UNA
-                         passes the recovery point
+                         passes the recovery point. A FIN with nothing below it
+                         outstanding is sent again at once. A FIN above
+                         unacknowledged data is sent again only after the
+                         retransmission that ends at SND.NXT - 1 or a new ACK
+                         of SND.NXT - 1, so the resend starts at SND.UNA
    Retry limit           A timeout that finds SHADOW_RTO[19:16] timeouts since the
                          last new ACK, or since the last ACK that showed a zero
                          window, closes the connection (section 5.2)
@@ -1674,11 +1731,12 @@ CNT_DROP counts a received segment with a good verdict once when its
 payload is neither delivered nor taken into the store. This covers a
 segment wholly below RCV.NXT, one at or beyond the right edge of the window,
 one refused for record room (section 4.3), one cancelled by a session reset
-(section 4.5), the payload of an RST and the payload of a segment of a
-CLOSED session. A segment taken into the store counts once when the store
-drops it (section 4.9.1), and a segment on the other port counts as section
-4.10 states. A segment trimmed at RCV.NXT that delivers new bytes does not
-count.
+(section 4.5), one with payload that lacks the ACK flag or has SEG.ACK
+above SND.NXT (section 4.6), the payload of an RST and the payload of a
+segment of a CLOSED session. A segment taken into the store counts once when
+the store drops it (section 4.9.1), and a segment on the other port counts
+as section 4.10 states. A segment trimmed at RCV.NXT that delivers new bytes
+does not count.
 
 CNT_CSUM_ERR counts a frame of the session that ends with a good FCS and no
 error character and fails its IP header or TCP checksum. A frame that the
@@ -1785,8 +1843,8 @@ session, port, ring, table set or register.
      - Refused UNDECIDED, or PORT_BUSY while the order waits for its grant (section 3.1)
    * - Arm for a port that already has a waiting order
      - Refused PORT_BUSY
-   * - Two arms with the same new ID in consecutive cycles
-     - The second is refused DUP_ID
+   * - Two arms with the same ID in consecutive cycles
+     - The second is refused DUP_ID when the first is an accepted new order or replace. A cancel holds no ID
    * - Late fields or go for a session without an undecided order
      - Ignored
    * - Arm and a commit of the same session in flight
@@ -1800,7 +1858,7 @@ session, port, ring, table set or register.
    * - Appends of both ports and a staging read on the ring RAM
      - Appends first, staging reads in free cycles
    * - Venue record and an arm on one order-table set
-     - Both are served. An arm sees a free up to three cycles late and is then refused conservatively
+     - Both are served. The arm sees the record's change when the record's event is on ord_evt no later than the arm's cycle 1 (section 3.1)
    * - Venue records of one client order ID on sessions of both ports
      - Free order of their events. Records of one port keep their commit order (section 3.5)
    * - Shadow write during a pending commit
@@ -1810,7 +1868,11 @@ session, port, ring, table set or register.
    * - Session reset during a received frame
      - See section 4.5
    * - A live frame and a drain on one port
-     - The frame's header stops the drain, see section 4.9.3
+     - The frame's header ends the open drained segment, and the run continues after the frame, see section 4.9.3
+   * - Session reset and a drained run of the session
+     - See section 4.9.3
+   * - Committed framing error and venue session records of the same segment
+     - The records are taken first, see section 4.4
    * - Both ports taking the last free store block in one cycle
      - Port 0 gets it, and the segment on port 1 is dropped
    * - Several session records on one connection
