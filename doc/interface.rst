@@ -1211,9 +1211,10 @@ during a wait.
                           While the RST of the lost connection is still
                           pending, the open is held until that RST has been
                           sent, so the RST carries the sequence numbers of the
-                          connection it closes. A close or reset written at
+                          connection it closes. A close or reset taken at
                           any time before the held open is carried out
-                          replaces it
+                          replaces it, and one taken after it acts on the
+                          new connection
    SESSION_CMD close      Ends the wait. The session stays CLOSED and is disarmed
    SESSION_CMD reset      As close. No RST is sent
    Configuration commit   Applies as to any CLOSED session (port, ISS, timers).
