@@ -455,8 +455,10 @@ transfer that carries the mark. The error is reported to the session only
 when the segment commits, so a killed segment leaves the session unchanged
 and its retransmission is decoded afresh. After a committed framing error
 the session delivers nothing more until its deframer state is cleared by a
-session reset or by a SYN-ACK in SYN-SENT, and the session logs out and
-resets the connection. The session acts on the error only once it has taken
+session reset or by a SYN-ACK in SYN-SENT, and the session resets the
+connection. In venue state LOGIN_SENT, SWEEP or LIVE it sends LOGOUT and
+then an RST, in LOGOUT_SENT an RST after its LOGOUT, and in any other state
+(after a venue LOGOUT, for example) an RST at once. The session acts on the error only once it has taken
 every committed session record of both ports, so the records of the messages
 that end before the error lane (a LOGIN_ACCEPT, for example) take effect
 first.

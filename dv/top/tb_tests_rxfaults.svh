@@ -171,8 +171,10 @@
   // the LOGIN_ACCEPT and four LOGOUTs, the last of which is the fifth
   // session message, a framing error at its last byte. The accept ends
   // before the error lane, so its record is taken when the segment commits
-  // (section 4.4): SESSION_OUT_VSEQ takes its figure, the sweep reports the
-  // order lost, and the session then logs out.
+  // (section 4.4): SESSION_OUT_VSEQ takes its figure and the sweep reports
+  // the order lost. The first LOGOUT's record is taken before the error, so
+  // the venue has logged out and the session resets the connection with an
+  // RST and sends no LOGOUT of its own.
   task automatic t_login_accept_framing_error();
     /*verilator no_inline_task*/
     localparam int unsigned ACCEPT_NEXT = 1;
@@ -181,6 +183,7 @@
     ord_res_t    res;
     logic [31:0] vseq;
     int          n;
+    longint      rst_before;
     reset_and_wait();
     note_session(0, 0, 1'b0);
     rx_viss[0] = 32'h7000_0000;
@@ -206,6 +209,7 @@
       fail("no LOGIN from the engine in the second connection");
       finish_test("");
     end
+    rst_before = gy_env_peer_query(0, PEER_RST_RX);
     for (int i = 0; i < 4; i++) gy_env_peer(0, PEER_SEND_LOGOUT, 0, 0, 0);
     if (gy_env_peer_segment(0, 11 + 4 * 3, SEG_GOOD) != 11 + 4 * 3)
       fail("venue could not send the LOGIN_ACCEPT and four LOGOUTs in one segment");
@@ -223,11 +227,13 @@
     if (gy_env_model_query(0, MODEL_EVT_PENDING) != 0)
       fail($sformatf("no lost-order sweep after the LOGIN_ACCEPT: order %0d not reported LOST",
                      ORDER_ID));
-    for (n = 0; n < 40000 && gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0; n += 50)
+    for (n = 0; n < 40000 && gy_env_peer_query(0, PEER_RST_RX) == rst_before; n += 50)
       wait_cycles(50);
-    if (gy_env_peer_query(0, PEER_LOGOUTS_RX) == 0)
-      fail("no LOGOUT from the engine after the committed framing error");
+    if (gy_env_peer_query(0, PEER_RST_RX) == rst_before)
+      fail("no RST from the engine after the committed framing error");
     wait_cycles(2000);
+    if (gy_env_peer_query(0, PEER_LOGOUTS_RX) != 0)
+      fail("the engine sent a LOGOUT to a venue that had logged out before the framing error");
     finish_test({RX_ALLOW, ",same ports,reset"});
   endtask
 
