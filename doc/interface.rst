@@ -585,10 +585,13 @@ throughout.
 
 A segment with payload is taken into the store when its session is in
 ESTABLISHED, FIN-WAIT-1 or FIN-WAIT-2, it carries no SYN or RST, it passes
-the acknowledgment check and is in the window (section 4.6) and either
-SEG.SEQ is above RCV.NXT or the session's drain is under way at its header
-(section 4.9.3). The record room rule of section 4.3 does not apply to it,
-and a FIN in it is not taken.
+the acknowledgment check (section 4.6), and either it is in the window with
+SEG.SEQ above RCV.NXT or the session's drain is under way at its header. A
+segment of a draining session is the exception of section 4.9.3. It is
+taken whatever its SEG.SEQ, below RCV.NXT included, as long as SEG.SEQ is
+below the right edge of the window. The record room rule of section 4.3
+does not apply to a segment taken into the store, and a FIN in it is not
+taken.
 
 Its new bytes are those at or above RCV.NXT and not held by the session,
 both as they stand at the header. Only new bytes are written, so a killed
