@@ -571,10 +571,13 @@ largest set and the number of splits in a ``MEASURE ... store_model`` line.
 
 A segment that starts at or below RCV.NXT and delivers nothing, with no drain
 of its session under way, is taken as refused for record room (section 4.3)
-and counted as a drop. The outcome of every segment is replayed 256 cycles
-after it arrived, once its live delivery and the drained runs around it have
-been seen, so model queries lag the ports by that time. RST and FIN
-acceptance read RCV.NXT in real time from the same two events.
+and counted as a drop. With the drain under way at its header, a segment
+below the right edge of the window is taken into the store whatever its
+SEG.SEQ, and only its bytes at or above RCV.NXT are merged. The outcome of
+every segment is replayed 256 cycles after it arrived, once its live
+delivery and the drained runs around it have been seen, so model queries
+lag the ports by that time. RST and FIN acceptance read RCV.NXT in real
+time from the same two events.
 
 3.2 Store and drain tests
 -------------------------

@@ -566,8 +566,12 @@ int gym_rx_begin(int s, uint64_t id, uint64_t start, uint64_t first, uint32_t of
                  "under way", s, off);
     return 0;
   }
-  if (!seq_gt(end, hi_nxt)) return 0;
-  if (off - lo_nxt >= (0xFFFFu << x->wscale) && off - hi_nxt >= (0xFFFFu << x->wscale)) return 0;
+  // A segment of a draining session is taken even below RCV.NXT, and its
+  // bytes below it are trimmed at the merge. The right edge still applies.
+  if (!draining && !seq_gt(end, hi_nxt)) return 0;
+  if (off - lo_nxt >= (0xFFFFu << x->wscale) && off - hi_nxt >= (0xFFFFu << x->wscale) &&
+      !(draining && seq_gt(hi_nxt, off)))
+    return 0;
   store = seq_gt(off, lo_nxt) || draining == 2;
   if (!store && !draining) return 0;
   for (i = 0; i < RX_FRAMES; i++)

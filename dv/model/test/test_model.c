@@ -749,6 +749,49 @@ static void test_rx_store_run(void) {
   gym_rx_bytes(13, c + 8, 80, 100);
   CHECK(gym_rx_verdict(13, 4, c + 14, 80, 20, 0, 0, 0) == GYM_RX_DROP_ROOM,
         "segment at RCV.NXT after a certain run end taken into the store");
+
+  // a segment of the draining session across RCV.NXT is stored from RCV.NXT
+  // on, and a later run delivers its bytes past the run under way
+  c += 400;
+  gym_rx_open(5, 0, 3);
+  gym_rx_accept_open(5, 0, 3);
+  gym_rx_begin(5, 14, c, c + 8, 200, 400, 0, 0, err);
+  gym_rx_bytes(14, c + 8, 200, 600);
+  gym_rx_verdict(14, 5, c + 60, 200, 400, 0, 0, 0);
+  c += 100;
+  gym_rx_begin(5, 15, c, c + 8, 0, 200, 1, 0, err);
+  gym_rx_verdict(15, 5, c + 30, 0, 200, 1, 0, 0);
+  c += 100;
+  gym_rx_drain_start(5, c);
+  CHECK(!gym_rx_begin(5, 16, c + 10, c + 18, 150, 550, 0, 0, err), "across RCV.NXT: %s", err);
+  gym_rx_bytes(16, c + 18, 150, 700);
+  CHECK(gym_rx_verdict(16, 5, c + 90, 150, 550, 0, 0, 0) == GYM_RX_STORED,
+        "segment across RCV.NXT while draining not stored");
+  CHECK(!gym_rx_drain_end(5, 200, 600, c + 110, 0, err), "run under way: %s", err);
+  CHECK(gym_rx_nxt(5) == 600 && gym_rx_runs(5) == 1 && gym_rx_held(5) == 100,
+        "RCV.NXT %u runs %d held %u after the run", gym_rx_nxt(5), gym_rx_runs(5),
+        gym_rx_held(5));
+  c += 200;
+  gym_rx_drain_start(5, c);
+  CHECK(!gym_rx_drain_end(5, 600, 700, c + 20, 0, err), "later run: %s", err);
+  CHECK(gym_rx_nxt(5) == 700 && gym_rx_runs(5) == 0, "RCV.NXT %u runs %d at the end",
+        gym_rx_nxt(5), gym_rx_runs(5));
+
+  // one wholly below RCV.NXT is taken too, and dropped as held
+  c += 100;
+  gym_rx_begin(5, 17, c, c + 8, 800, 100, 0, 0, err);
+  gym_rx_bytes(17, c + 8, 800, 900);
+  gym_rx_verdict(17, 5, c + 20, 800, 100, 0, 0, 0);
+  c += 100;
+  gym_rx_begin(5, 18, c, c + 8, 700, 100, 1, 0, err);
+  gym_rx_verdict(18, 5, c + 20, 700, 100, 1, 0, 0);
+  c += 100;
+  gym_rx_drain_start(5, c);
+  CHECK(!gym_rx_begin(5, 19, c + 10, c + 18, 100, 300, 0, 0, err), "below RCV.NXT: %s", err);
+  gym_rx_bytes(19, c + 18, 100, 400);
+  CHECK(gym_rx_verdict(19, 5, c + 50, 100, 300, 0, 0, 0) == GYM_RX_DROP_HELD,
+        "old segment while draining not dropped as held");
+  CHECK(!gym_rx_drain_end(5, 800, 900, c + 80, 0, err), "run after the old segment: %s", err);
 }
 
 // A run that goes past 1,467 bytes is a fault
