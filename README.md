@@ -158,7 +158,7 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Arm to wire, busy port | at most 40 cycles | 32 cycles at most | `top_small_busy_port` |
 | Arm to wire, waiting order behind a 292-byte order | at most 40 cycles | 40 cycles | `tx_order_busy` |
 | Receive latency, last byte to record | exactly 5 cycles | 5 cycles on every byte | every `top_*_rx_*` test |
-| Receive at the minimum gap on both ports | line rate | 1,280,000 bytes per port in 187,502 cycles, every frame length from 64 to 1,518 bytes on both ports, 5-byte gaps, 5-cycle latency on all 2,560,014 bytes | `top_large_rx_line_rate` |
+| Receive at the minimum gap on both ports | line rate | 1,280,000 bytes per port in 187,502 cycles, every frame length from 64 to 1,518 bytes on both ports, 5-byte gaps, 5-cycle latency on all 2,560,022 bytes | `top_large_rx_line_rate` |
 | Stream commit or kill mark after the terminate on `xgmii_rx` | at most 8 cycles (3 after the terminate beat reaches the stream) | 4 to 5 cycles | every `top_small_rx_*` test |
 | First drained transfer after the terminate of the frame that fills the gap | t + 15 on an idle port (specification) | t + 15 | `rx_pair_ooo_writeback` |
 | First drained transfer after the session becomes ready, between minimum frames | at most 25 cycles (specification) | 19 cycles, then 5 transfers in every 10 cycles | `rx_pair_drain_between` |
@@ -192,7 +192,7 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Frame of a closed connection waiting behind an order | nothing but the RST leaves after the close (section 5.2) | pure ACK and FIN met a venue RST and a SESSION_CMD reset at 24 offsets, none left | `top_small_close_wait_rst`, `top_small_close_cmd_ack`, `tx_close_pending` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order at seeds 1 to 5 | `top_large_rx_ooo_random` and its seeds in `make regress` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
-| Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 22 replayed messages matched the model | `top_small_reconnect_loss` |
+| Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 28 replayed messages matched the model | `top_small_reconnect_loss` |
 | Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
 | Session events at the worst rate of section 5.3 | no event queue overflow with 64-byte segments at the 5-byte gap on both ports, orders sent and every session's timer expiring | 11,700-cycle flood at 99 and 100 frames per 1,000 cycles on each port, 141 order and cancel pairs per port (98 arms refused at the send limit and retried), the heartbeats of all 64 sessions within 500 cycles starting 8,200 cycles into the flood, no segment dropped, queue assertions armed throughout | `top_large_event_worst` |
 | Order-table record rate at the worst mix of section 3.5 | no segment refused for record room | no segment dropped, 2,602 order events matched the model, no venue retransmission | `top_large_ordtab_mix` |
