@@ -706,8 +706,10 @@ the segment that reaches the end of the first run as it stood at the start,
 the segment that brings the run to 1,460 bytes or more, or a killed segment,
 whose end is cancelled. RCV.NXT and the runs move only at that end, and a run
 of more than 1,467 bytes is reported. Where the kept outcomes differ in the
-end of the first run, the shortest end is taken, so a run that goes on past
-it is seen as a second run from the new RCV.NXT.
+end of the first run, each end that one of them holds counts, not only
+the shortest and the longest. A segment that reaches one of these ends
+ends the run, so a run that goes on past it is seen as a second run from
+the new RCV.NXT.
 
 The model does not rely on the order in which ready sessions are served.
 RST and FIN acceptance move their RCV.NXT at the commit of every drained

@@ -52,6 +52,10 @@ static int seq_gt(uint32_t a, uint32_t b) { return (int32_t)(a - b) > 0; }
 // allowed, and a run can wait longer for free cycles and record room.
 #define RX_RUN_EARLY  256
 
+// First-run ends kept for each merge, and ends a run may stop at
+#define RX_MERGE_ENDS 16
+#define RX_RUN_ENDS   64
+
 typedef struct {
   int      used;
   int      session;
@@ -130,13 +134,13 @@ typedef struct {
   int      run_open;
   uint32_t run_start;
   uint32_t run_at;
-  uint32_t run_end[2 * RX_HIST + 2];  // ends the first run may have had at the start
+  uint32_t run_end[RX_RUN_ENDS];  // ends the first run may have had at the start
   int      run_ends;
   uint64_t behind_at;    // RCV.NXT may be behind the model's from here, 0 when not
   uint32_t nxt_least;    // lowest RCV.NXT the engine may have meanwhile
   uint64_t merge_at[RX_HIST];         // first run ends before each merge
-  uint32_t merge_lo[RX_HIST];
-  uint32_t merge_hi[RX_HIST];
+  uint32_t merge_end[RX_HIST][RX_MERGE_ENDS];
+  int      merge_ends[RX_HIST];
   int      merge_head;
 } store_sess_t;
 
@@ -775,20 +779,33 @@ static int merge(branch_t *b, int s, uint32_t a, uint32_t e) {
   return GYM_RX_STORED;
 }
 
-// Shortest and longest end over the outcomes of a first run that starts at
-// or below RCV.NXT and ends above it, zero when none does
-static int first_ends(int s, uint32_t *lo, uint32_t *hi) {
+// An end joins a list once. A full list leaves the run end undecided,
+// which fails the test.
+static int end_add(uint32_t *list, int count, int room, uint32_t e) {
+  int k;
+  for (k = 0; k < count; k++)
+    if (list[k] == e) return count;
+  if (count == room) {
+    st.overflow = 1;
+    return count;
+  }
+  list[count] = e;
+  return count + 1;
+}
+
+// Every end over the outcomes of a first run that starts at or below
+// RCV.NXT and ends above it. A run stops at the end that its own outcome
+// holds, so an end between the shortest and the longest counts too.
+static int first_ends(int s, uint32_t *list, int room) {
   store_sess_t *x = &st.s[s];
-  int j, have = 0;
+  int j, count = 0;
   for (j = 0; j < st.count; j++) {
     runs_t *r = &st.br[j].runs[s];
     int n = passed_runs(s, r);
     if (n == r->count || seq_gt(r->start[n], x->nxt)) continue;
-    if (!have || seq_gt(*lo, r->end[n])) *lo = r->end[n];
-    if (!have || seq_gt(r->end[n], *hi)) *hi = r->end[n];
-    have = 1;
+    count = end_add(list, count, room, r->end[n]);
   }
-  return have;
+  return count;
 }
 
 // A delivered segment that moves RCV.NXT to or past the end of the first
@@ -879,12 +896,13 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
   // A run can start before the model's start of it, so the first run
   // before this merge stays a possible end
   {
-    uint32_t lo, hi;
-    if (first_ends(s, &lo, &hi)) {
+    uint32_t ends[RX_MERGE_ENDS];
+    int count = first_ends(s, ends, RX_MERGE_ENDS);
+    if (count) {
       x->merge_head = (x->merge_head + 1) % RX_HIST;
       x->merge_at[x->merge_head] = verdict;
-      x->merge_lo[x->merge_head] = lo;
-      x->merge_hi[x->merge_head] = hi;
+      memcpy(x->merge_end[x->merge_head], ends, sizeof(uint32_t) * (size_t)count);
+      x->merge_ends[x->merge_head] = count;
     }
   }
   from = seq_gt(off, x->nxt) ? off : x->nxt;
@@ -925,8 +943,7 @@ int gym_rx_verdict(uint64_t id, int s, uint64_t verdict, uint32_t off, uint32_t 
 void gym_rx_drain_start(int s, uint64_t cycle) {
   static int trace = -1;
   store_sess_t *x = &st.s[s];
-  uint32_t lo, hi;
-  int k;
+  int k, i;
   model_time(cycle - 1);
   if (x->run_open) return;
   // the discard of a passed first run comes before the next run of its session
@@ -941,17 +958,14 @@ void gym_rx_drain_start(int s, uint64_t cycle) {
   x->run_open = 1;
   x->run_start = x->nxt;
   x->run_at = x->nxt;
-  x->run_ends = 0;
-  if (first_ends(s, &lo, &hi)) {
-    x->run_end[x->run_ends++] = lo;
-    x->run_end[x->run_ends++] = hi;
-  }
+  x->run_ends = first_ends(s, x->run_end, RX_RUN_ENDS);
   // the run may have started before merges that the model applied first
   for (k = 0; k < RX_HIST; k++) {
     if (!x->merge_at[k] || x->merge_at[k] > cycle || x->merge_at[k] + RX_RUN_EARLY < cycle)
       continue;
-    if (seq_gt(x->merge_lo[k], x->nxt)) x->run_end[x->run_ends++] = x->merge_lo[k];
-    if (seq_gt(x->merge_hi[k], x->nxt)) x->run_end[x->run_ends++] = x->merge_hi[k];
+    for (i = 0; i < x->merge_ends[k]; i++)
+      if (seq_gt(x->merge_end[k][i], x->nxt))
+        x->run_ends = end_add(x->run_end, x->run_ends, RX_RUN_ENDS, x->merge_end[k][i]);
   }
   // GY_RX_TRACE in the environment lists the ends each run may stop at
   if (trace < 0) trace = getenv("GY_RX_TRACE") != NULL;
@@ -1027,7 +1041,7 @@ static uint32_t run_cut(int s, uint32_t from) {
 // from there counts too.
 static int run_end_within(int s, uint32_t lo, uint32_t hi, uint32_t *e, uint32_t *least) {
   store_sess_t *x = &st.s[s];
-  uint32_t cut = run_cut(s, x->run_start), ends[2 * RX_HIST + 3];
+  uint32_t cut = run_cut(s, x->run_start), ends[RX_RUN_ENDS + 1];
   int k, n = 0, found = 0;
   for (k = 0; k < x->run_ends; k++) ends[n++] = seq_gt(x->run_end[k], cut) ? cut : x->run_end[k];
   if (x->behind_at) ends[n++] = run_cut(s, x->nxt_least);

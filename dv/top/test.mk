@@ -33,7 +33,7 @@ TOP_SMALL     := reset_access session_open order_idle rx_deframe rx_kill busy_po
 TOP_LARGE     := reset_access session_open order_idle rx_deframe two_ports deadlines \
                  reset_traffic seq_wrap rx_cases rx_reorder rx_line_rate
 MODEL_TESTS   += model_rx_store model_rx_store_timing model_rx_store_run model_rx_store_run_long \
-                 model_rx_store_discard
+                 model_rx_store_discard model_rx_store_run_middle
 TOP_SMALL     += rx_ooo_random rx_ooo_full rx_ooo_fifth rx_ooo_overlap_delivered \
                  rx_ooo_overlap_held rx_ooo_wrap rx_ooo_kill rx_ooo_reset_drain rx_ooo_drain_kill
 TOP_LARGE     += rx_ooo_random

@@ -794,6 +794,38 @@ static void test_rx_store_run(void) {
   CHECK(!gym_rx_drain_end(5, 800, 900, c + 80, 0, err), "run after the old segment: %s", err);
 }
 
+// Two takes of session 0 that may each come before or after a release of
+// session 2 leave its first run ending at 512, 768 or 800 bytes. A drained
+// run may stop at any of these, the middle one included.
+static void test_rx_store_run_middle(void) {
+  uint64_t c = 1100000, x = c + 250;
+  store_fill(62);
+  CHECK(gym_rx_segment(0, 100, 156, 0, 0) == GYM_RX_STORED, "window 0");
+  CHECK(gym_rx_segment(0, 256, 256, 0, 0) == GYM_RX_STORED, "window 1");
+  CHECK(gym_rx_blocks_used() == 64, "blocks %d", gym_rx_blocks_used());
+
+  // blocks of session 2 free from x + 4 to x + 71
+  gym_rx_begin(2, 1, c, c + 8, 0, 256, 1, 0, err);
+  gym_rx_verdict(1, 2, c + 40, 0, 256, 1, 0, 0);
+  gym_rx_drain_start(2, c + 50);
+  CHECK(!gym_rx_drain_end(2, 256, 256 + 1460, x, 0, err), "run of session 2: %s", err);
+
+  // takes inside that range
+  gym_rx_begin(0, 2, x - 6, x + 1, 512, 256, 0, 0, err);
+  beats(2, x + 1, 0, 512, 256);
+  CHECK(gym_rx_verdict(2, 0, x + 40, 512, 256, 0, 0, 0) == GYM_RX_EITHER, "window 2");
+  gym_rx_begin(0, 3, x + 35, x + 42, 768, 32, 0, 0, err);
+  beats(3, x + 42, 0, 768, 32);
+  CHECK(gym_rx_verdict(3, 0, x + 52, 768, 32, 0, 0, 0) == GYM_RX_EITHER, "window 3");
+
+  // run to the middle end
+  gym_rx_begin(0, 4, x + 60, x + 68, 0, 100, 1, 0, err);
+  gym_rx_verdict(4, 0, x + 80, 0, 100, 1, 0, 0);
+  gym_rx_drain_start(0, x + 100);
+  CHECK(!gym_rx_drain_end(0, 100, 768, x + 200, 0, err), "run to 768: %s", err);
+  CHECK(gym_rx_nxt(0) == 768, "RCV.NXT %u after a run to the middle end", gym_rx_nxt(0));
+}
+
 // A run that goes past 1,467 bytes is a fault
 static void test_rx_store_run_long(void) {
   uint64_t c = 1000000;
@@ -1169,6 +1201,7 @@ int main(int argc, char **argv) {
                {"model_rst", test_rst}, {"model_replay", test_replay},
                {"model_rx_store_timing", test_rx_store_timing},
                {"model_rx_store_run", test_rx_store_run},
+               {"model_rx_store_run_middle", test_rx_store_run_middle},
                {"model_rx_store_run_long", test_rx_store_run_long},
                {"model_rx_store_discard", test_rx_store_discard}};
   int i, total_fail = 0, passed = 0;
