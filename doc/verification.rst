@@ -531,7 +531,7 @@ discarded run are free from 5 cycles after the earliest write to
 SESSIONS + 8 cycles after the latest.
 
 The outcomes kept are the exact set the specification allows, with the
-simplifications listed in the table below. More than 1,024 outcomes at once
+simplifications listed in the table below. More than 4,096 outcomes at once
 leave the result undecided, which fails the test. The model reports the
 largest set and the number of splits in a ``MEASURE ... store_model`` line.
 

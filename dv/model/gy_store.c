@@ -23,7 +23,7 @@ static int seq_gt(uint32_t a, uint32_t b) { return (int32_t)(a - b) > 0; }
 #define RX_FRAMES     8
 #define RX_HIST       16
 #define RX_NEVER      0xFFFFFFFFFFFFFFFFull
-#define RX_OUTCOMES   1024
+#define RX_OUTCOMES   4096
 
 // A store word takes its block 3 cycles after the beat of its last byte in
 // the segment, or 4 for a word spilled by the last beat (Interface
