@@ -531,7 +531,7 @@ discarded run are free from 5 cycles after the earliest write to
 SESSIONS + 8 cycles after the latest.
 
 The outcomes kept are the exact set the specification allows, with the
-simplifications listed in the table below. More than 1,024 outcomes at once
+simplifications listed in the table below. More than 4,096 outcomes at once
 leave the result undecided, which fails the test. The model reports the
 largest set and the number of splits in a ``MEASURE ... store_model`` line.
 
@@ -706,8 +706,10 @@ the segment that reaches the end of the first run as it stood at the start,
 the segment that brings the run to 1,460 bytes or more, or a killed segment,
 whose end is cancelled. RCV.NXT and the runs move only at that end, and a run
 of more than 1,467 bytes is reported. Where the kept outcomes differ in the
-end of the first run, the shortest end is taken, so a run that goes on past
-it is seen as a second run from the new RCV.NXT.
+end of the first run, each end that one of them holds counts, not only
+the shortest and the longest. A segment that reaches one of these ends
+ends the run, so a run that goes on past it is seen as a second run from
+the new RCV.NXT.
 
 The model does not rely on the order in which ready sessions are served.
 RST and FIN acceptance move their RCV.NXT at the commit of every drained
