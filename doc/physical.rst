@@ -571,7 +571,12 @@ routing was killed for lack of memory after 1 h 6 min at a peak of
 2,785 at 90% of the second). A second run from the same global route was
 lost to a restart of its shell after 15 minutes, and a third was stopped
 at 70% of the first pass with 3,424 violations and 9.4 GB, to leave memory
-to the whole-build synthesis. gy_txspec therefore has no sign-off figures.
+to the whole-build synthesis. A fourth layout, of the current tree, ran
+alone with three threads and finished in 2 h 29 min: 35,726 cells,
+4,390.7 um2, every net routed with no DRC or antenna violation, +340.8 ps of
+setup at WC and +760.8 ps at BC, but -3.7 ps of hold at BC (+15.0 ps at WC),
+so ``scripts/pnr_check.sh`` fails it and gy_txspec has no signed-off
+layout. The failing hold path was not traced.
 
 5 Gate-level reset check
 ========================
@@ -698,10 +703,16 @@ simulated.
 
 The following were not run on the release tree, or did not finish.
 
-* Large build: ``make synth`` ran on the tree before the FCS select fix of
-  gy_mac (section 3.2), and no large netlist was simulated.
-* Layouts: gy_rtx, gy_frame, gy_txsched and gy_txspec were killed for lack
-  of memory, gy_csr failed in global routing and its retry at 30%
+* Large build: ``make synth`` ran on an earlier tree, before the FCS select
+  fix of gy_mac (section 3.2) and the mends of gy_txspec, gy_ordtab,
+  gy_session, gy_txsched, gy_frame and gy_tcprx, and no large netlist was
+  simulated. On this tree gy_ordtab, gy_session, gy_txsched and gy_frame
+  were synthesized alone at the large size with the unit budget on every
+  port (worst setup at WC +683.9, +952.0, +171.8 and +708.7 ps), and
+  ``make synth-small`` ran whole (421,126 cells, worst +495.7 ps, named
+  paths +512.4 ps or more).
+* Layouts: gy_txspec misses hold at BC by 3.7 ps (section 4.4). gy_rtx,
+  gy_frame and gy_txsched were killed for lack of memory, gy_csr failed in global routing and its retry at 30%
   utilization was killed in synthesis, and a third layout of gy_ordtab has
   not been run (sections 4.3 and 4.4). gy_session and gy_tcprx have no size
   below 40,000 cells, and no layout below the unit level is set up.

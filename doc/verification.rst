@@ -269,47 +269,36 @@ Before this change the unit builds were compiled at -Os and the copies at
 1.7 Regression results
 ----------------------
 
-``make -k regress`` was run once on an earlier integrated tree, with the
-same simulators as CI, and the results are listed below. It has not been
-run whole on the current tree. On the current tree the random store
-tests were run on seeds 1 to 5 and ``replay_reorder`` on seeds 1 to 4 of
-both builds (section 3.3), ``top_small_replay_random`` on seeds 2 to 5,
-``top_large_reconnect_replay`` and ``top_large_rx_ooo_random`` passed,
-and the proofs were run with ``make formal`` and ``make formal-regress``
-(section 1.8). The other tests of ``TOP_REGRESS`` and the seeds of
-``tx_loss_random`` were not run on it.
+The targets that only ``make regress`` runs (``REGRESS_TARGETS``: the tests
+of ``TOP_REGRESS``, the random tests on seeds 2 to 5 and the regress
+proofs) were run on this tree with ``make -k`` in one build directory, and
+the CI targets ran in ``.ci/run`` on the same code (section 1.4). Every
+regress-only target passed except ``top_small_tx_loss_random_s5``, whose
+store model exceeded its outcome limit, then 1,024, in cycle 250,848, so
+its check could not decide. The limit was raised to 4,096 afterwards for
+another store test, and that seed was not run again. It is listed in
+``dv/known_issues.txt``.
 
-.. table:: Results of make regress
+.. table:: Regress-only targets on this tree
 
    ======================================= ============================================
-   Tests                                   Result
+   Targets                                 Result
    ======================================= ============================================
-   CI tier                                 Every test passed except
-                                           ``top_small_rx_ooo_random`` (listed) and
-                                           ``top_small_tx_rto_spec`` (the watchdog hang
-                                           above, passes after the fix).
-                                           ``rxparse_frames`` and
-                                           ``rxparse_frames_seed2`` failed because the
-                                           run lacked the interpreter with scapy that
-                                           ``.ci/run`` selects, and passed when rerun
-                                           with it
-   ``TOP_REGRESS`` (timer, reconnect,      All 9 passed except
-   replay, line rate, event rate, loss     ``top_large_rx_ooo_random`` (listed)
-   and store tests)
-   Random tests on seeds 2 to 5            13 of 16 passed.
-                                           ``top_small_rx_ooo_random_s4`` and
-                                           ``top_large_rx_ooo_random_s5`` fail
-                                           (listed). ``top_small_tx_loss_random_s2``
-                                           failed on tshark's keep-alive flag for a
-                                           duplicated one-byte venue segment, which
-                                           the test now allows, and passed when rerun
-   ``FORMAL_REGRESS_TARGETS``              Run on the current tree, see section 1.8
+   ``TOP_REGRESS`` (9 tests)               All passed
+   Random tests on seeds 2 to 5 (20 runs)  19 passed, ``top_small_tx_loss_random_s5``
+                                           undecided as above
+   Regress proofs (``formal_arm_deep``,    All passed, ``formal_frame_records_deep``
+   ``formal_frame_records_deep``,          in 647 s and ``formal_frame_replay`` in
+   ``formal_frame_replay``,                570 s of wall time on a loaded machine
+   ``formal_rtx_ring``,
+   ``formal_rtx_stage``)
    ======================================= ============================================
 
 1.8 Proof results
 -----------------
 
-The proofs of Gauley-TOE Formal Proofs were run on this tree with
+On this tree every proof passed in the runs of section 1.7 and of
+``.ci/run``. The figures below are of an earlier tree. The proofs were run with
 ``make BUILD_DIR=build-formal formal`` (one job) and
 ``make BUILD_DIR=build-formal -j2 formal-regress`` on the shared 8-core
 machine, while synthesis and layout runs kept its load near 13. The results
@@ -317,7 +306,7 @@ are listed below. Wall time is the time that ``scripts/run_test.sh``
 reports, and CPU time is the process time of the sby summary. A failed or
 undecided proof and a time-out fail their target.
 
-.. table:: Proof results on this tree
+.. table:: Proof results on an earlier tree
 
    ================================ ================ ========== ======== ========
    Target                           Make target      Result     CPU      Wall

@@ -144,8 +144,9 @@ than the earlier -O0 build. Design evaluation takes 75 to 94 % of a run.
 
 ## Measured results
 
-The figures below were measured by the tests named, on the tree of this
-release. Every top-level test also checks the send side against the model:
+The figures below were measured by the tests named on this tree: the CI
+tests by `.ci/run`, and the tests and proofs that only `make regress` runs
+by a run of those targets (Gauley-TOE Verification, section 1.7). Every top-level test also checks the send side against the model:
 each new-data segment must end inside SND.UNA + min(cwnd, peer window,
 4,064), every retransmission and timeout must match the model's RTO, and
 every byte sent again must equal the byte first sent at its sequence
@@ -227,27 +228,33 @@ Design (`doc/physical.rst`) gives every figure with its path and run.
 
 | Build | Cells | Flops | Macros | Worst setup at WC, 2,560 ps | Named paths between units | Make target |
 |---|---|---|---|---|---|---|
-| Small | 416,792 | 65,083 | 60 | +473.5 ps (`ord_arm` into gy_csr) | +473.5 ps or more | `make synth-small`, `make synth-paths-small` |
-| Large | 1,410,171 | 153,259 | 388 | +70.2 ps (gy_csr template write into gy_txspec) | +151.9 ps or more | `make synth`, `make synth-paths-large` |
+| Small | 421,126 | 65,433 | 60 | +495.7 ps (a port input of gy_toe) | +512.4 ps or more | `make synth-small`, `make synth-paths-small` |
+| Large, earlier tree | 1,410,171 | 153,259 | 388 | +70.2 ps (gy_csr template write into gy_txspec) | +151.9 ps or more | `make synth`, `make synth-paths-large` |
 
 The per-unit figures are below: cells (macros included), flops, macros
 and the worst setup slack of paths ending in the unit, in the whole-build
-netlists. The large build was synthesized from the tree before the FCS
-select fix of gy_mac (Gauley-TOE Physical Design, section 3.2).
+netlists. The small build was synthesized from this tree. The large build
+was synthesized from an earlier tree, before the FCS select fix of gy_mac
+and the mends of gy_txspec, gy_ordtab, gy_session, gy_txsched, gy_frame and
+gy_tcprx, and was not synthesized whole again. Of the changed units,
+gy_ordtab, gy_session, gy_txsched and gy_frame were synthesized alone at the
+large size on this tree (`make synth SYNTH_TOP=unit`), with every input and
+output given the unit budget: worst setup at WC +683.9, +952.0, +171.8 and
++708.7 ps, with 145,641, 178,742, 178,879 and 21,578 cells.
 
 | Unit | Small: cells, flops, macros | Small: setup | Large: cells, flops, macros | Large: setup |
 |---|---|---|---|---|
-| gy_time | 5,004, 628, 0 | +1,037.8 ps | 9,390, 1,090, 0 | +1,052.6 ps |
-| gy_mac (per port) | 6,722, 386, 0 | +613.2 ps | 6,277 and 6,404, 370, 0 | +329.4 and +94.0 ps |
-| gy_rxparse | 10,034, 1,492, 0 | +1,314.9 ps | 52,261, 7,800, 0 | +1,281.3 ps |
-| gy_tcprx | 76,608, 8,544, 4 | +806.3 ps | 431,030, 32,998, 16 | +335.2 ps |
-| gy_frame (per port) | 35,983, 5,337, 8 | +726.7 ps | 21,693 and 21,682, 2,480, 14 | +665.8 and +690.4 ps |
-| gy_session | 76,957, 16,643, 0 | +1,145.1 ps | 176,820, 33,795, 8 | +1,034.8 ps |
-| gy_ordtab | 27,243, 4,561, 32 | +1,367.5 ps | 140,116, 20,757, 256 | +1,288.4 ps |
-| gy_txsched | 27,663, 3,510, 1 | +1,058.2 ps | 174,681, 11,232, 8 | +549.6 ps |
-| gy_txspec (per port) | 74,005, 11,473, 8 | +626.3 ps | 96,623 and 96,387, 9,165 and 9,166, 16 | +151.9 and +70.2 ps |
-| gy_rtx | 39,513, 5,916, 4 | +1,254.5 ps | 105,949, 11,936, 32 | +679.0 ps |
-| gy_csr | 36,561, 6,590, 3 | +473.5 ps | 70,849, 9,617, 8 | +82.0 ps |
+| gy_time | 4,932, 628, 0 | +1,146.5 ps | 9,390, 1,090, 0 | +1,052.6 ps |
+| gy_mac (per port) | 6,798, 386, 0 | +512.4 ps | 6,277 and 6,404, 370, 0 | +329.4 and +94.0 ps |
+| gy_rxparse | 9,963, 1,492, 0 | +1,329.6 ps | 52,261, 7,800, 0 | +1,281.3 ps |
+| gy_tcprx | 77,545, 8,546, 4 | +760.3 ps | 431,030, 32,998, 16 | +335.2 ps |
+| gy_frame (per port) | 35,825, 5,337, 8 | +727.0 ps | 21,693 and 21,682, 2,480, 14 | +665.8 and +690.4 ps |
+| gy_session | 78,979, 16,699, 0 | +920.3 ps | 176,820, 33,795, 8 | +1,034.8 ps |
+| gy_ordtab | 29,416, 4,853, 32 | +1,365.3 ps | 140,116, 20,757, 256 | +1,288.4 ps |
+| gy_txsched | 27,454, 3,510, 1 | +1,061.5 ps | 174,681, 11,232, 8 | +549.6 ps |
+| gy_txspec (per port) | 73,571, 11,473, 8 | +676.0 ps | 96,623 and 96,387, 9,165 and 9,166, 16 | +151.9 and +70.2 ps |
+| gy_rtx | 39,448, 5,916, 4 | +1,232.5 ps | 105,949, 11,936, 32 | +679.0 ps |
+| gy_csr | 36,696, 6,590, 3 | +599.1 ps | 70,849, 9,617, 8 | +82.0 ps |
 
 The units are laid out at the small build's parameters or, for a unit past
 40,000 cells, at a reduced size. Each layout must route every net with no DRC and
@@ -263,7 +270,7 @@ no negative setup or hold slack at WC and BC (`scripts/pnr_check.sh`).
 | gy_rtx | PORTS 1, SESSIONS 8 | killed for lack of memory in detailed routing; +398.6 ps setup after global route | 44,676 | | | | | `make pnr-gy_rtx` |
 | gy_csr | PORTS 1, SESSIONS 8, ORDERS 512 | failed in global routing, 280 overflows beside its densest pins; a retry at 30% utilization was killed in synthesis | 41,767 | | | | | `make pnr-gy_csr` |
 | gy_ordtab | PORTS 1, SESSIONS 8, ORDERS 512 | earlier tree, stopped in detailed routing with 8,778 violations and falling | 37,297 | | | | | `make pnr-gy_ordtab` |
-| gy_txspec | SESSIONS 2, APPEND_DEPTH 128 | killed for lack of memory in detailed routing, then stopped; +270.0 ps setup after global route | 35,442 | | | | | `make pnr-gy_txspec` |
+| gy_txspec | SESSIONS 2, APPEND_DEPTH 128 | routed on this tree, fails sign-off on hold at BC | 35,726 | 4,390.7 um2 | +340.8 ps | -3.7 ps | 0 | `make pnr-gy_txspec` |
 | gy_session | none | no size below 40,000 cells (50,865 at 2 sessions) | | | | | | `make pnr-synth-gy_session` |
 | gy_tcprx | none | no size below 40,000 cells (48,173 at 2 sessions) | | | | | | `make pnr-synth-gy_tcprx` |
 
@@ -282,12 +289,11 @@ output known (`make gate`, `make gate-gy_toe_small`, on an earlier tree).
 
 ## Release
 
-This tree is not released as 1.0. Both builds are synthesized with
-positive slack at WC before placement and the small netlist passes two
-top-level tests, but most unit layouts have not finished (table above),
-and `make regress` and the gate-level reset checks were not run on this
-tree. `make model`, coverage and formal, including the regress proofs,
-were.
+This tree is not released as 1.0. The small build is synthesized from
+this tree with positive slack at WC before placement, but the large build
+is not, most unit layouts have not finished or fail sign-off (table
+above), and the gate-level checks and `make model` were not run on this
+tree. Coverage, formal, the regress-only tests and the regress proofs were.
 
 ## Known issues
 
@@ -314,6 +320,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, replay is proved by induction in regress only (CI checks it to depth 8, short of a dropped duplicate's end), the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
-| Synthesis | The large build was synthesized from the tree before the FCS select fix of gy_mac, so its gy_mac lacks the 16 flops of `fcs_q[31:16]` per port. Its worst path, +70.2 ps from a template write register of gy_csr into gy_txspec, has about 750 ps less slack than the same start in the small build, which has not been traced. gy_tcprx_ooo synthesized alone at the large size has -174.9 ps from its input `reset_session` under the unit budget of 768 ps; in the whole build that input is a register output of gy_session and the path has +335.2 ps. |
-| Layout | Only gy_rxparse (this tree), gy_time and gy_mac (an earlier tree, gy_mac before the FCS select fix) have signed-off layouts. The layouts of gy_rtx, gy_frame, gy_txsched and gy_txspec were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
+| Synthesis | The large build was synthesized from an earlier tree, before the FCS select fix of gy_mac and the mends of six units, and not again on this tree (a whole large synthesis takes over two hours). Its gy_mac lacks the 16 flops of `fcs_q[31:16]` per port. Its worst path, +70.2 ps from a template write register of gy_csr into gy_txspec, has about 750 ps less slack than the same start in the small build, which has not been traced. gy_tcprx_ooo synthesized alone at the large size has -174.9 ps from its input `reset_session` under the unit budget of 768 ps; in the whole build that input is a register output of gy_session and the path has +335.2 ps. |
+| Layout | Only gy_rxparse, gy_time and gy_mac (earlier trees, gy_mac before the FCS select fix; none of the three changed since) have signed-off layouts. gy_txspec, laid out from this tree, routes with no DRC and +340.8 ps of setup at WC but misses hold at BC by 3.7 ps, a miss after two earlier attempts that did not finish. The layouts of gy_rtx, gy_frame and gy_txsched were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
+| Regress seed | `top_small_tx_loss_random_s5` failed in the regress run of this tree: in cycle 250,848 the store model held more outcomes than its limit of 1,024, so its check could not decide. The limit was then raised to 4,096 for another store test, and this seed was not run again. |
 | Gate level | The reset checks (`make gate`, `make gate-gy_toe_small`) ran on netlists of an earlier tree. Only `order_idle` and `rx_deframe`, on seed 1, ran on the small netlist. No large netlist was simulated, and no formal check compares RTL and netlist, so another fault of the synthesis frontend outside what those tests exercise would not be found. |
