@@ -78,5 +78,10 @@ endif
 # extraction differs from the global-route estimate at which it is repaired.
 export HOLD_SLACK_MARGIN = 20
 
+# gy_txspec routed with -3.7 ps of hold at BC against the 20 ps margin
+ifeq ($(GY_TOP),gy_txspec)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # ---- Final report -----------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(GY_ROOT)/syn/signoff.tcl
