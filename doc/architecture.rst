@@ -233,9 +233,13 @@ On the header pulse an acceptance lane reads RCV.NXT, SND.UNA, SND.NXT, the
 TCP state and the receive window scale of the session from flops, and the
 record room of its deframer, and registers the distances of SEG.SEQ and of
 the segment end from RCV.NXT, whether SEG.ACK lies above SND.NXT and whether
-it equals SND.NXT with the SYN outstanding. SND.NXT only grows while a segment
-is parsed, and the venue cannot acknowledge a byte committed after the header,
-so the value at the pulse is exact for these checks. The class is
+it equals SND.NXT with the SYN outstanding. ``session_hot`` shows a commit 9
+to 8 + 3 x PORTS cycles after its broadcast, so each lane also reads a table
+of its port's recent commits (gy_txspec_recent, section 4.2) with the
+header's session, and a hit gives SND.NXT instead. SND.NXT then counts every
+frame that committed on the port up to the cycle before the pulse, which is
+every frame the venue can have received. Both distances of SEG.ACK are formed
+in parallel and the hit selects between the results. The class is
 combinational from these registers, so it is ready for a payload beat in the
 cycle after the pulse. Comparisons use the sign of a 32-bit difference and
 hold across wraparound. A segment passes the ACK check when it has the ACK
@@ -984,11 +988,11 @@ with N the frame length without the FCS.
 SND.UNA, SND.NXT and the venue sequences are read in step 3, after the start
 character and after any earlier frame of the session has been decided. A commit
 of the port that ``session_hot`` does not show yet is taken from the port's
-second table of recent commits, which keeps the end sequence and next venue
-sequence of each commit until ``session_hot`` catches up. Both tables take only
-commits that move SND.NXT (new data with a length, SYN and FIN). A
-retransmission, keepalive or probe ends at or below SND.NXT, and if one that
-commits before ``session_hot`` shows an earlier order were taken in, the next
+table of recent commits in gy_txspec, which keeps the end sequence and next
+venue sequence of each commit until ``session_hot`` catches up. Every table of
+recent commits takes only commits that move SND.NXT (new data with a length,
+SYN and FIN). A retransmission, keepalive or probe ends at or below SND.NXT,
+and if one that commits before ``session_hot`` shows an earlier order were taken in, the next
 new-data frame would reuse the order's sequence space. The sequence number is SND.NXT
 for new data, the staged sequence for a retransmission, SND.UNA for a SYN,
 SND.NXT - 1 for a repeated FIN or a keepalive, and SND.UNA - 1 for a
@@ -1107,8 +1111,10 @@ the status registers. They are written in stage 7 of the pipeline.
    ven_state  Venue state                         gy_txspec
    port       Port of the session                 gy_txsched, gy_rtx
    arm_ok     ESTABLISHED, LIVE, no RTO recovery  gy_txsched
-   snd_una    SND.UNA                             gy_txsched, gy_txspec, gy_rtx
-   snd_nxt    SND.NXT                             gy_txsched, gy_txspec, gy_rtx
+   snd_una    SND.UNA                             gy_txsched, gy_txspec, gy_rtx,
+                                                  gy_tcprx
+   snd_nxt    SND.NXT                             gy_txsched, gy_txspec, gy_rtx,
+                                                  gy_tcprx
    send_limit SND.UNA + min(cwnd, SND.WND, 4064)  gy_txsched, gy_txspec
    out_vseq   Next outbound venue sequence        gy_txspec
    in_vseq    Inbound sequenced messages          gy_txspec

@@ -485,19 +485,31 @@ that finds no free block is dropped and acknowledged (section 4.9.1), so the
 store needs no room in the window. A segment is in the window when
 0 <= SEG.SEQ - RCV.NXT < 0xFFFF << S.
 
-In SYN-SENT a SYN-ACK is taken only when SEG.ACK = ISS + 1 and the SYN has
-been sent. Any other SYN-ACK, and one that arrives before the SYN has been
-sent, is discarded. Nothing is sent for it, and RCV.NXT, the window scale
-and the deframer state are unchanged. RFC 9293 (section 3.10.7.3) would
-answer it with an RST, which the engine does not send.
+SEG.ACK is checked against SND.NXT as the bytes sent define it. A frame of the
+session counts as sent for a segment when it committed on the session's port
+in a cycle before the one in which the segment's header is parsed. The header
+is parsed in cycle r + 8 for an untagged segment whose start character is on
+``xgmii_rx`` in lane 0 of cycle r, and in r + 9 for a tagged segment or a
+start in lane 4 (section 4.9.1). An order commits in cycle F - 1 (section
+3.3), and every other frame in cycle s + 6, where s is the cycle of its start
+character on ``xgmii_tx``. SND.NXT for the segment is the sequence number
+after the last byte, SYN or FIN of the newest frame that counts and carries
+new data, a SYN or a FIN, and ISS when there is none since the open. Every
+frame commits before its last byte is on ``xgmii_tx``, so a segment whose
+start character is on ``xgmii_rx`` after that byte counts the frame.
+
+In SYN-SENT a SYN-ACK is taken only when SEG.ACK = ISS + 1 and the SYN
+counts as sent. Any other SYN-ACK, including one that meets the SYN before
+it counts, is discarded. Nothing is sent for it, and RCV.NXT, the window
+scale and the deframer state are unchanged. RFC 9293 (section 3.10.7.3)
+would answer it with an RST, which the engine does not send.
 
 In a synchronized state a segment is checked in the order of RFC 9293, section
 3.10.7.4, so an unacceptable segment and a SYN are acknowledged before the ACK
 field is looked at. A segment that passes the sequence check without the ACK
-flag is dropped and gets no ACK. One whose SEG.ACK is above SND.NXT, as
-SND.NXT stands when its header is parsed, is dropped and acknowledged at once
-with the current RCV.NXT. Neither delivers a byte, is taken into the store or
-has its FIN taken.
+flag is dropped and gets no ACK. One whose SEG.ACK is above SND.NXT is
+dropped and acknowledged at once with the current RCV.NXT. Neither delivers a
+byte, is taken into the store or has its FIN taken.
 
 An ACK is sent at once for a SYN-ACK taken in SYN-SENT, for a segment in a
 synchronized state that is unacceptable, a duplicate, a SYN or has SEG.ACK

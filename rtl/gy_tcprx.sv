@@ -59,6 +59,37 @@ module gy_tcprx
   logic unused_hot;
   assign unused_hot = ^session_hot;
 
+  // ---- Own commits ahead of session_hot --------------------------------------
+  // session_hot shows a commit only once gy_session has taken its event. The
+  // acknowledgment check reads each port's recent commits with the header's
+  // session, so SND.NXT counts every frame committed before the header.
+
+  logic     [PORTS-1:0] recent_lane_hit;
+  gy_seq_t  [PORTS-1:0] recent_lane_snd_nxt;
+  logic     [PORTS-1:0] recent_vseq_valid;
+  gy_vseq_t [PORTS-1:0] recent_out_vseq;
+
+  // The outbound venue sequence is not held
+  logic unused_recent;
+  assign unused_recent = ^{recent_vseq_valid, recent_out_vseq};
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_recent
+    gy_txspec_recent #(
+        .SESSIONS(SESSIONS),
+        .VSEQ    (1'b0)
+    ) u_recent (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .session_hot           (session_hot),
+        .txspec_commit         (txspec_commit[p]),
+        .read_recent_session   (rxparse_tcprx_hdr[p].session),
+        .recent_read_hit       (recent_lane_hit[p]),
+        .recent_read_snd_nxt   (recent_lane_snd_nxt[p]),
+        .recent_read_vseq_valid(recent_vseq_valid[p]),
+        .recent_read_out_vseq  (recent_out_vseq[p])
+    );
+  end
+
   // ---- Receive configuration -------------------------------------------------
   // MSS and receive window scale are taken from a configuration commit while
   // the session is CLOSED, as gy_txspec takes the SYN options from the header
@@ -174,6 +205,8 @@ module gy_tcprx
         .tcp_state         (tcp_state),
         .snd_una           (snd_una),
         .snd_nxt           (snd_nxt),
+        .recent_hit        (recent_lane_hit[p]),
+        .recent_snd_nxt    (recent_lane_snd_nxt[p]),
         .rcv_scale         (rcv_scale),
         .rcv_mss           (cfg_mss_q),
         .session_port      (cfg_port_q),

@@ -21,6 +21,8 @@ module gy_tcprx_lane
     input gy_tcp_state_e [SESSIONS-1:0]                  tcp_state,
     input gy_seq_t       [SESSIONS-1:0]                  snd_una,
     input gy_seq_t       [SESSIONS-1:0]                  snd_nxt,
+    input logic                                          recent_hit,
+    input gy_seq_t                                       recent_snd_nxt,
     input logic          [SESSIONS-1:0][GY_WSCALE_W-1:0] rcv_scale,
     input logic          [SESSIONS-1:0][           15:0] rcv_mss,
     input gy_port_t      [SESSIONS-1:0]                  session_port,
@@ -59,9 +61,9 @@ module gy_tcprx_lane
   // ---- Header stage ----------------------------------------------------------
   // RCV.NXT, SND.NXT, the window scale and the record room are read in the
   // cycle of the header pulse, and the differences are registered for the
-  // classification that follows. SND.NXT only grows while a segment is
-  // parsed, and the venue cannot acknowledge a byte committed after the
-  // header, so the value at the pulse is exact for the acknowledgment check.
+  // classification that follows. SND.NXT is the end of the port's latest
+  // commit of the session where the recent commits still hold one, because
+  // session_hot shows a commit only some cycles after it.
 
   typedef struct packed {
     gy_sess_t      session;
@@ -111,6 +113,9 @@ module gy_tcprx_lane
   gy_seq_t                         hdr_snd_una;
   gy_seq_t                         hdr_snd_nxt;
   gy_seq_t                         ack_dist;
+  gy_seq_t                         ack_recent_dist;
+  logic                            ack_above;
+  logic                            ack_of_syn;
 
   assign hdr_rcv_nxt = rcv_nxt[SessW'(rxparse_tcprx_hdr.session)];
   assign hdr_runs    = ooo_runs[SessW'(rxparse_tcprx_hdr.session)];
@@ -123,6 +128,13 @@ module gy_tcprx_lane
   assign hdr_load    = rxparse_tcprx_hdr.valid;
   assign hdr_reset   = reset_valid && (reset_session == rxparse_tcprx_hdr.session);
   assign open_reset  = reset_valid && hdr_valid_q && (reset_session == hdr_q.session);
+
+  // Both distances are formed in parallel, and the hit selects the result
+  assign ack_recent_dist = rxparse_tcprx_hdr.ack_num - recent_snd_nxt;
+  assign ack_above = recent_hit ? (!ack_recent_dist[GY_SEQ_W-1] && (ack_recent_dist != '0))
+                                : (!ack_dist[GY_SEQ_W-1] && (ack_dist != '0));
+  assign ack_of_syn = recent_hit ? ((ack_recent_dist == '0) && (hdr_snd_una != recent_snd_nxt))
+                                 : ((ack_dist == '0) && (hdr_snd_una != hdr_snd_nxt));
 
   // Frame marks, tag, host class and verdict detail are checked by the bound
   // checker, not used here
@@ -199,8 +211,8 @@ module gy_tcprx_lane
       hdr_q.rst <= rxparse_tcprx_hdr.rst;
       hdr_q.seq <= rxparse_tcprx_hdr.seq;
       hdr_q.ack_num <= rxparse_tcprx_hdr.ack_num;
-      hdr_q.ack_above <= !ack_dist[GY_SEQ_W-1] && (ack_dist != '0);
-      hdr_q.ack_of_syn <= (ack_dist == '0) && (hdr_snd_una != hdr_snd_nxt);
+      hdr_q.ack_above <= ack_above;
+      hdr_q.ack_of_syn <= ack_of_syn;
       hdr_q.pay_len <= rxparse_tcprx_hdr.pay_len;
       hdr_q.seq_dist <= rxparse_tcprx_hdr.seq - hdr_rcv_nxt;
       hdr_q.end_dist <= rxparse_tcprx_hdr.seq + GY_SEQ_W'(rxparse_tcprx_hdr.pay_len) - hdr_rcv_nxt;

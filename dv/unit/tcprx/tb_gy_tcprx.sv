@@ -140,6 +140,16 @@ module tb_gy_tcprx;
   int unsigned        model_held     [SESSIONS];
   int unsigned        model_cfg_scale[SESSIONS];
   int unsigned        model_mss      [SESSIONS];
+  // SND.NXT after the last frame the test committed, while session_hot
+  // does not show it yet
+  logic        [31:0] model_sent     [SESSIONS];
+  bit                 model_sent_new [SESSIONS];
+
+  // SEG.ACK is checked against the bytes sent: every frame committed before
+  // the header, whether session_hot shows it or not
+  function automatic logic [31:0] sent_nxt(input int unsigned session);
+    return model_sent_new[session] ? model_sent[session] : session_hot[session].snd_nxt;
+  endfunction
 
   function automatic int signed seq_diff(input logic [31:0] a, input logic [31:0] b);
     return int'(a - b);
@@ -419,10 +429,9 @@ module tb_gy_tcprx;
                      len);
     wnd = longint'(16'hFFFF) << model_scale[session];
     x = rules(state, rcv_before, seq, len, syn, ack, fin, rst, wnd, fits, ack_num,
-              session_hot[session].snd_una, session_hot[session].snd_nxt);
+              session_hot[session].snd_una, sent_nxt(session));
     synack_taken = syn && ack && !rst && (state == GY_TCP_SYN_SENT)
-                && synack_acks_syn(ack_num, session_hot[session].snd_una,
-                                   session_hot[session].snd_nxt);
+                && synack_acks_syn(ack_num, session_hot[session].snd_una, sent_nxt(session));
 
     // a reset from the header up to the cycle before the verdict cancels the
     // frame, and a frame cancelled before its first sent beat sends none
@@ -637,6 +646,44 @@ module tb_gy_tcprx;
     end
   endtask
 
+  // A committed frame that moves SND.NXT, on the bus in the current cycle
+  // and cleared at the next falling edge, or one cycle later with later set.
+  // The test records it with note_sent once it counts for a header.
+  task automatic tx_commit(input int unsigned port, input int unsigned session, input gy_txk_e kind,
+                           input logic [31:0] seq, input int unsigned len, input bit later = 0);
+    fork
+      begin
+        if (later) @(negedge clk);
+        txspec_commit[port]           = '0;
+        txspec_commit[port].valid     = 1'b1;
+        txspec_commit[port].commit    = 1'b1;
+        txspec_commit[port].port      = GY_PORT_W'(port);
+        txspec_commit[port].session   = GY_SESS_W'(session);
+        txspec_commit[port].kind      = kind;
+        txspec_commit[port].seq       = seq;
+        txspec_commit[port].len       = GY_LEN_W'(len);
+        txspec_commit[port].syn       = (kind == GY_TXK_SYN);
+        txspec_commit[port].ack_num   = (kind == GY_TXK_SYN) ? '0 : model_rcv[session];
+        txspec_commit[port].sequenced = (kind == GY_TXK_ORDER);
+        if (kind != GY_TXK_SYN) model_ack[session] = 0;
+        @(negedge clk);
+        txspec_commit[port] = '0;
+      end
+    join_none
+  endtask
+
+  task automatic note_sent(input int unsigned session, input logic [31:0] nxt);
+    model_sent[session]     = nxt;
+    model_sent_new[session] = 1;
+  endtask
+
+  // session_hot takes the committed frames, as gy_session does some cycles
+  // after each commit
+  task automatic catch_up(input int unsigned session);
+    session_hot[session].snd_nxt = model_sent[session];
+    model_sent_new[session]      = 0;
+  endtask
+
   task automatic check_ack(input int unsigned session, input bit want, input string what);
     if (tcprx_txsched_ack_req[session] != want) begin
       fail($sformatf("%s: ACK request %0d want %0d", what, tcprx_txsched_ack_req[session], want));
@@ -816,6 +863,8 @@ module tb_gy_tcprx;
       model_scale[s]     = 0;
       model_cfg_scale[s] = 0;
       model_mss[s]       = FULL_SEG;
+      model_sent[s]      = SND_NXT;
+      model_sent_new[s]  = 0;
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1381,6 +1430,100 @@ module tb_gy_tcprx;
       segment(1, 4, model_rcv[4], 3, .ack_num(SND_UNA - 32'd100), .salt(58));
       segment(1, 4, model_rcv[4], 3, .salt(59));
       tx_ack(1, 4, model_rcv[4]);
+      end_test();
+    end
+
+    if (want("tcprx_ack_sent")) begin
+      logic [31:0] cancel_end;
+      logic [31:0] beat_end;
+      logic [31:0] hb_end;
+      begin_test("tcprx_ack_sent");
+      // SEG.ACK is checked against every byte committed on the port before
+      // the header, although session_hot shows SND.NXT without those frames
+      open_session(0, 3, 32'h3300_0000);
+      cancel_end = SND_NXT + 32'd19;
+      beat_end   = cancel_end + 32'd3;
+      hb_end     = beat_end + 32'd3;
+
+      // a cancel committed in the cycle before the header, and the answer
+      // that acknowledges it
+      tx_commit(0, 3, GY_TXK_ORDER, SND_NXT, 19);
+      note_sent(3, cancel_end);
+      segment(0, 3, model_rcv[3], 19, .ack_num(cancel_end), .salt(60));
+      if (model_rcv[3] != 32'h3300_0001 + 32'd19) fail("answer to the cancel not taken");
+      // one byte beyond what was sent is dropped and acknowledged
+      segment(0, 3, model_rcv[3], 19, .ack_num(cancel_end + 32'd1), .salt(61));
+      check_ack(3, 1, "SEG.ACK above the cancel's end");
+      tx_ack(0, 3, model_rcv[3]);
+
+      // a heartbeat committed three cycles before the header
+      tx_commit(0, 3, GY_TXK_HEARTBEAT, cancel_end, 3);
+      note_sent(3, beat_end);
+      step(3);
+      segment(0, 3, model_rcv[3], 3, .ack_num(beat_end), .salt(62));
+      segment(0, 3, model_rcv[3], 3, .ack_num(beat_end + 32'd1000), .salt(63));
+      check_ack(3, 1, "SEG.ACK above the heartbeat's end");
+      tx_ack(0, 3, model_rcv[3]);
+
+      // a frame committed in the header's own cycle is not yet counted
+      tx_commit(0, 3, GY_TXK_HEARTBEAT, beat_end, 3, .later(1));
+      segment(0, 3, model_rcv[3], 3, .ack_num(hb_end), .salt(64));
+      check_ack(3, 1, "SEG.ACK of a frame committed with the header");
+      note_sent(3, hb_end);
+      tx_ack(0, 3, model_rcv[3]);
+      segment(0, 3, model_rcv[3], 3, .ack_num(hb_end), .salt(65));
+
+      // once session_hot shows the frames the same rule holds
+      catch_up(3);
+      step(8);
+      segment(0, 3, model_rcv[3], 3, .ack_num(hb_end), .salt(66));
+      segment(0, 3, model_rcv[3], 3, .ack_num(hb_end + 32'd1), .salt(67));
+      check_ack(3, 1, "SEG.ACK above SND.NXT once shown");
+      tx_ack(0, 3, model_rcv[3]);
+      session_hot[3].snd_nxt = SND_NXT;
+      end_test();
+    end
+
+    if (want("tcprx_synack_sent")) begin
+      logic [31:0] iss;
+      begin_test("tcprx_synack_sent");
+      // A SYN-ACK of ISS + 1 is taken when the SYN committed on the port
+      // before its header, although session_hot still shows SND.NXT = ISS
+      iss = 32'h5500_0000;
+      close_session(7);
+      configure(7, model_cfg_scale[7], model_mss[7], 1);
+      session_hot[7].tcp_state = GY_TCP_SYN_SENT;
+      session_hot[7].snd_una   = iss;
+      session_hot[7].snd_nxt   = iss;
+
+      // a SYN committed in the header's own cycle is not yet sent for it
+      tx_commit(1, 7, GY_TXK_SYN, iss, 0, .later(1));
+      segment(1, 7, 32'h9100_0000, 0, .syn(1), .ack(1), .ack_num(iss + 32'd1));
+      check_ack(7, 0, "SYN-ACK with the SYN's commit");
+      note_sent(7, iss + 32'd1);
+      segment(1, 7, 32'h9100_0000, 0, .syn(1), .ack(1), .ack_num(iss + 32'd2));
+      check_ack(7, 0, "SYN-ACK above ISS + 1");
+
+      // the next connection's SYN commits in the cycle before the header
+      close_session(7);
+      iss = iss + 32'h0100_0000;
+      session_hot[7].tcp_state = GY_TCP_SYN_SENT;
+      session_hot[7].snd_una   = iss;
+      session_hot[7].snd_nxt   = iss;
+      model_sent_new[7]        = 0;
+      tx_commit(1, 7, GY_TXK_SYN, iss, 0);
+      note_sent(7, iss + 32'd1);
+      segment(1, 7, 32'h9200_0000, 0, .syn(1), .ack(1), .ack_num(iss + 32'd1));
+      check_ack(7, 1, "SYN-ACK of the SYN");
+      if (model_rcv[7] != 32'h9200_0001) fail("SYN-ACK of the SYN not taken");
+      catch_up(7);
+      session_hot[7].tcp_state = GY_TCP_ESTABLISHED;
+      session_hot[7].snd_una   = iss + 32'd1;
+      tx_ack(1, 7, model_rcv[7]);
+      segment(1, 7, model_rcv[7], 30, .ack_num(iss + 32'd1), .salt(68));
+      tx_ack(1, 7, model_rcv[7]);
+      session_hot[7].snd_una = SND_UNA;
+      session_hot[7].snd_nxt = SND_NXT;
       end_test();
     end
 

@@ -6,6 +6,9 @@
 
 // The shared package holds sizes for every unit, and a unit test uses few.
 lint_off -rule UNUSEDPARAM -file "*rtl/gy_pkg.sv"
+// gy_tcprx takes the recent-commit store and its types from the transmit
+// package, whose frame layout constants it does not use.
+lint_off -rule UNUSEDPARAM -file "*rtl/gy_txspec_pkg.sv"
 // A package field named abort is part of the order port.
 lint_off -rule SYMRSVDWORD -file "*rtl/gy_pkg.sv"
 // Stimulus is applied with blocking assignments at the falling edge.

@@ -8,11 +8,13 @@ TCPRX_TESTS   := tcprx_synack tcprx_in_order tcprx_delayed_ack tcprx_full_size \
                  tcprx_room_refuse tcprx_room_lag tcprx_wscale tcprx_reset_frame tcprx_clear_wait
 TCPRX_TESTS   += tcprx_foreign_port
 TCPRX_TESTS   += tcprx_synack_unacked tcprx_ack_check
+TCPRX_TESTS   += tcprx_ack_sent tcprx_synack_sent
 TCPRX_DIR     := $(BUILD_DIR)/dv_unit_tcprx
 TCPRX_SIM     := $(TCPRX_DIR)/tb_gy_tcprx
 TCPRX_SEED    ?= 5
 TCPRX_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
-                 rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
+                 rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_txspec_pkg.sv rtl/gy_txspec_recent.sv \
+                 rtl/chk/gy_txspec_recent_chk.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
                  rtl/gy_ram_1r1w.sv rtl/gy_ram_1r1w_chk.sv rtl/gy_tcprx_ooo_wr.sv \
                  rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo_tags.sv rtl/gy_tcprx_ooo_row.sv \
                  rtl/gy_tcprx_ooo_runs.sv rtl/gy_tcprx_ooo_merge.sv rtl/gy_tcprx_ooo_release.sv \
@@ -48,7 +50,8 @@ PAIR_DIR     := $(BUILD_DIR)/dv_unit_rx_pair
 PAIR_SIM     := $(PAIR_DIR)/tb_gy_rx_pair
 PAIR_SEED    ?= 3
 PAIR_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
-                rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
+                rtl/gy_pkg.sv rtl/gy_tcprx_pkg.sv rtl/gy_txspec_pkg.sv rtl/gy_txspec_recent.sv \
+                rtl/chk/gy_txspec_recent_chk.sv rtl/gy_tcprx_lane.sv rtl/gy_tcprx_ack.sv \
                 rtl/gy_tcprx_ooo_wr.sv rtl/gy_tcprx_ooo_drain.sv rtl/gy_tcprx_ooo_tags.sv \
                 rtl/gy_tcprx_ooo_row.sv rtl/gy_tcprx_ooo_runs.sv rtl/gy_tcprx_ooo_merge.sv \
                 rtl/gy_tcprx_ooo_release.sv rtl/gy_tcprx_ooo.sv \
