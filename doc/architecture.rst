@@ -1154,6 +1154,13 @@ delivered-segment commits only when the gap before it was not also short.
 The overflow assertions stay armed in every test, and the fill and spacing
 assertions in every test that keeps to the specified rate.
 
+A transmit commit made before a received segment's header is parsed is
+posted at least 5 cycles ahead of the segment's event, and round robin
+serves it before the segment queue can be served twice, so the session takes
+every frame that the acceptance lane counted for the segment's ACK before it
+takes the segment. No ordering between the two queues is needed, and
+``a_commit_before_seg`` checks the order at the specified rate.
+
 .. table:: Event sources
 
    ===================== =========== ===========================================

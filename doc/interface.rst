@@ -1304,6 +1304,18 @@ more than one entry. A delivered-segment commit queue holds at most two, one
 drained commit and one live commit. The bound checker
 asserts these fill levels.
 
+A received segment whose start character is on ``xgmii_rx`` in cycle ``r`` has
+its header parsed in ``r + 8`` or ``r + 9`` (section 4.9.1), which is no later
+than its terminate cycle ``t``, because a frame is at least 64 bytes long. Its
+event is posted in ``t + 4``, so a transmit commit made before the header is
+posted at least 5 cycles ahead of the segment's event. The commit waits at
+most 3 x PORTS cycles. The two can meet only in the large build, in the sixth
+cycle of the commit's wait, and a commit still waiting then has seen each of
+the five other queues served once, the segment queue included, so round robin
+takes the commit first. A segment that passes the acknowledgment check of
+section 4.6 therefore finds every byte it acknowledges in SND.NXT, and its new
+ACK moves SND.UNA (section 5.4). The bound checker asserts this order.
+
 Timer expiries, commands, framing errors, configuration commits, sweep
 completions and venue session records are not counted in the bound. They wait
 as per-session flags or behind a ready handshake and take the cycles that the

@@ -18,6 +18,8 @@ module gy_session_chk
     input logic                                                   session_csr_event_valid,
     input gy_sess_t                                               session_csr_event_session,
     input gy_sess_hot_t     [SESSIONS-1:0]                        session_hot,
+    input logic                                                   in_pipe_valid,
+    input gy_ss_ev_t                                              in_pipe_ev,
     input logic             [SESSIONS-1:0]                        session_csr_wait,
     input logic                                                   write_s7,
     input gy_ss_stage_t                                           pipe_s7,
@@ -212,6 +214,21 @@ module gy_session_chk
     a_frame_spacing :
     assert property (@(posedge clk) disable iff (!rst_n || !spacing_check)
       frc_event |-> (6'(frc_gap_q) + 6'(frc_prev_q) >= 6'd9));
+
+    // A received segment's header is parsed no later than its terminate
+    // cycle t and its event is posted in t + 4, so a transmit commit posted
+    // before the header is at least 5 cycles older than the event. Such a
+    // commit must be taken first, or its ACK would find SND.NXT short of it.
+    // Each queue holds one entry at these rates, so the gaps since the last
+    // posts give the ages of the waiting entries.
+    logic seg_issue;
+
+    assign seg_issue = in_pipe_valid && (in_pipe_ev.kind == GY_SS_EV_SEG)
+                    && (32'(in_pipe_ev.seg.port) == p);
+
+    a_commit_before_seg :
+    assert property (@(posedge clk) disable iff (!rst_n || !spacing_check)
+      (seg_issue && (txc_count[p] != '0)) |-> (6'(txc_gap_q) < 6'(seg_gap_q) + 6'd5));
 
     a_rec_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -413,7 +430,7 @@ module gy_session_chk
                         pipe_s7.ctl.hot.nxt, pipe_s7.ctl.hot.port, pipe_s7.ctl.hot.ven_state,
                         pipe_s7.ctl.hot.out_vseq, pipe_s7.ctl.hot.in_vseq, pipe_s7.ctl.hot.req,
                         frame_session_commit, txspec_commit, csr_session_cmd.cmd, csr_session_cfg,
-                        session_tcprx_reset_session, session_hot};
+                        session_tcprx_reset_session, session_hot, in_pipe_ev};
 
 endmodule
 
