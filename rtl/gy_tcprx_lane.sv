@@ -129,11 +129,13 @@ module gy_tcprx_lane
   assign hdr_reset   = reset_valid && (reset_session == rxparse_tcprx_hdr.session);
   assign open_reset  = reset_valid && hdr_valid_q && (reset_session == hdr_q.session);
 
-  // Both distances are formed in parallel, and the hit selects the result
+  // Both distances are formed in parallel, and the hit selects the result.
+  // An entry can outlive a session reset until the next SYN replaces it, so
+  // in SYN-SENT a held end counts only as the SYN's own, ISS + 1.
   assign ack_recent_dist = rxparse_tcprx_hdr.ack_num - recent_snd_nxt;
   assign ack_above = recent_hit ? (!ack_recent_dist[GY_SEQ_W-1] && (ack_recent_dist != '0))
                                 : (!ack_dist[GY_SEQ_W-1] && (ack_dist != '0));
-  assign ack_of_syn = recent_hit ? ((ack_recent_dist == '0) && (hdr_snd_una != recent_snd_nxt))
+  assign ack_of_syn = recent_hit ? ((ack_recent_dist == '0) && (recent_snd_nxt == hdr_snd_una + 1'b1))
                                  : ((ack_dist == '0) && (hdr_snd_una != hdr_snd_nxt));
 
   // Frame marks, tag, host class and verdict detail are checked by the bound
