@@ -1527,6 +1527,62 @@ module tb_gy_tcprx;
       end_test();
     end
 
+    if (want("tcprx_synack_stale")) begin
+      logic [31:0] old_end;
+      logic [31:0] iss;
+      bit          held;
+      begin_test("tcprx_synack_stale");
+      // The old connection's last commit is still held after a session
+      // reset, ahead of the new ISS. A SYN-ACK acknowledging its end is
+      // discarded until the new SYN commits, and then ISS + 1 is taken.
+      close_session(1);
+      open_session(0, 1, 32'h5600_0000);
+      old_end = SND_NXT + 32'd19;
+      tx_commit(0, 1, GY_TXK_ORDER, SND_NXT, 19);
+      note_sent(1, old_end);
+      step(2);
+
+      // reset, and a new ISS with the old end above it
+      close_session(1);
+      iss = old_end - 32'd1000;
+      configure(1, model_cfg_scale[1], model_mss[1], 0);
+      session_hot[1].tcp_state = GY_TCP_SYN_SENT;
+      session_hot[1].snd_una   = iss;
+      session_hot[1].snd_nxt   = iss;
+      model_sent_new[1]        = 0;
+
+      // the old end is held, and a SYN-ACK of it is no SYN-ACK of this SYN
+      held = 0;
+      for (int e = 0; e < $size(u_dut.g_recent[0].u_recent.entry_q); e++) begin
+        if (u_dut.g_recent[0].u_recent.entry_q[e].valid
+            && int'(u_dut.g_recent[0].u_recent.entry_q[e].session) == 1
+            && u_dut.g_recent[0].u_recent.entry_q[e].end_seq == old_end) begin
+          held = 1;
+        end
+      end
+      if (!held) fail("old connection's commit not held at the SYN-ACK");
+      segment(0, 1, 32'h9300_0000, 0, .syn(1), .ack(1), .ack_num(old_end));
+      check_ack(1, 0, "SYN-ACK of the old connection's end");
+      if (model_rcv[1] != '0) fail("SYN-ACK of the old connection's end taken");
+
+      // the new SYN commits, and the SYN-ACK of ISS + 1 opens the session
+      tx_commit(0, 1, GY_TXK_SYN, iss, 0);
+      note_sent(1, iss + 32'd1);
+      segment(0, 1, 32'h9400_0000, 0, .syn(1), .ack(1), .ack_num(iss + 32'd1));
+      check_ack(1, 1, "SYN-ACK of the new SYN");
+      if (model_rcv[1] != 32'h9400_0001) fail("SYN-ACK of the new SYN not taken");
+      catch_up(1);
+      session_hot[1].tcp_state = GY_TCP_ESTABLISHED;
+      session_hot[1].snd_una   = iss + 32'd1;
+      tx_ack(0, 1, model_rcv[1]);
+      segment(0, 1, model_rcv[1], 30, .ack_num(iss + 32'd1), .salt(69));
+      tx_ack(0, 1, model_rcv[1]);
+      session_hot[1].snd_una = SND_UNA;
+      session_hot[1].snd_nxt = SND_NXT;
+      model_sent[1]          = SND_NXT;
+      end_test();
+    end
+
     step(4);
     $finish;
   end

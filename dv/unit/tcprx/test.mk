@@ -8,7 +8,7 @@ TCPRX_TESTS   := tcprx_synack tcprx_in_order tcprx_delayed_ack tcprx_full_size \
                  tcprx_room_refuse tcprx_room_lag tcprx_wscale tcprx_reset_frame tcprx_clear_wait
 TCPRX_TESTS   += tcprx_foreign_port
 TCPRX_TESTS   += tcprx_synack_unacked tcprx_ack_check
-TCPRX_TESTS   += tcprx_ack_sent tcprx_synack_sent
+TCPRX_TESTS   += tcprx_ack_sent tcprx_synack_sent tcprx_synack_stale
 TCPRX_DIR     := $(BUILD_DIR)/dv_unit_tcprx
 TCPRX_SIM     := $(TCPRX_DIR)/tb_gy_tcprx
 TCPRX_SEED    ?= 5
