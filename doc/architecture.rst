@@ -127,11 +127,12 @@ never grants a session that has a frame granted and not yet committed or
 aborted.
 
 ``rtx_txsched_stage`` is a level per port while a staged retransmission
-waits. At grant the segment must lie in [SND.UNA, SND.NXT). If it does,
-``txsched_rtx_grant`` pulses with the grant, and the staging buffer stays
-unchanged until the frame's commit. If it does not, ``txsched_rtx_discard``
-pulses, the buffer is freed and ``gy_rtx`` restages from the current
-SND.UNA if data is still outstanding.
+waits. At grant the segment must lie in [SND.UNA, SND.NXT) and end at or
+below the send limit. If it does, ``txsched_rtx_grant`` pulses with the
+grant, and the staging buffer stays unchanged until the frame's commit. If it
+does not, ``txsched_rtx_discard`` pulses, the buffer is freed and ``gy_rtx``
+cuts the rest of the command again within the current SND.UNA, SND.NXT and
+send limit, or ends the command when nothing fits.
 
 2.5 Reads with fixed latency
 ----------------------------
@@ -1109,7 +1110,7 @@ the status registers. They are written in stage 7 of the pipeline.
    arm_ok     ESTABLISHED, LIVE, no RTO recovery  gy_txsched
    snd_una    SND.UNA                             gy_txsched, gy_txspec, gy_rtx
    snd_nxt    SND.NXT                             gy_txsched, gy_txspec, gy_rtx
-   send_limit SND.UNA + min(cwnd, SND.WND, 4064)  gy_txsched, gy_txspec
+   send_limit SND.UNA + min(cwnd, SND.WND, 4064)  gy_txsched, gy_txspec, gy_rtx
    out_vseq   Next outbound venue sequence        gy_txspec
    in_vseq    Inbound sequenced messages          gy_txspec
    ========== =================================== ==============================
@@ -1379,9 +1380,10 @@ queued or streams an append, or the session has an append or commit in
 progress. A commit that finds the port's append stream busy waits in the
 assembler's job queue, out of the sequencer's sight, and the stream runs
 without a gap until that queue is empty, so waiting for the stream covers
-it. The sequencer then clips the range to [max(resume point, SND.UNA),
-min(stop, SND.NXT)], cuts a segment of at
-most 198 bytes untagged or 194 bytes tagged, reads its ring words, aligns them into a 25-beat staging buffer
+it. The sequencer then samples SND.UNA, SND.NXT, the send limit and the tag
+of the session, clips the range to [max(resume point, SND.UNA), min(stop,
+SND.NXT, send limit)), cuts a segment of at most 198 bytes untagged or 194
+bytes tagged, reads its ring words, aligns them into a 25-beat staging buffer
 of flops and forms the ones-complement payload sum. The segment is offered on
 ``rtx_txsched_stage``.
 
@@ -1389,10 +1391,16 @@ A grant holds the buffer while the assembler reads it one beat per cycle. The
 frame commits in step 8, before its last beats are read, so the buffer is
 held until the commit has arrived and the read address has passed the
 segment's last beat. The commit moves the resume point to the segment end,
-and the next segment is cut once the buffer is free. A discard frees the buffer and the sequencer restages
-from the larger of the segment start and the current SND.UNA. A cumulative ACK
-moves the resume point up. An empty range, a range over 4,064 bytes or a
-session in a state that sends no data ends the command.
+and the next segment is cut once the buffer is free. A discard frees the
+buffer, and the sequencer samples the session again and cuts from the larger
+of the segment start and the current SND.UNA. A segment is therefore
+discarded again only when SND.UNA, the send limit or the tag changed after
+the sequencer sampled them. A cumulative ACK moves the resume point up. An
+empty range, a range over 4,064 bytes or a session in a state that sends no
+data ends the command. A send limit at or below the resume point gives an
+empty range, so a command never waits for the window and never holds the
+port's later commands. The session retransmits again at its next new ACK in
+RTO recovery or at its next timeout (section 5.4).
 
 6.3 Order table
 ---------------

@@ -295,8 +295,13 @@ end at or below the send limit. An order is held to it at its arm (section
 grant.
 
 A retransmission resends bytes in [SND.UNA, SND.NXT) and ends at or below
-the send limit. It is cut at the largest payload that keeps the frame within
-256 bytes with its FCS, which is 198 bytes untagged and 194 bytes tagged.
+the send limit. Each segment is cut within SND.UNA, SND.NXT and the send
+limit as they stand when it is cut, and is checked against them again at its
+grant (section 8). When nothing of the retransmission is left below the send
+limit, it ends and the session waits for an ACK or its next timeout, so the
+port's other retransmissions go ahead. A segment is cut at the largest payload
+that keeps the frame within 256 bytes with its FCS, which is 198 bytes
+untagged and 194 bytes tagged.
 The cut uses the tag of the session's header template (word 3) when the
 segment is staged. If the template enables the tag by the cycle of the grant,
 a write in that cycle included, a staged segment longer than 194 bytes is
@@ -1383,12 +1388,12 @@ SND.NXT - SND.UNA.
    Timeout               The RTO doubles (at most 60 s) and is kept until the next
                          sample. ssthresh = max(flight / 2, 2 SMSS), cwnd = SMSS,
                          the recovery point is SND.NXT, and the session resends
-                         from SND.UNA. Arms are refused (SESSION) until SND.UNA
-                         passes the recovery point. A FIN with nothing below it
-                         outstanding is sent again at once. A FIN above
-                         unacknowledged data is sent again only after the
-                         retransmission that ends at SND.NXT - 1 or a new ACK
-                         of SND.NXT - 1, so the resend starts at SND.UNA
+                         from SND.UNA within the send limit (section 3.4). Arms are
+                         refused (SESSION) until SND.UNA passes the recovery point.
+                         A FIN with nothing below it outstanding is sent again at
+                         once. A FIN above unacknowledged data is sent again only
+                         after the retransmission that ends at SND.NXT - 1 or a new
+                         ACK of SND.NXT - 1, so the resend starts at SND.UNA
    Retry limit           A timeout that finds SHADOW_RTO[19:16] timeouts since the
                          last new ACK, or since the last ACK that showed a zero
                          window, closes the connection (section 5.2)
@@ -1860,7 +1865,7 @@ session, port, ring, table set or register.
    * - Orders starting on both ports in one cycle
      - Port 0 reported in s + 1, port 1 in s + 2
    * - Staged retransmission and an ACK or window change before its grant
-     - Checked at grant. A segment outside [SND.UNA, SND.NXT) or past the send limit is discarded and restaged from the current SND.UNA
+     - Checked at grant. A segment outside [SND.UNA, SND.NXT) or past the send limit is discarded, and the rest is cut again from the larger of its start and the current SND.UNA within the current send limit. When nothing fits, the retransmission ends (section 3.4)
    * - Appends of both ports and a staging read on the ring RAM
      - Appends first, staging reads in free cycles
    * - Venue record and an arm on one order-table set

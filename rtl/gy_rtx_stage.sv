@@ -99,6 +99,7 @@ module gy_rtx_stage
   gy_seq_t                       stop_q;
   gy_seq_t                       una_q;
   gy_seq_t                       nxt_q;
+  gy_seq_t                       send_limit_q;
   logic                          open_q;
   logic                          tagged_q;
   gy_seq_t                       start_q;
@@ -236,22 +237,47 @@ module gy_rtx_stage
   end
 
   // ---- Planning --------------------------------------------------------------
-  // Load samples the session's window once no append of it is pending, plan
-  // clips the range to [SND.UNA, SND.NXT), trim takes the remainder and size
-  // cuts one segment from it.
+  // Load samples SND.UNA, SND.NXT and the send limit once no append of the
+  // session is pending, plan clips the range to [SND.UNA, min(SND.NXT, send
+  // limit)), trim takes the remainder and size cuts one segment from it. The
+  // scheduler discards a cut past the send limit and the stage loads again,
+  // so the range is clipped to the limit to avoid cutting the same segment
+  // until the window opens.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      una_q    <= '0;
-      nxt_q    <= '0;
-      open_q   <= 1'b0;
-      tagged_q <= 1'b0;
+      una_q        <= '0;
+      nxt_q        <= '0;
+      send_limit_q <= '0;
+      open_q       <= 1'b0;
+      tagged_q     <= 1'b0;
     end else if (load_go) begin
       una_q <= hot.snd_una;
       nxt_q <= hot.snd_nxt;
+      send_limit_q <= hot.send_limit;
       tagged_q <= stage_tagged;
       open_q <= (hot.tcp_state == GY_TCP_ESTABLISHED) || (hot.tcp_state == GY_TCP_FIN_WAIT_1)
               || (hot.tcp_state == GY_TCP_CLOSING) || (hot.tcp_state == GY_TCP_CLOSE_WAIT)
               || (hot.tcp_state == GY_TCP_LAST_ACK);
+    end
+  end
+
+  // Smallest of stop, SND.NXT and the send limit, by three compares in parallel
+  logic    stop_below_nxt;
+  logic    stop_below_send;
+  logic    nxt_below_send;
+  gy_seq_t plan_limit;
+
+  assign stop_below_nxt  = $signed(stop_q - nxt_q) < 0;
+  assign stop_below_send = $signed(stop_q - send_limit_q) < 0;
+  assign nxt_below_send  = $signed(nxt_q - send_limit_q) < 0;
+
+  always_comb begin
+    if (stop_below_nxt && stop_below_send) begin
+      plan_limit = stop_q;
+    end else if (!stop_below_nxt && nxt_below_send) begin
+      plan_limit = nxt_q;
+    end else begin
+      plan_limit = send_limit_q;
     end
   end
 
@@ -261,7 +287,7 @@ module gy_rtx_stage
       limit_q <= '0;
     end else if (state_q == ST_PLAN) begin
       start_q <= ($signed(next_q - una_q) > 0) ? next_q : una_q;
-      limit_q <= ($signed(stop_q - nxt_q) < 0) ? stop_q : nxt_q;
+      limit_q <= plan_limit;
     end
   end
 

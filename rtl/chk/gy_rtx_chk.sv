@@ -242,20 +242,77 @@ module gy_rtx_chk
       !(txsched_rtx_grant[p] && txsched_rtx_discard[p]));
 `endif
 
-    // Largest payload that keeps the frame within 256 bytes with its FCS
-    gy_len_t stage_max;
+    // ---- Staged segment against its load ------------------------------------
+    // The stage samples SND.UNA, SND.NXT, the send limit and the tag of its
+    // session at load, after its last staged cycle or after its session
+    // changed. While none of them has changed since, a newly staged segment
+    // lies in [SND.UNA, min(SND.NXT, send limit)] and fits the tag. A tag
+    // switched on later leaves a longer untagged segment staged until the
+    // scheduler discards it.
+    gy_sess_hot_t stage_hot;
+    logic         stage_tag;
+    gy_len_t      stage_max;
+    gy_seq_t      stage_end;
+    gy_sess_t     plan_session_q;
+    gy_seq_t      plan_una_q;
+    gy_seq_t      plan_nxt_q;
+    gy_seq_t      plan_limit_q;
+    logic         plan_tag_q;
+    logic         plan_quiet_q;
+    logic         stage_valid_q;
+    logic         plan_same;
+    logic         stage_fresh;
+    logic         stage_in_plan;
 
-    assign stage_max = tagged_q[stage.session[SESS_IDX_W-1:0]] ? gy_len_t'(GY_RTX_PAY_TAGGED)
-                                                              : gy_len_t'(GY_RTX_PAY_UNTAGGED);
+    assign stage_hot = session_hot[stage.session[SESS_IDX_W-1:0]];
+    assign stage_tag = tagged_q[stage.session[SESS_IDX_W-1:0]];
+    assign stage_max = stage_tag ? gy_len_t'(GY_RTX_PAY_TAGGED) : gy_len_t'(GY_RTX_PAY_UNTAGGED);
+    assign stage_end = stage.seq + gy_seq_t'(stage.len);
+    assign plan_same = (stage.session == plan_session_q) && (stage_hot.snd_una == plan_una_q)
+                    && (stage_hot.snd_nxt == plan_nxt_q) && (stage_hot.send_limit == plan_limit_q)
+                    && (stage_tag == plan_tag_q);
+    assign stage_fresh = stage.valid && !stage_valid_q && plan_quiet_q && plan_same;
+    assign stage_in_plan = ($signed(stage.seq - stage_hot.snd_una) >= 0)
+                        && ($signed(stage_hot.snd_nxt - stage_end) >= 0)
+                        && ($signed(stage_hot.send_limit - stage_end) >= 0)
+                        && (stage.len <= stage_max);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plan_session_q <= '0;
+        plan_una_q     <= '0;
+        plan_nxt_q     <= '0;
+        plan_limit_q   <= '0;
+        plan_tag_q     <= 1'b0;
+        plan_quiet_q   <= 1'b0;
+        stage_valid_q  <= 1'b0;
+      end else begin
+        plan_session_q <= stage.session;
+        plan_una_q     <= stage_hot.snd_una;
+        plan_nxt_q     <= stage_hot.snd_nxt;
+        plan_limit_q   <= stage_hot.send_limit;
+        plan_tag_q     <= stage_tag;
+        plan_quiet_q   <= stage.valid || (stage.session != plan_session_q)
+                        || (plan_quiet_q && plan_same);
+        stage_valid_q  <= stage.valid;
+      end
+    end
 
     f_stage_len :
     assert property (@(posedge clk)
-      !rst_n || !stage.valid || ((stage.len != '0) && (stage.len <= stage_max)));
+      !rst_n || !stage.valid
+      || ((stage.len != '0) && (stage.len <= gy_len_t'(GY_RTX_PAY_UNTAGGED))));
+
+    f_stage_in_plan :
+    assert property (@(posedge clk) !rst_n || !stage_fresh || stage_in_plan);
 
 `ifndef FORMAL
     a_stage_len :
     assert property (@(posedge clk) disable iff (!rst_n)
-      stage.valid |-> ((stage.len != '0) && (stage.len <= stage_max)));
+      stage.valid |-> ((stage.len != '0) && (stage.len <= gy_len_t'(GY_RTX_PAY_UNTAGGED))));
+
+    a_stage_in_plan :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_fresh |-> stage_in_plan);
 `endif
 
     // ---- Committed frames owed to the ring -----------------------------------
@@ -419,7 +476,7 @@ module gy_rtx_chk
     assert property (@(posedge clk) !rst_n || (&read_ok));
 
     logic unused_port;
-    assign unused_port = ^{beat.data, beat_hot, stage, commit};
+    assign unused_port = ^{beat.data, beat_hot, stage, commit, stage_hot};
   end : g_port
 
   logic unused_chk;

@@ -123,6 +123,16 @@ module tb_gy_rtx;
     return 256 - 4 - 54 - (vlan_tag[s] ? 4 : 0);
   endfunction
 
+  // Range check of the scheduler at grant
+  function automatic bit segment_fits(int s, gy_seq_t seq, int len);
+    gy_seq_t stop;
+    int      most;
+    stop = seq + gy_seq_t'(len);
+    most = seg_max(s);
+    return (len > 0) && (len <= most) && (int'(seq - hot[s].snd_una) >= 0)
+        && (int'(hot[s].snd_nxt - stop) >= 0) && (int'(hot[s].send_limit - stop) >= 0);
+  endfunction
+
   task automatic set_tag(int s, bit tag);
     tpl_wr         = '0;
     tpl_wr.valid   = 1'b1;
@@ -134,12 +144,26 @@ module tb_gy_rtx;
     tpl_wr = '0;
   endtask
 
+  // The send limit is SND.UNA plus the window term, min(cwnd, SND.WND, 4064)
+  gy_seq_t window[SESSIONS];
+
+  task automatic set_una(int s, gy_seq_t una);
+    hot[s].snd_una    = una;
+    hot[s].send_limit = una + window[s];
+  endtask
+
+  task automatic set_window(int s, gy_seq_t term);
+    window[s]         = term;
+    hot[s].send_limit = hot[s].snd_una + term;
+  endtask
+
   task automatic set_session(int s, int p, gy_seq_t iss);
     hot[s].tcp_state = GY_TCP_ESTABLISHED;
     hot[s].ven_state = GY_VEN_LIVE;
     hot[s].port      = gy_port_t'(p);
-    hot[s].snd_una   = iss;
     hot[s].snd_nxt   = iss;
+    window[s]        = gy_seq_t'(GY_RING_LIMIT);
+    set_una(s, iss);
   endtask
 
   // Commit in one cycle, beats from the next cycle; SND.NXT follows the commit
@@ -187,10 +211,10 @@ module tb_gy_rtx;
   endtask
 
   task automatic do_free(int s, gy_seq_t una);
-    free.valid     = 1'b1;
-    free.session   = gy_sess_t'(s);
-    free.snd_una   = una;
-    hot[s].snd_una = una;
+    free.valid   = 1'b1;
+    free.session = gy_sess_t'(s);
+    free.snd_una = una;
+    set_una(s, una);
     tick();
     free = '0;
   endtask
@@ -376,8 +400,9 @@ module tb_gy_rtx;
     rd_addr = '0;
     tpl_wr  = '0;
     for (int s = 0; s < SESSIONS; s++) begin
-      hot[s]    = '0;
+      hot[s]      = '0;
       vlan_tag[s] = 1'b0;
+      window[s]   = '0;
     end
     tick(3);
     rst_n = 1'b1;
@@ -589,6 +614,236 @@ module tb_gy_rtx;
     expect_segments(0, 1, 32'd900, 32'd1190);
   endtask
 
+  // Scheduler model for a bounded number of cycles, keeping every granted
+  // segment. A discarded segment must be cut again within the current send
+  // limit, so a segment staged after a discard while its session's hot
+  // fields and tag are unchanged must fit.
+  typedef struct {
+    int      s;
+    gy_seq_t seq;
+    int      len;
+  } segment_t;
+
+  segment_t granted[$];
+  segment_t wanted [$];
+
+  task automatic serve(int p, int cycles);
+    bit           recut;
+    int           recut_s;
+    gy_sess_hot_t recut_hot;
+    bit           recut_tag;
+    int           repeats;
+    recut   = 1'b0;
+    repeats = 0;
+    for (int i = 0; i < cycles; i++) begin
+      if (stage[p].valid) begin
+        gy_rtx_stage_t st;
+        int            s;
+        bit            fits;
+        st   = stage[p];
+        s    = int'(st.session);
+        fits = segment_fits(s, st.seq, int'(st.len));
+        if (recut && (s == recut_s) && (hot[s] == recut_hot) && (vlan_tag[s] == recut_tag)
+            && !fits) begin
+          if (repeats == 0) begin
+            fail($sformatf(
+                 "port %0d: discarded segment of session %0d cut again as [%0d,+%0d) past send limit %0d",
+                 p,
+                 s,
+                 st.seq,
+                 st.len,
+                 hot[s].send_limit
+                 ));
+          end
+          repeats++;
+        end
+        recut = 1'b0;
+        if (fits) begin
+          check_contents(p);
+          granted.push_back('{s: s, seq: st.seq, len: int'(st.len)});
+          pulse_grant(p);
+          tick(3);
+          rtx_commit(p, s, 1'b1);
+        end else begin
+          recut     = 1'b1;
+          recut_s   = s;
+          recut_hot = hot[s];
+          recut_tag = vlan_tag[s];
+          pulse_discard(p);
+        end
+      end else begin
+        tick();
+      end
+    end
+    if (repeats > 1) begin
+      $display("INFO %s: the same segment was discarded %0d more times", test_name, repeats);
+    end
+  endtask
+
+  task automatic want(int s, gy_seq_t seq, int len);
+    wanted.push_back('{s: s, seq: seq, len: len});
+  endtask
+
+  task automatic check_granted(string what);
+    for (int i = 0; i < granted.size() || i < wanted.size(); i++) begin
+      if (i >= granted.size()) begin
+        fail($sformatf(
+             "%s: s%0d [%0d,+%0d) not granted", what, wanted[i].s, wanted[i].seq, wanted[i].len));
+      end else if (i >= wanted.size()) begin
+        fail($sformatf(
+             "%s: unexpected s%0d [%0d,+%0d) granted",
+             what,
+             granted[i].s,
+             granted[i].seq,
+             granted[i].len
+             ));
+      end else if (granted[i] != wanted[i]) begin
+        fail($sformatf(
+             "%s: s%0d [%0d,+%0d) granted, expected s%0d [%0d,+%0d)",
+             what,
+             granted[i].s,
+             granted[i].seq,
+             granted[i].len,
+             wanted[i].s,
+             wanted[i].seq,
+             wanted[i].len
+             ));
+      end
+    end
+    granted.delete();
+    wanted.delete();
+  endtask
+
+  // A send limit that falls below a command's stop while the command is
+  // served. Sessions 0 and 4 have 492 bytes outstanding in 41-byte orders
+  // and sessions 1 and 5 one order each, all untagged on port 0. A cut past
+  // the send limit must not hold the port, so the other session is served
+  // next.
+  gy_seq_t shrink_base[SESSIONS];
+
+  task automatic shrink_setup();
+    shrink_base[0] = 32'hFFFF_FF00;
+    shrink_base[1] = 32'd7000;
+    shrink_base[4] = 32'h0001_2345;
+    shrink_base[5] = 32'h0003_0010;
+    for (int s = 0; s < 6; s++) begin
+      if (s != 2 && s != 3) begin
+        set_session(s, 0, shrink_base[s]);
+      end
+    end
+    for (int i = 0; i < 12; i++) begin
+      do_append(0, 0, 41);
+      do_append(0, 4, 41);
+    end
+    do_append(0, 1, 41);
+    do_append(0, 5, 41);
+    tick(10);
+  endtask
+
+  task automatic test_shrink();
+    gy_seq_t a;
+    gy_seq_t b;
+    bit      seen;
+    shrink_setup();
+    a = shrink_base[0];
+    b = shrink_base[1];
+
+    // Window 41 while the first cut is on the wire
+    do_cmd(0, a, a + 32'd230);
+    wait_stage(0, 100, seen);
+    check_stage(0, 0, a, 198);
+    pulse_grant(0);
+    set_window(0, 32'd41);
+    tick(3);
+    rtx_commit(0, 0, 1'b1);
+    do_cmd(1, b, b + 32'd41);
+    serve(0, 600);
+    want(1, b, 41);
+    check_granted("window 41 during the first cut");
+    if (errors != 0) begin
+      return;
+    end
+
+    // Window 41 with the second cut staged
+    set_window(0, gy_seq_t'(GY_RING_LIMIT));
+    do_cmd(0, a, a + 32'd230);
+    wait_stage(0, 100, seen);
+    check_stage(0, 0, a, 198);
+    pulse_grant(0);
+    tick(3);
+    rtx_commit(0, 0, 1'b1);
+    wait_stage(0, 100, seen);
+    check_stage(0, 0, a + 32'd198, 32);
+    set_window(0, 32'd41);
+    do_cmd(1, b, b + 32'd41);
+    serve(0, 600);
+    want(1, b, 41);
+    check_granted("window 41 with the second cut staged");
+    if (errors != 0) begin
+      return;
+    end
+
+    // A command whose stop passes the send limit sends what the window allows
+    do_cmd(0, a, a + 32'd230);
+    do_cmd(1, b, b + 32'd41);
+    serve(0, 600);
+    want(0, a, 41);
+    want(1, b, 41);
+    check_granted("command under window 41");
+    if (errors != 0) begin
+      return;
+    end
+
+    // Zero window with a cut staged, then a command under the zero window
+    set_window(0, gy_seq_t'(GY_RING_LIMIT));
+    do_cmd(0, a, a + 32'd492);
+    wait_stage(0, 100, seen);
+    check_stage(0, 0, a, 198);
+    set_window(0, 32'd0);
+    do_cmd(1, b, b + 32'd41);
+    do_cmd(0, a, a + 32'd492);
+    do_cmd(1, b, b + 32'd41);
+    serve(0, 600);
+    want(1, b, 41);
+    want(1, b, 41);
+    check_granted("zero window");
+    if (errors != 0) begin
+      return;
+    end
+
+    // Tag switched on with an untagged cut staged
+    set_window(0, gy_seq_t'(GY_RING_LIMIT));
+    do_cmd(0, a, a + 32'd492);
+    wait_stage(0, 100, seen);
+    check_stage(0, 0, a, 198);
+    set_tag(0, 1'b1);
+    serve(0, 600);
+    want(0, a, 194);
+    want(0, a + 32'd194, 194);
+    want(0, a + 32'd388, 104);
+    check_granted("tag on with a cut staged");
+  endtask
+
+  // SND.UNA moves up 164 and the window falls to 41 before the first grant
+  task automatic test_shrink_una();
+    gy_seq_t c;
+    gy_seq_t d;
+    bit      seen;
+    shrink_setup();
+    c = shrink_base[4];
+    d = shrink_base[5];
+    do_cmd(4, c, c + 32'd230);
+    wait_stage(0, 100, seen);
+    check_stage(0, 4, c, 198);
+    set_window(4, 32'd41);
+    do_free(4, c + 32'd164);
+    do_cmd(5, d, d + 32'd41);
+    serve(0, 600);
+    want(4, c + 32'd164, 41);
+    want(5, d, 41);
+    check_granted("SND.UNA up 164 and window 41 before the grant");
+  endtask
+
   // Random appends on every port, frees, commands and discards
   int random_sessions;
   int random_cmds;
@@ -625,7 +880,8 @@ module tb_gy_rtx;
     end
   endtask
 
-  // Scheduler model: grant what lies in [SND.UNA, SND.NXT), else discard
+  // Scheduler model: grant what lies in [SND.UNA, SND.NXT) and ends at or
+  // below the send limit, else discard
   task automatic random_scheduler(int p);
     forever begin
       if (stage[p].valid) begin
@@ -638,11 +894,7 @@ module tb_gy_rtx;
         if ((hot[s].port != gy_port_t'(p)) && (PORTS > 1)) begin
           fail("segment staged on the wrong port");
         end
-        if (($signed(
-                st.seq - hot[s].snd_una
-            ) >= 0) && ($signed(
-                hot[s].snd_nxt - (st.seq + gy_seq_t'(st.len))
-            ) >= 0)) begin
+        if (segment_fits(s, st.seq, int'(st.len))) begin
           pulse_grant(p);
           tick(int'(rnd() % 30));
           rtx_commit(p, s, (rnd() % 8) != 0);
@@ -758,7 +1010,7 @@ module tb_gy_rtx;
         tick(8);
       end
       if (hot[s].snd_nxt - hot[s].snd_una > 3000) begin
-        hot[s].snd_una = hot[s].snd_nxt - 32'd1000;
+        set_una(s, hot[s].snd_nxt - 32'd1000);
       end
       do_append(p, s, 8);
       tick(8);
@@ -823,11 +1075,11 @@ module tb_gy_rtx;
           append[p] = '0;
         end
         if (hot[base+k].snd_nxt - hot[base+k].snd_una > 3000) begin
-          hot[base+k].snd_una = hot[base+k].snd_nxt - 32'd500;
+          set_una(base + k, hot[base+k].snd_nxt - 32'd500);
         end
       end
       if (hot[base].snd_nxt - hot[base].snd_una > 3000) begin
-        hot[base].snd_una = hot[base].snd_nxt - 32'd500;
+        set_una(base, hot[base].snd_nxt - 32'd500);
       end
       tick(30);
       pulse_commit(p, base, 230);
@@ -972,6 +1224,8 @@ module tb_gy_rtx;
       "stale":         test_stale();
       "abort":         test_abort();
       "append_race":   test_append_race();
+      "shrink":        test_shrink();
+      "shrink_una":    test_shrink_una();
       "random":        test_random();
       "rate":          test_rate();
       "burst":         test_burst();

@@ -3,7 +3,8 @@
 # =============================================================================
 
 RTX_CASES   := append_merge ring_wrap free resegment stale abort append_race random rate \
-               burst jobs cut_untagged cut_tagged queued_commit
+               burst jobs cut_untagged cut_tagged queued_commit shrink \
+               shrink_una
 RTX_DIR     := $(BUILD_DIR)/dv_rtx
 RTX_SEED    ?= 1
 RTX_SOURCES := $(shell sed -e 's|//.*||' $(MACRO_F)) \
