@@ -1402,9 +1402,15 @@ typedef struct {
   uint64_t last_timeout_want;
   uint64_t recover_end;
   uint64_t fr_end;
+  int      expiry_unsure;
 } tx_t;
 
 static tx_t tx[GYM_SESSIONS];
+// A new ACK that reaches the engine once the timer may have expired can
+// meet the expiry either way. The model keeps the state of an expiry acted
+// on first beside the state of the ACK taken first, and the next
+// retransmission at SND.UNA decides between them.
+static tx_t tx_expired[GYM_SESSIONS];
 static uint32_t rst_counts[GYM_SESSIONS][2];
 
 static uint32_t min_u32(uint32_t a, uint32_t b) { return a < b ? a : b; }
@@ -1485,10 +1491,29 @@ static void tx_sample(tx_t *t, uint64_t cycles) {
   t->rttvar4 += err - (t->rttvar4 >> 2);
 }
 
-// The engine's segment on the wire, with a good FCS
-int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int fin, int rst,
-               char *err) {
-  tx_t *t = &tx[si];
+// Timeout: the RTO doubles, cwnd collapses, recovery runs to SND.NXT and the
+// timer starts again from `cycle`
+static void tx_timeout(tx_t *t, uint64_t cycle) {
+  uint32_t flight = t->max - t->una;
+  t->timeouts++;
+  t->ssthresh = flight / 2 > 2 * t->smss ? flight / 2 : 2 * t->smss;
+  t->cwnd = t->smss;
+  t->ca_bytes = 0;
+  t->dupacks = 0;
+  t->fast_recovery = 0;
+  t->fast_rtx_due = 0;
+  t->rto_recovery = 1;
+  t->recover = t->max;
+  t->timing = 0;
+  t->retries++;
+  if (t->backoff < 16) t->backoff++;
+  t->timer_start = cycle;
+  t->expiry_reported = 0;
+  tx_note_limit(t, cycle);
+}
+
+static int tx_seg(tx_t *t, int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int fin,
+                  int rst, char *err) {
   uint32_t end = seq + len;
   uint32_t allowed;
 
@@ -1552,32 +1577,12 @@ int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int 
       start + us_to_cycles(RTO_EARLY_US) >= t->timer_start + us_to_cycles(tx_rto_us(t))) {
     uint64_t want = us_to_cycles(tx_rto_us(t));
     uint64_t seen = start - t->timer_start;
-    uint32_t flight = t->max - t->una;
-    t->timeouts++;
+    tx_timeout(t, start);
     t->last_timeout_cycles = seen;
     t->last_timeout_want = want;
-    t->ssthresh = flight / 2 > 2 * t->smss ? flight / 2 : 2 * t->smss;
-    t->cwnd = t->smss;
-    t->ca_bytes = 0;
-    t->dupacks = 0;
-    t->fast_recovery = 0;
-    t->fast_rtx_due = 0;
-    t->rto_recovery = 1;
-    t->recover = t->max;
-    t->timing = 0;
-    t->retries++;
-    if (t->have_sample && seen > rto_late(want)) {
-      t->backoff++;
-      t->timer_start = start;
-      t->expiry_reported = 0;
-      tx_note_limit(t, start);
+    if (t->have_sample && seen > rto_late(want))
       return ERR("session %d: timeout after %llu cycles, model RTO %llu cycles", si,
                  (unsigned long long)seen, (unsigned long long)want);
-    }
-    if (t->backoff < 16) t->backoff++;
-    t->timer_start = start;
-    t->expiry_reported = 0;
-    tx_note_limit(t, start);
     if (seq_gt(end, t->una + t->smss))
       return ERR("session %d: timeout retransmission [%u,%u) beyond one SMSS %u", si, seq, end,
                  t->smss);
@@ -1598,10 +1603,37 @@ int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int 
   return 0;
 }
 
-// A segment of the venue as it reaches the engine
-void gym_tx_ack(int si, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t pay_len, int syn,
-                int fin, int rst, int peer_mss) {
+// The engine's segment on the wire, with a good FCS. While the order of an
+// expiry and a new ACK is open, a segment that only one of the two states
+// allows decides for that state, and one that both allow leaves both open.
+// A retransmission at SND.UNA before the RTO of the ACK's state, with no
+// third duplicate ACK, is the timeout's.
+int gym_tx_seg(int si, uint64_t start, uint32_t seq, uint32_t len, int syn, int fin, int rst,
+               char *err) {
   tx_t *t = &tx[si];
+  tx_t by_ack, by_expiry;
+  char err_expiry[GYM_ERR_LEN];
+  int bad_ack, bad_expiry;
+  if (!t->open || !t->expiry_unsure || syn)
+    return tx_seg(t, si, start, seq, len, syn, fin, rst, err);
+  by_ack = *t;
+  by_expiry = tx_expired[si];
+  bad_ack = tx_seg(&by_ack, si, start, seq, len, syn, fin, rst, err);
+  bad_expiry = tx_seg(&by_expiry, si, start, seq, len, syn, fin, rst, err_expiry);
+  if (bad_ack && !bad_expiry) {
+    *t = by_expiry;
+    t->expiry_unsure = 0;
+    return 0;
+  }
+  *t = by_ack;
+  tx_expired[si] = by_expiry;
+  if (bad_ack || bad_expiry || !t->open) t->expiry_unsure = 0;
+  return bad_ack;
+}
+
+// A segment of the venue as it reaches the engine
+static void tx_ack(tx_t *t, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t pay_len,
+                   int syn, int fin, int rst, int peer_mss) {
   uint32_t wnd = right - ack;
   if (!t->open) return;
   if (rst) {
@@ -1677,6 +1709,25 @@ void gym_tx_ack(int si, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t p
   tx_note_limit(t, cycle);
 }
 
+void gym_tx_ack(int si, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t pay_len, int syn,
+                int fin, int rst, int peer_mss) {
+  tx_t *t = &tx[si];
+  if (t->expiry_unsure) {
+    tx_ack(&tx_expired[si], cycle, ack, right, pay_len, syn, fin, rst, peer_mss);
+  } else if (t->open && t->established && !syn && !rst && t->timer_on &&
+             seq_gt(ack, t->una) && !seq_gt(ack, t->max) &&
+             cycle + us_to_cycles(RTO_EARLY_US) >= t->timer_start + us_to_cycles(tx_rto_us(t))) {
+    tx_t *x = &tx_expired[si];
+    *x = *t;
+    x->last_timeout_cycles = cycle - t->timer_start;
+    x->last_timeout_want = us_to_cycles(tx_rto_us(t));
+    tx_timeout(x, cycle);
+    tx_ack(x, cycle, ack, right, pay_len, syn, fin, rst, peer_mss);
+    t->expiry_unsure = 1;
+  }
+  tx_ack(t, cycle, ack, right, pay_len, syn, fin, rst, peer_mss);
+}
+
 // After a timeout arms are refused until SND.UNA passes the recovery point.
 // The engine learns of an expiry before its retransmission is on the wire,
 // and of the recovery's end some cycles after the ACK, so both edges may
@@ -1684,6 +1735,7 @@ void gym_tx_ack(int si, uint64_t cycle, uint32_t ack, uint32_t right, uint32_t p
 static int tx_arm_session(int si, uint64_t cycle, int *maybe) {
   tx_t *t = &tx[si];
   if (!t->open || !t->established) return 0;
+  if (t->expiry_unsure) *maybe = 1;
   if (t->rto_recovery) return 1;
   if (t->recover_end && cycle < t->recover_end + LIMIT_LAG) *maybe = 1;
   if (t->timer_on && t->have_sample &&
@@ -1723,16 +1775,23 @@ int gym_rst_accept(int si, uint32_t seq, int has_ack, uint32_t ack) {
 
 uint32_t gym_rst_count(int si, int accepted) { return rst_counts[si][accepted != 0]; }
 
-// Reports a timer that should have expired and shows nothing on the wire
-int gym_tx_tick(int si, uint64_t cycle, char *err) {
-  tx_t *t = &tx[si];
-  uint64_t want, late;
+// Whether the timer of a state is past its latest retransmission
+static int tx_overdue(const tx_t *t, uint64_t cycle) {
   if (!t->open || !t->established || !t->timer_on || !t->have_sample || t->expiry_reported ||
       t->wnd == 0)
     return 0;
+  return cycle >= t->timer_start + rto_late(us_to_cycles(tx_rto_us(t)));
+}
+
+// Reports a timer that should have expired and shows nothing on the wire.
+// While the order of an expiry and an ACK is open, the later of the two
+// deadlines counts.
+int gym_tx_tick(int si, uint64_t cycle, char *err) {
+  tx_t *t = &tx[si];
+  uint64_t want;
+  if (!tx_overdue(t, cycle)) return 0;
+  if (t->expiry_unsure && !tx_overdue(&tx_expired[si], cycle)) return 0;
   want = us_to_cycles(tx_rto_us(t));
-  late = rto_late(want);
-  if (cycle < t->timer_start + late) return 0;
   t->expiry_reported = 1;
   if (t->retries >= t->retry_limit && t->retry_limit > 0) return 0;
   return ERR("session %d: no retransmission %llu cycles after the timer start, model RTO %llu "

@@ -778,7 +778,7 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
     }
     s->ka_last = cycle;
     s->keepalives_rx++;
-    if (!s->ignore_keepalive) send_ack(s);
+    if (!s->ignore_keepalive && !s->hold_acks) send_ack(s);
     return;
   }
 
@@ -809,9 +809,11 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
     }
   }
   // With fin_with_ack the venue's own FIN is the only reply to the engine's
-  // FIN, so one segment acknowledges it and closes the venue side.
+  // FIN, so one segment acknowledges it and closes the venue side. A venue
+  // that holds its ACKs takes the data and acknowledges it only in the pure
+  // ACKs that a test sends.
   answer_fin = s->state == GYP_CLOSE_WAIT && !s->fin_sent && !s->hold_fin;
-  if ((f.pay_len > 0 || fin) && !(answer_fin && s->fin_with_ack)) send_ack(s);
+  if ((f.pay_len > 0 || fin) && !(answer_fin && s->fin_with_ack) && !s->hold_acks) send_ack(s);
   if (answer_fin) {
     s->fin_sent = 1;
     s->fin_seq = s->snd_max;
@@ -963,6 +965,13 @@ int gyp_push_flags(int si, int len, uint8_t flags, int32_t ack_off) {
   s->snd_max += n;
   s->snd_nxt = s->snd_max;
   return n;
+}
+
+// One pure ACK of RCV.NXT with the window now set
+void gyp_send_pure_ack(int si) {
+  gyp_sess_t *s = &p.s[si];
+  if (s->state == GYP_CLOSED || s->state == GYP_SYN_RCVD) return;
+  send_ack(s);
 }
 
 void gyp_send_rst(int si) {
@@ -1164,3 +1173,4 @@ void gyp_set_ignore_keepalive(int si, int on) { p.s[si].ignore_keepalive = on; }
 void gyp_set_hold_fin(int si, int on) { p.s[si].hold_fin = on; }
 void gyp_set_fin_with_ack(int si, int on) { p.s[si].fin_with_ack = on; }
 void gyp_set_logout_reply(int si, int on) { p.s[si].logout_reply_off = !on; }
+void gyp_set_hold_acks(int si, int on) { p.s[si].hold_acks = on; }

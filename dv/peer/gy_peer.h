@@ -178,6 +178,7 @@ typedef struct {
   int      hold_fin;
   int      fin_with_ack;
   int      logout_reply_off;
+  int      hold_acks;
   uint64_t fin_rx_at;
   uint64_t fin_ack_at;
 
@@ -237,6 +238,7 @@ void gyp_set_ignore_keepalive(int s, int on);
 void gyp_set_hold_fin(int s, int on);
 void gyp_set_fin_with_ack(int s, int on);
 void gyp_set_logout_reply(int s, int on);
+void gyp_set_hold_acks(int s, int on);
 
 // ---- Traffic --------------------------------------------------------------------
 
@@ -260,6 +262,7 @@ void gyp_send_raw_stream(int s, const uint8_t *bytes, int n);
 int  gyp_push_segment(int s, int len, int bad_fcs, int bad_tcp, int err_char);
 int  gyp_send_range(int s, uint32_t off, int len, int bad_fcs, int bad_tcp);
 int  gyp_push_flags(int s, int len, uint8_t flags, int32_t ack_off);
+void gyp_send_pure_ack(int s);
 void gyp_send_rst(int s);
 void gyp_send_rst_at(int s, int32_t seq_off, int with_ack, int32_t ack_off, int close);
 void gyp_send_synack_at(int s, int32_t ack_off);

@@ -1521,6 +1521,8 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
     case PEER_SET_REPLAY_HB: gyp_set_replay_heartbeat(s, (int)a); break;
     case PEER_PUSH_FLAGS: gyp_push_flags(s, (int)a, (uint8_t)b, (int32_t)c); break;
+    case PEER_SET_HOLD_ACKS: gyp_set_hold_acks(s, (int)a); break;
+    case PEER_SEND_PURE_ACK: gyp_send_pure_ack(s); break;
     case PEER_SET_SEG_CYCLE: {
       int sizes[3];
       sizes[0] = (int)a;

@@ -46,3 +46,5 @@ PEER_SET_REPLAY_OFFSET  = 140, // a R - N of every later LOGIN_ACCEPT, the venue
 PEER_SET_SEG_CYCLE      = 141, // a, b and c the lengths of later segments in turn
 PEER_SET_REPLAY_HB      = 142, // a replayed messages after which the venue sends a heartbeat, 0 for none
 PEER_PUSH_FLAGS         = 160, // a length of new bytes, b TCP flags, c Ack less RCV.NXT
+PEER_SET_HOLD_ACKS      = 161, // a on, the venue takes the engine's data and sends no ACK of its own
+PEER_SEND_PURE_ACK      = 162, // none, one pure ACK of RCV.NXT with the window now set

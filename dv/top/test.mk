@@ -101,6 +101,11 @@ TOP_LARGE     += rx_stamp_late
 TOP_SV        += dv/top/tb_tests_persist.svh
 TOP_SMALL     += persist_probe
 TOP_LARGE     += persist_probe
+TOP_SV        += dv/top/tb_tests_shrink.svh
+TOP_SMALL     += rtx_shrink_window rtx_shrink_ack
+TOP_LARGE     += rtx_shrink_window rtx_shrink_ack
+MODEL_TESTS   += model_tx_expiry_ack
+PEER_TESTS    += peer_hold_acks
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------

@@ -944,6 +944,58 @@ static void test_karn(void) {
         (long long)gym_tx_query(0, GYM_TX_TIMEOUTS));
 }
 
+// Twelve segments of 41 bytes are outstanding when a new ACK that moves
+// SND.UNA by 164 bytes and shrinks the window to 41 reaches the engine
+// 2,000 cycles after the RTO of 1 ms, before any retransmission. Taken
+// first, the ACK gives a sample of 1,005 us and an RTO of 1,143 us. A
+// retransmission from the new SND.UNA right after the ACK can only follow
+// an expiry acted on first, so it counts as the timeout: no sample, the RTO
+// doubled to 2,000 us from the ACK, cwnd SMSS plus the 164 bytes and a send
+// limit 41 bytes past SND.UNA. With nothing sent, a retransmission is
+// missing only past the later deadline, that of the expiry.
+static void test_tx_expiry_ack(void) {
+  uint32_t iss = 0x10000000u, a = iss + 1, u = a + 41;
+  uint64_t rto = 390625, t = 100000, ack_at = t + rto + 2000;
+  int i, k;
+  for (k = 0; k < 2; k++) {
+    gym_init(1);
+    gym_tx_reset();
+    gym_tx_config(0, 1, 8);
+    gym_tx_seg(0, 100, iss, 0, 1, 0, 0, err);
+    gym_tx_ack(0, 200, a, a + 65535, 0, 1, 0, 0, 1460);
+    gym_tx_seg(0, 1000, a, 41, 0, 0, 0, err);
+    gym_tx_ack(0, 1000 + 3906, u, u + 65535, 0, 0, 0, 0, 0);
+    CHECK(gym_tx_query(0, GYM_TX_RTO_US) == 1000, "RTO %lld after a short sample",
+          (long long)gym_tx_query(0, GYM_TX_RTO_US));
+    for (i = 0; i < 12; i++)
+      CHECK(gym_tx_seg(0, t + 30 * i, u + 41 * i, 41, 0, 0, 0, err) == 0, "order %d: %s", i, err);
+    gym_tx_ack(0, ack_at, u + 164, u + 205, 0, 0, 0, 0, 0);
+    CHECK(gym_tx_query(0, GYM_TX_SAMPLES) == 2 && gym_tx_query(0, GYM_TX_TIMEOUTS) == 0 &&
+              gym_tx_query(0, GYM_TX_RTO_US) == 1143,
+          "ACK taken first: %lld samples, %lld timeouts, RTO %lld",
+          (long long)gym_tx_query(0, GYM_TX_SAMPLES), (long long)gym_tx_query(0, GYM_TX_TIMEOUTS),
+          (long long)gym_tx_query(0, GYM_TX_RTO_US));
+    if (k == 0) {
+      CHECK(gym_tx_seg(0, ack_at + 100, u + 164, 41, 0, 0, 0, err) == 0,
+            "retransmission right after the ACK: %s", err);
+      CHECK(gym_tx_query(0, GYM_TX_TIMEOUTS) == 1 && gym_tx_query(0, GYM_TX_SAMPLES) == 1 &&
+                gym_tx_query(0, GYM_TX_RTO_US) == 2000 && gym_tx_query(0, GYM_TX_CWND) == 394 &&
+                gym_tx_query(0, GYM_TX_TIMER_DUE) == (int64_t)(ack_at + 2 * rto),
+            "expiry first: %lld timeouts, %lld samples, RTO %lld, cwnd %lld, timer due %lld",
+            (long long)gym_tx_query(0, GYM_TX_TIMEOUTS), (long long)gym_tx_query(0, GYM_TX_SAMPLES),
+            (long long)gym_tx_query(0, GYM_TX_RTO_US), (long long)gym_tx_query(0, GYM_TX_CWND),
+            (long long)gym_tx_query(0, GYM_TX_TIMER_DUE));
+      CHECK(gym_tx_seg(0, ack_at + 200, u + 164, 66, 0, 0, 0, err) != 0,
+            "retransmission past the shrunk window taken");
+    } else {
+      CHECK(gym_tx_tick(0, ack_at + 500000, err) == 0, "deadline of the ACK taken first: %s",
+            err);
+      CHECK(gym_tx_tick(0, ack_at + 2 * rto + 20000, err) != 0,
+            "no retransmission past both deadlines not reported");
+    }
+  }
+}
+
 // RST acceptance by state: the SYN's ACK in SYN-SENT, the window from
 // RCV.NXT (scale 3, so 524,280 bytes) in a synchronized state, RCV.NXT one
 // past a FIN taken, and nothing once closed
@@ -1203,7 +1255,8 @@ int main(int argc, char **argv) {
                {"model_rx_store_run", test_rx_store_run},
                {"model_rx_store_run_middle", test_rx_store_run_middle},
                {"model_rx_store_run_long", test_rx_store_run_long},
-               {"model_rx_store_discard", test_rx_store_discard}};
+               {"model_rx_store_discard", test_rx_store_discard},
+               {"model_tx_expiry_ack", test_tx_expiry_ack}};
   int i, total_fail = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;

@@ -43,6 +43,9 @@ static struct {
   int       fins;
   int       fin_bytes;
   uint16_t  window;
+  int       pure_acks;
+  uint32_t  last_ack;
+  uint16_t  last_window;
 } e;
 
 static void on_error(const char *text) {
@@ -96,6 +99,12 @@ static void on_wire_frame(int port, const gypcs_tx_frame_t *w) {
     return;
   }
   if (p.flags & GY_TCP_FIN) e.fins++;
+  if ((p.flags & GY_TCP_ACK) && !(p.flags & (GY_TCP_SYN | GY_TCP_FIN | GY_TCP_RST)) &&
+      p.pay_len == 0) {
+    e.pure_acks++;
+    e.last_ack = p.ack;
+    e.last_window = p.window;
+  }
   if (gyp_sess(0)->fin_sent && p.pay_len > 0 && gy_seq_ge(p.seq + p.pay_len, gyp_sess(0)->fin_seq + 1))
     e.fin_bytes++;
   if (p.flags & GY_TCP_SYN) {
@@ -358,6 +367,42 @@ static void test_replay(void) {
         "second and third replayed messages");
 }
 
+// A venue that holds its ACKs takes four engine heartbeats and answers none.
+// The test's pure ACK then carries RCV.NXT and the 41-byte window now set,
+// unscaled, and once the hold ends the next heartbeat is answered again.
+static void test_hold_acks(void) {
+  uint8_t hb[3] = {0, 1, 0x48};
+  uint32_t first;
+  int i, acks;
+  setup(9, 500, 0x20000000u);
+  gyp_sess(0)->cfg.wscale = 0;
+  login();
+  gyp_set_hold_acks(0, 1);
+  first = e.snd_nxt;
+  acks = e.pure_acks;
+  for (i = 0; i < 4; i++) engine_send(GY_TCP_ACK | GY_TCP_PSH, hb, 3, 0);
+  run(400);
+  CHECK(gyp_sess(0)->heartbeats_rx == 4 && gyp_sess(0)->rcv_nxt == first + 12,
+        "held venue took %d heartbeats, RCV.NXT %u", gyp_sess(0)->heartbeats_rx,
+        gyp_sess(0)->rcv_nxt);
+  CHECK(e.pure_acks == acks, "%d ACKs sent while held", e.pure_acks - acks);
+
+  gyp_set_window(0, 41);
+  gyp_send_pure_ack(0);
+  run(200);
+  CHECK(e.pure_acks == acks + 1 && e.last_ack == first + 12 && e.last_window == 41,
+        "%d pure ACKs, last ACK %u window %u, want ACK %u window 41", e.pure_acks - acks,
+        e.last_ack, e.last_window, first + 12);
+
+  gyp_set_hold_acks(0, 0);
+  gyp_set_window(0, 1 << 20);
+  engine_send(GY_TCP_ACK | GY_TCP_PSH, hb, 3, 0);
+  run(200);
+  CHECK(e.pure_acks == acks + 2 && e.last_ack == first + 15 && e.last_window == 0xFFFF,
+        "after the hold: %d pure ACKs, last ACK %u window %u", e.pure_acks - acks, e.last_ack,
+        e.last_window);
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
@@ -369,7 +414,8 @@ int main(int argc, char **argv) {
                {"peer_engine_loss", test_engine_loss},
                {"peer_fin_resend", test_fin_resend},
                {"peer_right_edge", test_right_edge},
-               {"peer_replay", test_replay}};
+               {"peer_replay", test_replay},
+               {"peer_hold_acks", test_hold_acks}};
   int i, failed = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
