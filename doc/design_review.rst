@@ -1075,3 +1075,32 @@ named failed on the RTL before the mend.
        lands.
      - ``rx_pair_ooo_discard_merge``, ``top_small_rx_ooo_impair``,
        ``top_small_rx_ooo_merge_drain``
+   * - NR-52
+     - serious
+     - A timeout's retransmission was cut from the command's range without
+       the send limit. When the peer shrank its window, or moved SND.UNA
+       with a shrunk window, before a cut's grant, the scheduler discarded
+       the cut and the stage cut the same segment again for as long as
+       the window stayed small, so no later retransmission of the port was
+       sent.
+     - gy_rtx_stage samples the send limit with SND.UNA and SND.NXT at each
+       load and cuts within it. When nothing fits, the command ends and the
+       session waits for an ACK or its next timeout.
+       ``a_stage_in_plan`` holds every cut inside the sampled plan.
+     - ``rtx_shrink_*``, ``rtx_shrink_una_*``,
+       ``top_*_rtx_shrink_window``, ``top_*_rtx_shrink_ack``
+   * - NR-53
+     - minor
+     - The acknowledgment check of the receive lanes read the SND.NXT of
+       session_hot, which shows a frame's commit only once gy_session has
+       taken its event. A venue segment that acknowledged the engine's
+       last frame and started right after it was dropped, and a SYN-ACK
+       that met a late SYN commit would have been discarded.
+     - Each port's receive lane reads that port's recent commits with the
+       header's session, so SEG.ACK is checked against every frame
+       committed before the header. In SYN-SENT a held end counts only as
+       ISS + 1, because an entry can outlive a session reset.
+       ``a_commit_before_seg`` holds the session's own order of a commit
+       before a later segment.
+     - ``tcprx_ack_sent``, ``tcprx_synack_sent``,
+       ``tcprx_synack_stale``, ``top_*_ack_race_*``
