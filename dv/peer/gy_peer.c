@@ -31,6 +31,7 @@ static struct {
   uint32_t    reorder_pm;
   uint64_t    rto;
   uint64_t    delay;
+  uint64_t    answer_ready;
   uint64_t    now;
   uint64_t    next_id;
   int         reorder_depth;
@@ -90,7 +91,8 @@ static void q_push(int port, gyp_frame_t *f, int impair) {
   queue_t *q = &p.q[port];
   f->id = ++p.next_id;
   f->port = port;
-  if (f->ready < p.now + p.delay) f->ready = p.now + p.delay;
+  if (p.answer_ready) f->ready = p.answer_ready;
+  else if (f->ready < p.now + p.delay) f->ready = p.now + p.delay;
   if (impair && p.loss_pm && gy_rng_chance(&p.rng, p.loss_pm)) {
     if (f->session >= 0) p.s[f->session].rx_lost++;
     return;
@@ -103,6 +105,16 @@ static void q_push(int port, gyp_frame_t *f, int impair) {
     return;
   }
   q_put(port, f);
+  // a timed answer goes ahead of frames that may leave only after it
+  if (p.answer_ready) {
+    int i;
+    if (f->session >= 0) p.s[f->session].answer_id = f->id;
+    for (i = q->tail - 1; i > q->head && q->f[i - 1].ready > f->ready; i--) {
+      gyp_frame_t t = q->f[i - 1];
+      q->f[i - 1] = q->f[i];
+      q->f[i] = t;
+    }
+  }
   if (impair && p.dup_pm && gy_rng_chance(&p.rng, p.dup_pm)) {
     if (f->session >= 0) p.s[f->session].rx_duplicated++;
     f->id = ++p.next_id;
@@ -221,6 +233,59 @@ static void emit_data(gyp_sess_t *s, uint32_t seq, int len, int bad_fcs, int bad
   uint32_t off = seq - stream_base(s);
   uint8_t flags = GY_TCP_ACK | GY_TCP_PSH;
   send_tcp(s, seq, flags, off, len, bad_fcs, bad_tcp, err_char, 1);
+}
+
+// ---- Timed answers ----------------------------------------------------------------
+
+static int clip(gyp_sess_t *s, uint32_t seq, int n, uint32_t limit);
+
+// An answer armed by gyp_answer_next is queued to leave exactly answer_gap
+// cycles after the end of the engine frame it answers, with its Ack moved
+// by answer_ack_off. It is used once.
+static uint32_t answer_begin(gyp_sess_t *s, uint64_t cycle) {
+  uint32_t rcv_nxt = s->rcv_nxt;
+  if (!s->answer_gap) return rcv_nxt;
+  p.answer_ready = cycle + (uint64_t)s->answer_gap;
+  s->answer_from = cycle;
+  s->answer_at = p.answer_ready;
+  s->answers++;
+  s->rcv_nxt = rcv_nxt + (uint32_t)s->answer_ack_off;
+  return rcv_nxt;
+}
+
+static void answer_end(gyp_sess_t *s, uint32_t rcv_nxt) {
+  if (!s->answer_gap) return;
+  s->rcv_nxt = rcv_nxt;
+  s->answer_gap = 0;
+  s->answer_ack_off = 0;
+  p.answer_ready = 0;
+}
+
+// The answer to engine data carries every venue byte not yet sent that fits
+// one segment, the auto reply included, in place of the pure ACK
+static void answer_data(gyp_sess_t *s, uint64_t cycle) {
+  uint32_t stream_end = stream_base(s) + s->out_len;
+  uint32_t rcv_nxt = answer_begin(s, cycle);
+  int n = 0;
+  if ((s->state == GYP_ESTABLISHED || s->state == GYP_CLOSE_WAIT) && !s->fin_sent &&
+      s->snd_nxt == s->snd_max)
+    n = clip(s, s->snd_max, s->cfg.mss, stream_end);
+  s->answer_seq = s->snd_max;
+  s->answer_len = n > 0 ? n : 0;
+  if (n > 0) {
+    emit_data(s, s->snd_max, n, 0, 0, 0);
+    if (s->snd_una == s->snd_max) s->last_progress = p.now;
+    s->snd_max += n;
+    s->snd_nxt = s->snd_max;
+  } else {
+    send_ack(s);
+  }
+  answer_end(s, rcv_nxt);
+}
+
+void gyp_answer_next(int si, int gap, int32_t ack_off) {
+  p.s[si].answer_gap = gap > 0 ? gap : 0;
+  p.s[si].answer_ack_off = ack_off;
 }
 
 // ---- Venue output stream ----------------------------------------------------------
@@ -659,7 +724,7 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
   gy_parsed_t f = *fp;
   int si = sess_index(s);
   int fin, syn, rst, ack, answer_fin;
-  uint32_t seg_end;
+  uint32_t seg_end, rcv_nxt;
 
   syn = (f.flags & GY_TCP_SYN) != 0;
   fin = (f.flags & GY_TCP_FIN) != 0;
@@ -701,7 +766,13 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
       peer_error(s, "peer %d: SYN window scale %d, configured %d", si, f.wscale,
                  s->cfg.eng_wscale);
     if (s->state != GYP_SYN_RCVD || f.seq != s->eng_iss) new_connection(s, &f);
+    if (s->answer_gap) {
+      s->answer_seq = s->cfg.iss;
+      s->answer_len = 0;
+    }
+    rcv_nxt = answer_begin(s, cycle);
     send_tcp(s, s->cfg.iss, GY_TCP_SYN | GY_TCP_ACK, 0, 0, 0, 0, 0, 0);
+    answer_end(s, rcv_nxt);
     return;
   }
   if (s->state == GYP_CLOSED) return;
@@ -724,6 +795,7 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
   if (f.mss >= 0 || f.wscale >= 0) peer_error(s, "peer %d: option on a non-SYN segment", si);
 
   s->eng_wnd_raw = f.window;
+  s->eng_ack_raw = f.ack;
   if (ack && f.pay_len == 0 && !fin) {
     s->eng_acks_rx++;
     if (f.ack == s->snd_una && s->snd_una != s->snd_max) s->dup_acks_rx++;
@@ -811,7 +883,10 @@ static void engine_frame(gyp_sess_t *s, const gy_parsed_t *fp, const uint8_t *fr
   // With fin_with_ack the venue's own FIN is the only reply to the engine's
   // FIN, so one segment acknowledges it and closes the venue side.
   answer_fin = s->state == GYP_CLOSE_WAIT && !s->fin_sent && !s->hold_fin;
-  if ((f.pay_len > 0 || fin) && !(answer_fin && s->fin_with_ack)) send_ack(s);
+  if ((f.pay_len > 0 || fin) && !(answer_fin && s->fin_with_ack)) {
+    if (s->answer_gap && f.pay_len > 0) answer_data(s, cycle);
+    else send_ack(s);
+  }
   if (answer_fin) {
     s->fin_sent = 1;
     s->fin_seq = s->snd_max;
@@ -1067,7 +1142,9 @@ void gyp_reset(void) {
   for (i = 0; i < GYP_SESSIONS; i++) {
     p.s[i].state = GYP_CLOSED;
     p.s[i].logged_in = 0;
+    p.s[i].answer_gap = 0;
   }
+  p.answer_ready = 0;
   for (i = 0; i < GYP_PORTS; i++) {
     p.q[i].head = p.q[i].tail = 0;
     p.q[i].has_held = 0;

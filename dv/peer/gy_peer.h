@@ -146,6 +146,7 @@ typedef struct {
   int      retransmits;
   int      errors;
   uint32_t eng_wnd_raw;   // window field of the engine's last non-SYN segment
+  uint32_t eng_ack_raw;   // Ack field of the engine's last segment other than a SYN or RST
   int      eng_acks_rx;   // engine segments without payload, SYN or FIN
   int      dup_acks_rx;   // of those, ACKs that did not move SND.UNA with data outstanding
   int      no_fast_rtx;
@@ -198,6 +199,16 @@ typedef struct {
   uint32_t adv_right;
   int      adv_checked;
   int      adv_shrinks;
+
+  // answer to the engine's next data or SYN frame at a fixed distance
+  int      answer_gap;       // cycles from that frame's end, 0 when none is armed
+  int32_t  answer_ack_off;   // Ack of the answer less RCV.NXT
+  int      answers;
+  uint64_t answer_from;      // end of the engine frame last answered
+  uint64_t answer_at;        // first cycle its answer may start in
+  uint32_t answer_seq;
+  int      answer_len;       // payload bytes of that answer
+  uint64_t answer_id;        // frame id of that answer
 } gyp_sess_t;
 
 typedef struct {
@@ -263,6 +274,7 @@ int  gyp_push_flags(int s, int len, uint8_t flags, int32_t ack_off);
 void gyp_send_rst(int s);
 void gyp_send_rst_at(int s, int32_t seq_off, int with_ack, int32_t ack_off, int close);
 void gyp_send_synack_at(int s, int32_t ack_off);
+void gyp_answer_next(int s, int gap, int32_t ack_off);
 void gyp_send_fin(int s);
 void gyp_resend_fin(int s);
 int  gyp_unsent(int s);

@@ -1521,6 +1521,7 @@ void gy_env_peer(int s, int what, sv_long a, sv_long b, sv_long c) {
     case PEER_SET_REPLAY_OFFSET: gyp_set_replay_offset(s, (int32_t)a); break;
     case PEER_SET_REPLAY_HB: gyp_set_replay_heartbeat(s, (int)a); break;
     case PEER_PUSH_FLAGS: gyp_push_flags(s, (int)a, (uint8_t)b, (int32_t)c); break;
+    case PEER_ANSWER_NEXT: gyp_answer_next(s, (int)a, (int32_t)b); break;
     case PEER_SET_SEG_CYCLE: {
       int sizes[3];
       sizes[0] = (int)a;
@@ -1579,6 +1580,7 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_HB_GAP_MIN: return (sv_long)p->hb_gap_min;
     case PEER_HB_GAP_MAX: return (sv_long)p->hb_gap_max;
     case PEER_ENG_WINDOW: return p->eng_wnd_raw;
+    case PEER_ENG_ACK_FIELD: return p->eng_ack_raw;
     case PEER_ENG_ACKS: return p->eng_acks_rx;
     case PEER_DUP_ACKS: return p->dup_acks_rx;
     case PEER_SEG_START_AT: return (sv_long)env.seg_start_at[s];
@@ -1608,6 +1610,16 @@ sv_long gy_env_peer_query(int s, int what) {
     case PEER_ADV_SHRINKS: return p->adv_shrinks;
     case PEER_REPLAY_FROM: return p->replay_from;
     case PEER_VENUE_SEQUENCED: return p->log_count;
+    case PEER_ANSWERS: return p->answers;
+    case PEER_ANSWER_FROM: return (sv_long)p->answer_from;
+    case PEER_ANSWER_AT: return (sv_long)p->answer_at;
+    case PEER_ANSWER_SEQ: return p->answer_seq;
+    case PEER_ANSWER_LEN: return p->answer_len;
+    case PEER_ANSWER_START:
+      return p->answer_id && meta(p->answer_id)->valid ? (sv_long)meta(p->answer_id)->start_cycle : -1;
+    case PEER_ANSWER_TERM:
+      return p->answer_id && meta(p->answer_id)->terminated ? (sv_long)meta(p->answer_id)->term_cycle
+                                                              : -1;
     default: return 0;
   }
 }

@@ -46,3 +46,4 @@ PEER_SET_REPLAY_OFFSET  = 140, // a R - N of every later LOGIN_ACCEPT, the venue
 PEER_SET_SEG_CYCLE      = 141, // a, b and c the lengths of later segments in turn
 PEER_SET_REPLAY_HB      = 142, // a replayed messages after which the venue sends a heartbeat, 0 for none
 PEER_PUSH_FLAGS         = 160, // a length of new bytes, b TCP flags, c Ack less RCV.NXT
+PEER_ANSWER_NEXT        = 161, // a cycles from the end of the engine's next data or SYN frame to the answer, b its Ack less RCV.NXT

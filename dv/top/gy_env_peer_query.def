@@ -47,6 +47,7 @@ PEER_RTX_LEN_FIRST      = 92,
 PEER_RTX_LEN_MAX        = 93,
 PEER_TCP_STATE          = 94,
 PEER_SEG_START_AT       = 43,
+PEER_ENG_ACK_FIELD      = 44, // Ack field of the engine's last segment other than a SYN or RST
 PEER_RX_LOST            = 64,
 PEER_RX_DUPLICATED      = 65,
 PEER_RX_REORDERED       = 66,
@@ -54,3 +55,10 @@ PEER_ADV_CHECKED        = 95,
 PEER_ADV_SHRINKS        = 96,
 PEER_REPLAY_FROM        = 140, // R of the last LOGIN_ACCEPT
 PEER_VENUE_SEQUENCED    = 141, // sequenced messages the venue has sent since its first configuration
+PEER_ANSWERS            = 160, // answers sent at a fixed distance (PEER_ANSWER_NEXT)
+PEER_ANSWER_FROM        = 161, // end cycle of the engine frame that the last such answer follows
+PEER_ANSWER_AT          = 162, // first cycle that answer may start in
+PEER_ANSWER_SEQ         = 163, // SEQ of that answer
+PEER_ANSWER_LEN         = 164, // payload bytes of that answer
+PEER_ANSWER_START       = 165, // cycle of that answer's start character on xgmii_rx, -1 before it
+PEER_ANSWER_TERM        = 166, // cycle of that answer's terminate character on xgmii_rx, -1 before it

@@ -101,6 +101,10 @@ TOP_LARGE     += rx_stamp_late
 TOP_SV        += dv/top/tb_tests_persist.svh
 TOP_SMALL     += persist_probe
 TOP_LARGE     += persist_probe
+TOP_SV        += dv/top/tb_tests_ackrace.svh
+PEER_TESTS    += peer_answer
+TOP_SMALL     += ack_race_cancel ack_race_order ack_race_synack ack_race_above
+TOP_LARGE     += ack_race_cancel ack_race_order ack_race_synack ack_race_above
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------

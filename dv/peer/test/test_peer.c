@@ -43,6 +43,14 @@ static struct {
   int       fins;
   int       fin_bytes;
   uint16_t  window;
+  uint64_t  last_start;
+  uint8_t   last_flags;
+  uint32_t  last_ack;
+  int       last_pay;
+  uint8_t   last_type;
+  uint64_t  start_log[64];  // start cycle and payload of good frames, by count
+  int       pay_log[64];
+  int       good;
 } e;
 
 static void on_error(const char *text) {
@@ -95,6 +103,14 @@ static void on_wire_frame(int port, const gypcs_tx_frame_t *w) {
     e.csum_bad++;
     return;
   }
+  e.start_log[e.good % 64] = w->start_cycle;
+  e.pay_log[e.good % 64] = p.pay_len;
+  e.good++;
+  e.last_start = w->start_cycle;
+  e.last_flags = p.flags;
+  e.last_ack = p.ack;
+  e.last_pay = p.pay_len;
+  e.last_type = p.pay_len >= 3 ? w->data[p.pay_off + 2] : 0;
   if (p.flags & GY_TCP_FIN) e.fins++;
   if (gyp_sess(0)->fin_sent && p.pay_len > 0 && gy_seq_ge(p.seq + p.pay_len, gyp_sess(0)->fin_seq + 1))
     e.fin_bytes++;
@@ -161,17 +177,21 @@ static void setup(uint64_t seed, uint32_t venue_iss, uint32_t engine_iss) {
   e.window = 0xFFFF;
 }
 
-static void login_from(uint32_t next_in) {
+static void send_login(uint32_t next_in) {
   uint8_t m[15];
   memset(m, 0, sizeof(m));
   gy_put16(m, 13);
   m[2] = 0x4C;
   gy_put64(m + 3, e.cfg.user);
   gy_put32(m + 11, next_in);
-  engine_send(GY_TCP_SYN, NULL, 0, 1);
-  run(200);
   engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 15, 0);
   run(400);
+}
+
+static void login_from(uint32_t next_in) {
+  engine_send(GY_TCP_SYN, NULL, 0, 1);
+  run(200);
+  send_login(next_in);
 }
 
 static void login(void) { login_from(1); }
@@ -358,6 +378,107 @@ static void test_replay(void) {
         "second and third replayed messages");
 }
 
+// An answer armed for the engine's next data or SYN frame starts exactly
+// its gap after that frame's end, the venue's reply and the ACK in one
+// segment with the Ack moved as asked. The frame after it is answered as
+// usual, by a pure ACK after the venue's delay.
+static void test_answer(void) {
+  static const int gaps[3] = {1, 2, 7};
+  uint8_t m[41];
+  uint64_t sent;
+  int i, frames;
+  gyp_sess_t *s;
+  setup(9, 500, 0x00FFFFF0u);
+  s = gyp_sess(0);
+
+  gyp_answer_next(0, 1, 0);
+  engine_send(GY_TCP_SYN, NULL, 0, 1);
+  sent = e.now;
+  run(200);
+  CHECK(e.syn_ack_ok && e.last_start == sent + 1, "SYN-ACK started %llu cycles after the SYN",
+        (unsigned long long)(e.last_start - sent));
+  CHECK(s->answers == 1 && s->answer_from == sent && s->answer_at == sent + 1 &&
+            s->answer_seq == e.cfg.iss && s->answer_len == 0,
+        "SYN answer recorded as %d from %llu at %llu", s->answers,
+        (unsigned long long)s->answer_from, (unsigned long long)s->answer_at);
+  send_login(1);
+  CHECK(s->state == GYP_ESTABLISHED && s->login_count == 1, "no login after the answered SYN");
+
+  for (i = 0; i < 3; i++) {
+    memset(m, 0, sizeof(m));
+    gy_put16(m, 39);
+    m[2] = 0x4E;
+    gy_put64(m + 3, 600 + i);
+    gy_put32(m + 37, 10);
+    gyp_answer_next(0, gaps[i], 0);
+    engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 41, 0);
+    sent = e.now;
+    frames = e.frames;
+    run(300);
+    CHECK(e.frames == frames + 1, "gap %d: %d frames answer the order", gaps[i], e.frames - frames);
+    CHECK(e.last_start == sent + (uint64_t)gaps[i], "gap %d: answer started %llu cycles after",
+          gaps[i], (unsigned long long)(e.last_start - sent));
+    CHECK((e.last_flags & GY_TCP_ACK) && e.last_ack == e.snd_nxt && e.last_pay == 16 &&
+              e.last_type == 0x4B,
+          "gap %d: answer flags %02x Ack %u (%u sent) payload %d type %02x", gaps[i],
+          e.last_flags, e.last_ack, e.snd_nxt, e.last_pay, e.last_type);
+    CHECK(s->answer_at == sent + (uint64_t)gaps[i] && s->answer_len == 16,
+          "gap %d: answer recorded at %llu with %d bytes", gaps[i],
+          (unsigned long long)s->answer_at, s->answer_len);
+  }
+
+  // an answer goes ahead of a venue frame queued to leave after it
+  gyp_set_delay(40);
+  gyp_send_heartbeat(0);
+  run(1);
+  memset(m, 0, sizeof(m));
+  gy_put16(m, 39);
+  m[2] = 0x4E;
+  gy_put64(m + 3, 650);
+  gy_put32(m + 37, 10);
+  gyp_answer_next(0, 2, 0);
+  engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 41, 0);
+  sent = e.now;
+  frames = e.good;
+  run(300);
+  gyp_set_delay(16);
+  CHECK(e.good == frames + 2 && e.start_log[frames % 64] == sent + 2 &&
+            e.pay_log[frames % 64] == 16 && e.pay_log[(frames + 1) % 64] == 3,
+        "answer behind a later frame: %d frames, first started %llu cycles after with %d bytes",
+        e.good - frames, (unsigned long long)(e.start_log[frames % 64] - sent),
+        e.pay_log[frames % 64]);
+
+  // a cancel answered with an Ack one above the engine's last byte
+  memset(m, 0, sizeof(m));
+  gy_put16(m, 17);
+  m[2] = 0x58;
+  gy_put64(m + 3, 700);
+  gy_put64(m + 11, 600);
+  gyp_answer_next(0, 3, 1);
+  engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 19, 0);
+  sent = e.now;
+  run(300);
+  CHECK(e.last_start == sent + 3 && e.last_ack == e.snd_nxt + 1 && e.last_pay == 19 &&
+            e.last_type == 0x43,
+        "cancel answer started %llu cycles after, Ack %u (%u sent), payload %d type %02x",
+        (unsigned long long)(e.last_start - sent), e.last_ack, e.snd_nxt, e.last_pay,
+        e.last_type);
+  CHECK(s->rcv_nxt == e.snd_nxt, "venue RCV.NXT %u after the moved Ack, %u sent", s->rcv_nxt,
+        e.snd_nxt);
+
+  // the next frame is answered as usual
+  m[2] = 0x48;
+  gy_put16(m, 1);
+  engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 3, 0);
+  sent = e.now;
+  run(300);
+  CHECK(s->answers == 6, "%d answers, 6 armed", s->answers);
+  CHECK(e.last_start == sent + 16 && e.last_pay == 0 && e.last_ack == e.snd_nxt,
+        "heartbeat answered %llu cycles after by %d bytes, Ack %u (%u sent)",
+        (unsigned long long)(e.last_start - sent), e.last_pay, e.last_ack, e.snd_nxt);
+  CHECK(e.fcs_bad == 0 && e.csum_bad == 0 && e.bad_start == 0, "wire errors");
+}
+
 int main(int argc, char **argv) {
   struct {
     const char *name;
@@ -369,7 +490,8 @@ int main(int argc, char **argv) {
                {"peer_engine_loss", test_engine_loss},
                {"peer_fin_resend", test_fin_resend},
                {"peer_right_edge", test_right_edge},
-               {"peer_replay", test_replay}};
+               {"peer_replay", test_replay},
+               {"peer_answer", test_answer}};
   int i, failed = 0, passed = 0;
   for (i = 0; i < (int)(sizeof(tests) / sizeof(tests[0])); i++) {
     if (argc > 1 && strcmp(argv[1], tests[i].name)) continue;
