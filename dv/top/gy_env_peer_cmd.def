@@ -48,3 +48,4 @@ PEER_SET_REPLAY_HB      = 142, // a replayed messages after which the venue send
 PEER_PUSH_FLAGS         = 160, // a length of new bytes, b TCP flags, c Ack less RCV.NXT
 PEER_SET_HOLD_ACKS      = 161, // a on, the venue takes the engine's data and sends no ACK of its own
 PEER_SEND_PURE_ACK      = 162, // none, one pure ACK of RCV.NXT with the window now set
+PEER_ANSWER_NEXT        = 163, // a cycles from the end of the engine's next data or SYN frame to the answer, b its Ack less RCV.NXT

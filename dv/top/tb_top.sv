@@ -938,6 +938,7 @@ module tb_top;
   `include "tb_tests_stamp.svh"
   `include "tb_tests_persist.svh"
   `include "tb_tests_shrink.svh"
+  `include "tb_tests_ackrace.svh"
 
   // ---- Main --------------------------------------------------------------------------------
 
@@ -1002,6 +1003,7 @@ module tb_top;
       if (!found) run_stamp_test(test_name, found);
       if (!found) run_persist_test(test_name, found);
       if (!found) run_shrink_test(test_name, found);
+      if (!found) run_ackrace_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test("");

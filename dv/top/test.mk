@@ -106,6 +106,10 @@ TOP_SMALL     += rtx_shrink_window rtx_shrink_ack
 TOP_LARGE     += rtx_shrink_window rtx_shrink_ack
 MODEL_TESTS   += model_tx_expiry_ack
 PEER_TESTS    += peer_hold_acks
+TOP_SV        += dv/top/tb_tests_ackrace.svh
+PEER_TESTS    += peer_answer
+TOP_SMALL     += ack_race_cancel ack_race_order ack_race_synack ack_race_above
+TOP_LARGE     += ack_race_cancel ack_race_order ack_race_synack ack_race_above
 TOP_TESTS     := $(addprefix top_small_,$(TOP_SMALL)) $(addprefix top_large_,$(TOP_LARGE))
 
 # ---- Tiers --------------------------------------------------------------------
