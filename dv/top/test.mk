@@ -130,13 +130,16 @@ TEST_TARGETS    += $(MODEL_TESTS) $(PEER_TESTS) $(filter-out $(TOP_REGRESS),$(TO
 REGRESS_TARGETS += $(filter $(TOP_REGRESS),$(TOP_TESTS)) $(TOP_SEEDED)
 
 # ---- C self-tests -------------------------------------------------------------
+# A failed build leaves no executable, so no test runs an older one
 $(TOP_DIR)/test_model: dv/model/test/test_model.c $(TOP_MODEL_C) $(TOP_HEADERS)
 	@mkdir -p $(@D)
+	@rm -f $@
 	@$(CC) $(TOP_CFLAGS) -o $@ dv/model/test/test_model.c $(TOP_MODEL_C) \
 	  > $(TOP_DIR)/test_model.log 2>&1 || echo "FAIL: model self-test build"
 
 $(TOP_DIR)/test_peer: dv/peer/test/test_peer.c $(TOP_PEER_C) $(TOP_HEADERS)
 	@mkdir -p $(@D)
+	@rm -f $@
 	@$(CC) $(TOP_CFLAGS) -o $@ dv/peer/test/test_peer.c $(TOP_PEER_C) -lz \
 	  > $(TOP_DIR)/test_peer.log 2>&1 || echo "FAIL: peer self-test build"
 

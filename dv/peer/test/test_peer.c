@@ -421,6 +421,7 @@ static void test_hold_acks(void) {
   CHECK(e.pure_acks == acks + 2 && e.last_pure_ack == first + 15 && e.last_window == 0xFFFF,
         "after the hold: %d pure ACKs, last ACK %u window %u", e.pure_acks - acks, e.last_pure_ack,
         e.last_window);
+}
 
 // An answer armed for the engine's next data or SYN frame starts exactly
 // its gap after that frame's end, the venue's reply and the ACK in one
@@ -462,10 +463,10 @@ static void test_answer(void) {
     CHECK(e.frames == frames + 1, "gap %d: %d frames answer the order", gaps[i], e.frames - frames);
     CHECK(e.last_start == sent + (uint64_t)gaps[i], "gap %d: answer started %llu cycles after",
           gaps[i], (unsigned long long)(e.last_start - sent));
-    CHECK((e.last_flags & GY_TCP_ACK) && e.last_pure_ack == e.snd_nxt && e.last_pay == 16 &&
+    CHECK((e.last_flags & GY_TCP_ACK) && e.last_ack == e.snd_nxt && e.last_pay == 16 &&
               e.last_type == 0x4B,
           "gap %d: answer flags %02x Ack %u (%u sent) payload %d type %02x", gaps[i],
-          e.last_flags, e.last_pure_ack, e.snd_nxt, e.last_pay, e.last_type);
+          e.last_flags, e.last_ack, e.snd_nxt, e.last_pay, e.last_type);
     CHECK(s->answer_at == sent + (uint64_t)gaps[i] && s->answer_len == 16,
           "gap %d: answer recorded at %llu with %d bytes", gaps[i],
           (unsigned long long)s->answer_at, s->answer_len);
@@ -502,10 +503,10 @@ static void test_answer(void) {
   engine_send(GY_TCP_ACK | GY_TCP_PSH, m, 19, 0);
   sent = e.now;
   run(300);
-  CHECK(e.last_start == sent + 3 && e.last_pure_ack == e.snd_nxt + 1 && e.last_pay == 19 &&
+  CHECK(e.last_start == sent + 3 && e.last_ack == e.snd_nxt + 1 && e.last_pay == 19 &&
             e.last_type == 0x43,
         "cancel answer started %llu cycles after, Ack %u (%u sent), payload %d type %02x",
-        (unsigned long long)(e.last_start - sent), e.last_pure_ack, e.snd_nxt, e.last_pay,
+        (unsigned long long)(e.last_start - sent), e.last_ack, e.snd_nxt, e.last_pay,
         e.last_type);
   CHECK(s->rcv_nxt == e.snd_nxt, "venue RCV.NXT %u after the moved Ack, %u sent", s->rcv_nxt,
         e.snd_nxt);
@@ -517,9 +518,9 @@ static void test_answer(void) {
   sent = e.now;
   run(300);
   CHECK(s->answers == 6, "%d answers, 6 armed", s->answers);
-  CHECK(e.last_start == sent + 16 && e.last_pay == 0 && e.last_pure_ack == e.snd_nxt,
+  CHECK(e.last_start == sent + 16 && e.last_pay == 0 && e.last_ack == e.snd_nxt,
         "heartbeat answered %llu cycles after by %d bytes, Ack %u (%u sent)",
-        (unsigned long long)(e.last_start - sent), e.last_pay, e.last_pure_ack, e.snd_nxt);
+        (unsigned long long)(e.last_start - sent), e.last_pay, e.last_ack, e.snd_nxt);
   CHECK(e.fcs_bad == 0 && e.csum_bad == 0 && e.bad_start == 0, "wire errors");
 }
 
