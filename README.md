@@ -228,7 +228,7 @@ Design (`doc/physical.rst`) gives every figure with its path and run.
 
 | Build | Cells | Flops | Macros | Worst setup at WC, 2,560 ps | Named paths between units | Make target |
 |---|---|---|---|---|---|---|
-| Small | 421,126 | 65,433 | 60 | +495.7 ps (a port input of gy_toe) | +512.4 ps or more | `make synth-small`, `make synth-paths-small` |
+| Small | 426,010 | 65,657 | 60 | +495.7 ps (from `s_axil_awaddr` to `s_axil_awready`) | +537.0 ps or more | `make synth-small`, `make synth-paths-small` |
 | Large, earlier tree | 1,410,171 | 153,259 | 388 | +70.2 ps (gy_csr template write into gy_txspec) | +151.9 ps or more | `make synth`, `make synth-paths-large` |
 
 The per-unit figures are below: cells (macros included), flops, macros
@@ -245,16 +245,16 @@ output given the unit budget: worst setup at WC +683.9, +952.0, +171.8 and
 | Unit | Small: cells, flops, macros | Small: setup | Large: cells, flops, macros | Large: setup |
 |---|---|---|---|---|
 | gy_time | 4,932, 628, 0 | +1,146.5 ps | 9,390, 1,090, 0 | +1,052.6 ps |
-| gy_mac (per port) | 6,798, 386, 0 | +512.4 ps | 6,277 and 6,404, 370, 0 | +329.4 and +94.0 ps |
-| gy_rxparse | 9,963, 1,492, 0 | +1,329.6 ps | 52,261, 7,800, 0 | +1,281.3 ps |
-| gy_tcprx | 77,545, 8,546, 4 | +760.3 ps | 431,030, 32,998, 16 | +335.2 ps |
-| gy_frame (per port) | 35,825, 5,337, 8 | +727.0 ps | 21,693 and 21,682, 2,480, 14 | +665.8 and +690.4 ps |
-| gy_session | 78,979, 16,699, 0 | +920.3 ps | 176,820, 33,795, 8 | +1,034.8 ps |
-| gy_ordtab | 29,416, 4,853, 32 | +1,365.3 ps | 140,116, 20,757, 256 | +1,288.4 ps |
-| gy_txsched | 27,454, 3,510, 1 | +1,061.5 ps | 174,681, 11,232, 8 | +549.6 ps |
-| gy_txspec (per port) | 73,571, 11,473, 8 | +676.0 ps | 96,623 and 96,387, 9,165 and 9,166, 16 | +151.9 and +70.2 ps |
-| gy_rtx | 39,448, 5,916, 4 | +1,232.5 ps | 105,949, 11,936, 32 | +679.0 ps |
-| gy_csr | 36,696, 6,590, 3 | +599.1 ps | 70,849, 9,617, 8 | +82.0 ps |
+| gy_mac (per port) | 6,658, 386, 0 | +670.2 ps | 6,277 and 6,404, 370, 0 | +329.4 and +94.0 ps |
+| gy_rxparse | 9,975, 1,492, 0 | +1,323.4 ps | 52,261, 7,800, 0 | +1,281.3 ps |
+| gy_tcprx | 81,375, 8,738, 4 | +682.1 ps | 431,030, 32,998, 16 | +335.2 ps |
+| gy_frame (per port) | 35,861, 5,337, 8 | +799.4 ps | 21,693 and 21,682, 2,480, 14 | +665.8 and +690.4 ps |
+| gy_session | 79,461, 16,699, 0 | +927.4 ps | 176,820, 33,795, 8 | +1,034.8 ps |
+| gy_ordtab | 29,383, 4,853, 32 | +1,325.2 ps | 140,116, 20,757, 256 | +1,288.4 ps |
+| gy_txsched | 27,979, 3,510, 1 | +1,061.9 ps | 174,681, 11,232, 8 | +549.6 ps |
+| gy_txspec (per port) | 73,288, 11,473, 8 | +611.4 ps | 96,623 and 96,387, 9,165 and 9,166, 16 | +151.9 and +70.2 ps |
+| gy_rtx | 39,909, 5,948, 4 | +1,229.6 ps | 105,949, 11,936, 32 | +679.0 ps |
+| gy_csr | 36,690, 6,590, 3 | +537.0 ps | 70,849, 9,617, 8 | +82.0 ps |
 
 The units are laid out at the small build's parameters or, for a unit past
 40,000 cells, at a reduced size. Each layout must route every net with no DRC and
@@ -265,12 +265,12 @@ no negative setup or hold slack at WC and BC (`scripts/pnr_check.sh`).
 | gy_time | PORTS 1 | routed, earlier tree | 6,651 | 800.6 um2 | +586.9 ps | +18.5 ps | 0 | `make pnr-gy_time` |
 | gy_mac | defaults | routed, earlier tree (before the FCS select fix) | 7,162 | 909.4 um2 | +355.7 ps | +26.6 ps | 0 | `make pnr-gy_mac` |
 | gy_rxparse | PORTS 1, SESSIONS 8 | routed, this tree's RTL with `rst_n` a false path | 10,832 | 1,500.5 um2 | +414.2 ps | +27.2 ps | 0 | `make pnr-gy_rxparse` |
-| gy_txsched | PORTS 1, SESSIONS 8 | killed for lack of memory in detailed routing; +66.4 ps setup after global route | 33,224 | | | | | `make pnr-gy_txsched` |
+| gy_txsched | PORTS 1, SESSIONS 8 | routed, this tree | 32,557 | 3,951.9 um2 | +61.1 ps | +18.0 ps | 0 | `make pnr-gy_txsched` |
+| gy_txspec | SESSIONS 2, APPEND_DEPTH 128 | routed, this tree, hold repaired to 40 ps | 36,836 | 4,471.6 um2 | +323.9 ps | +12.7 ps | 0 | `make pnr-gy_txspec` |
 | gy_frame | SESSIONS 8 | killed twice for lack of memory in detailed routing; +2.8 ps setup after global route on the deframer's carry loop | 37,865 | | | | | `make pnr-gy_frame` |
 | gy_rtx | PORTS 1, SESSIONS 8 | killed for lack of memory in detailed routing; +398.6 ps setup after global route | 44,676 | | | | | `make pnr-gy_rtx` |
 | gy_csr | PORTS 1, SESSIONS 8, ORDERS 512 | failed in global routing, 280 overflows beside its densest pins; a retry at 30% utilization was killed in synthesis | 41,767 | | | | | `make pnr-gy_csr` |
 | gy_ordtab | PORTS 1, SESSIONS 8, ORDERS 512 | earlier tree, stopped in detailed routing with 8,778 violations and falling | 37,297 | | | | | `make pnr-gy_ordtab` |
-| gy_txspec | SESSIONS 2, APPEND_DEPTH 128 | routed on this tree, fails sign-off on hold at BC | 35,726 | 4,390.7 um2 | +340.8 ps | -3.7 ps | 0 | `make pnr-gy_txspec` |
 | gy_session | none | no size below 40,000 cells (50,865 at 2 sessions) | | | | | | `make pnr-synth-gy_session` |
 | gy_tcprx | none | no size below 40,000 cells (48,173 at 2 sessions) | | | | | | `make pnr-synth-gy_tcprx` |
 
@@ -284,8 +284,9 @@ every transmitted frame: the Yosys slang frontend sign-extended a
 part-select of a signed variable in the FCS lane select of gy_mac_tx, so
 FCS bytes 2 and 3 were lost. The RTL now builds that index by
 concatenation. Started from unknown state in Icarus Verilog, the netlists
-of five units and of the whole small build leave reset with every control
-output known (`make gate`, `make gate-gy_toe_small`, on an earlier tree).
+of five units leave reset with every control output known (`make gate`, on
+this tree), and so does the netlist of the whole small build (`make
+gate-gy_toe_small`, on an earlier tree).
 
 ## Release
 
@@ -321,6 +322,8 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
 | Synthesis | The large build was synthesized from an earlier tree, before the FCS select fix of gy_mac and the mends of six units, and not again on this tree (a whole large synthesis takes over two hours). Its gy_mac lacks the 16 flops of `fcs_q[31:16]` per port. Its worst path, +70.2 ps from a template write register of gy_csr into gy_txspec, has about 750 ps less slack than the same start in the small build, which has not been traced. gy_tcprx_ooo synthesized alone at the large size has -174.9 ps from its input `reset_session` under the unit budget of 768 ps; in the whole build that input is a register output of gy_session and the path has +335.2 ps. |
-| Layout | Only gy_rxparse, gy_time and gy_mac (earlier trees, gy_mac before the FCS select fix; none of the three changed since) have signed-off layouts. gy_txspec, laid out from this tree, routes with no DRC and +340.8 ps of setup at WC but misses hold at BC by 3.7 ps, a miss after two earlier attempts that did not finish. The layouts of gy_rtx, gy_frame and gy_txsched were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
+| Acknowledgment check | The receive lane checks SEG.ACK against the frames committed on the port before the segment's header, and gy_session against the commits it has taken before the segment's event. A frame that commits between the two can let the session take an ACK that the lane dropped, and in SYN-SENT open the session without the lane's load of RCV.NXT. Only a peer that acknowledges bytes before they have left can cause it (found by reasoning, no test). |
+| Retransmission at the send limit | A timeout's range that the send limit clips is not resumed when an ACK opens the window during the recovery, because gy_session has already moved its resume point to the end of the range. The clipped bytes are sent again at the next timeout (found by reasoning, no test). |
+| Layout | gy_rxparse, gy_time, gy_mac, gy_txsched and gy_txspec have signed-off layouts (gy_time and gy_mac of earlier trees, gy_mac before the FCS select fix). gy_txspec met hold only after its hold repair margin was raised from 20 to 40 ps: with 20 ps it routed with -3.7 ps of hold at BC. The layouts of gy_frame and gy_rtx were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
 | Regress seed | `top_small_tx_loss_random_s5` failed in the regress run of this tree: in cycle 250,848 the store model held more outcomes than its limit of 1,024, so its check could not decide. The limit was then raised to 4,096 for another store test, and this seed was not run again. |
 | Gate level | The reset checks (`make gate`, `make gate-gy_toe_small`) ran on netlists of an earlier tree. Only `order_idle` and `rx_deframe`, on seed 1, ran on the small netlist. No large netlist was simulated, and no formal check compares RTL and netlist, so another fault of the synthesis frontend outside what those tests exercise would not be found. |
