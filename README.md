@@ -229,32 +229,31 @@ Design (`doc/physical.rst`) gives every figure with its path and run.
 | Build | Cells | Flops | Macros | Worst setup at WC, 2,560 ps | Named paths between units | Make target |
 |---|---|---|---|---|---|---|
 | Small | 426,010 | 65,657 | 60 | +495.7 ps (from `s_axil_awaddr` to `s_axil_awready`) | +537.0 ps or more | `make synth-small`, `make synth-paths-small` |
-| Large, earlier tree | 1,410,171 | 153,259 | 388 | +70.2 ps (gy_csr template write into gy_txspec) | +151.9 ps or more | `make synth`, `make synth-paths-large` |
+| Large | 1,463,863 | 154,607 | 388 | -6.7 ps (gy_csr template write into port 0's gy_txspec), a miss | -6.7 ps on the same path, +363.6 ps or more on the others | `make synth`, `make synth-paths-large` |
 
 The per-unit figures are below: cells (macros included), flops, macros
 and the worst setup slack of paths ending in the unit, in the whole-build
-netlists. The small build was synthesized from this tree. The large build
-was synthesized from an earlier tree, before the FCS select fix of gy_mac
-and the mends of gy_txspec, gy_ordtab, gy_session, gy_txsched, gy_frame and
-gy_tcprx, and was not synthesized whole again. Of the changed units,
-gy_ordtab, gy_session, gy_txsched and gy_frame were synthesized alone at the
-large size on this tree (`make synth SYNTH_TOP=unit`), with every input and
-output given the unit budget: worst setup at WC +683.9, +952.0, +171.8 and
-+708.7 ps, with 145,641, 178,742, 178,879 and 21,578 cells.
+netlists. Both builds were synthesized from this tree. The one negative
+path of the large build starts at a template write register of gy_csr,
+whose inverted output drives 29 loads through one unbuffered INVx1 cell
+(579 ps of the path), and ends in the header template forwarding register
+of port 0's gy_txspec after the arm checks of gy_txsched and the grant of
+gy_txspec. The netlist is timed before placement, where no buffer is
+inserted (Known issues).
 
 | Unit | Small: cells, flops, macros | Small: setup | Large: cells, flops, macros | Large: setup |
 |---|---|---|---|---|
 | gy_time | 4,932, 628, 0 | +1,146.5 ps | 9,390, 1,090, 0 | +1,052.6 ps |
-| gy_mac (per port) | 6,658, 386, 0 | +670.2 ps | 6,277 and 6,404, 370, 0 | +329.4 and +94.0 ps |
-| gy_rxparse | 9,975, 1,492, 0 | +1,323.4 ps | 52,261, 7,800, 0 | +1,281.3 ps |
-| gy_tcprx | 81,375, 8,738, 4 | +682.1 ps | 431,030, 32,998, 16 | +335.2 ps |
-| gy_frame (per port) | 35,861, 5,337, 8 | +799.4 ps | 21,693 and 21,682, 2,480, 14 | +665.8 and +690.4 ps |
-| gy_session | 79,461, 16,699, 0 | +927.4 ps | 176,820, 33,795, 8 | +1,034.8 ps |
-| gy_ordtab | 29,383, 4,853, 32 | +1,325.2 ps | 140,116, 20,757, 256 | +1,288.4 ps |
-| gy_txsched | 27,979, 3,510, 1 | +1,061.9 ps | 174,681, 11,232, 8 | +549.6 ps |
-| gy_txspec (per port) | 73,288, 11,473, 8 | +611.4 ps | 96,623 and 96,387, 9,165 and 9,166, 16 | +151.9 and +70.2 ps |
-| gy_rtx | 39,909, 5,948, 4 | +1,229.6 ps | 105,949, 11,936, 32 | +679.0 ps |
-| gy_csr | 36,690, 6,590, 3 | +537.0 ps | 70,849, 9,617, 8 | +82.0 ps |
+| gy_mac (per port) | 6,658, 386, 0 | +670.2 ps | 6,399 and 6,869, 386, 0 | +120.8 and +294.8 ps |
+| gy_rxparse | 9,975, 1,492, 0 | +1,323.4 ps | 52,279, 7,800, 0 | +1,258.9 ps |
+| gy_tcprx | 81,375, 8,738, 4 | +682.1 ps | 461,885, 33,386, 16 | +363.6 ps |
+| gy_frame (per port) | 35,861, 5,337, 8 | +799.4 ps | 21,647 and 21,690, 2,480, 14 | +649.0 and +747.8 ps |
+| gy_session | 79,461, 16,699, 0 | +927.4 ps | 179,789, 34,075, 8 | +962.2 ps |
+| gy_ordtab | 29,383, 4,853, 32 | +1,325.2 ps | 145,055, 21,341, 256 | +1,277.4 ps |
+| gy_txsched | 27,979, 3,510, 1 | +1,061.9 ps | 179,537, 11,232, 8 | +527.7 ps |
+| gy_txspec (per port) | 73,288, 11,473, 8 | +611.4 ps | 96,542 and 96,817, 9,165 and 9,166, 16 | -6.7 and +91.4 ps |
+| gy_rtx | 39,909, 5,948, 4 | +1,229.6 ps | 115,043, 12,000, 32 | +668.8 ps |
+| gy_csr | 36,690, 6,590, 3 | +537.0 ps | 70,912, 9,617, 8 | +135.6 ps |
 
 The units are laid out at the small build's parameters or, for a unit past
 40,000 cells, at a reduced size. Each layout must route every net with no DRC and
@@ -321,7 +320,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, replay is proved by induction in regress only (CI checks it to depth 8, short of a dropped duplicate's end), the arm wait is bounded at depth 64, and no proof covers store ownership. |
 | Session pipeline model | The Murphi model checks a three-stage pipeline, and the eight-stage RTL pipeline is covered by directed tests only. |
 | M28 proof size | eqy proves M28 equivalent with 2 sessions and 1 port only. |
-| Synthesis | The large build was synthesized from an earlier tree, before the FCS select fix of gy_mac and the mends of six units, and not again on this tree (a whole large synthesis takes over two hours). Its gy_mac lacks the 16 flops of `fcs_q[31:16]` per port. Its worst path, +70.2 ps from a template write register of gy_csr into gy_txspec, has about 750 ps less slack than the same start in the small build, which has not been traced. gy_tcprx_ooo synthesized alone at the large size has -174.9 ps from its input `reset_session` under the unit budget of 768 ps; in the whole build that input is a register output of gy_session and the path has +335.2 ps. |
+| Synthesis | The large build misses the clock by 6.7 ps at WC before placement, on the path from the template write register `csr_tpl_wr[34]` of gy_csr through the arm checks of gy_txsched and the grant of gy_txspec into the header template forwarding register of port 0's gy_txspec. 579 ps of it is one INVx1 cell that drives 29 loads, because the netlist is timed before any buffer is inserted. Its earlier synthesis, of a tree before the mends of gy_txspec, gy_txsched and five other units, had +70.2 ps on the same path. Neither build was placed whole, so no timing after buffering exists for this path. gy_tcprx_ooo synthesized alone at the large size has -174.9 ps from its input `reset_session` under the unit budget of 768 ps; in the whole build that input is a register output of gy_session. |
 | Acknowledgment check | The receive lane checks SEG.ACK against the frames committed on the port before the segment's header, and gy_session against the commits it has taken before the segment's event. A frame that commits between the two can let the session take an ACK that the lane dropped, and in SYN-SENT open the session without the lane's load of RCV.NXT. Only a peer that acknowledges bytes before they have left can cause it (found by reasoning, no test). |
 | Retransmission at the send limit | A timeout's range that the send limit clips is not resumed when an ACK opens the window during the recovery, because gy_session has already moved its resume point to the end of the range. The clipped bytes are sent again at the next timeout (found by reasoning, no test). |
 | Layout | gy_rxparse, gy_time, gy_mac, gy_txsched and gy_txspec have signed-off layouts (gy_time and gy_mac of earlier trees, gy_mac before the FCS select fix). gy_txspec met hold only after its hold repair margin was raised from 20 to 40 ps: with 20 ps it routed with -3.7 ps of hold at BC. The layouts of gy_frame and gy_rtx were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
