@@ -191,37 +191,30 @@ at -O0 when this was written.
 
 The component table above is from an earlier tree. ``.ci/run`` itself was
 timed on clean clones of the current tree with an empty HOME, with the
-formal and coverage targets in the test command. Both runs went at once on
-one 8-core machine, the 2-core run pinned to cores 0 and 1 and the other
-pinned to cores 2 to 7, so the second stands for the 8-core budget with two
-cores fewer. A whole-build synthesis and its timing, a gate-level build, a
-layout, the Murphi models and the regress proofs ran on the same machine,
-unpinned for the first 20 minutes and on cores 2 to 7 after that, so both
-figures are upper bounds. The runs of the earlier tree, one change of the
-testbench before its last CI change, are kept in the table for comparison.
+formal and coverage targets in the test command. The 2-core run was pinned
+to cores 0 and 1 of an 8-core machine while a layout, a synthesis and the
+regress-only tests ran on cores 2 to 7. The other run was pinned to cores
+2 to 7 after it, while the layout and one regress seed ran on cores 0 and
+1, so it stands for the 8-core budget with two cores fewer. Both figures
+are upper bounds, and both runs passed.
 
 .. table:: Measured runs of .ci/run
 
    ==================================== ============ =========== ==========
    Run                                  Wall time    CPU time    Budget
    ==================================== ============ =========== ==========
-   6 cores, ``taskset -c 2-7``          1,339 s      4,898 s     1,800 s
-   2 cores, ``taskset -c 0,1``          2,719 s      4,442 s     4,500 s
-   Earlier tree, 6 cores                698 s        3,812 s     1,800 s
-   Earlier tree, 2 cores                1,969 s      3,874 s     4,500 s
-   Earlier tree, 8 cores, alone         616 s        4,325 s     1,800 s
+   6 cores, ``taskset -c 2-7``          862 s        3,866 s     1,800 s
+   2 cores, ``taskset -c 0,1``          1,921 s      3,728 s     4,500 s
    ==================================== ============ =========== ==========
 
 The CPU time is user and system time from ``/usr/bin/time`` around the
-script. The first two runs were of the tree before the store model's
-ordering of a run end against the bytes of its cycle, a testbench change of
-a few lines. The 8-core run was of the tree with it, with nothing else on
-the machine.
+script.
 
 The CI top-level tests are those of ``TOP_SMALL`` and ``TOP_LARGE`` that
-are not in ``TOP_REGRESS``, 38 of the small build and 14 of the large build
-on this tree. The most costly of them are ``top_large_seq_wrap`` (30.4 s),
-``top_large_order_idle`` (30.2 s) and ``top_large_deadlines`` (26.3 s).
+are not in ``TOP_REGRESS``, 94 of the small build and 49 of the large build
+on this tree. The most costly of them in the 2-core run were
+``top_large_ack_race_order`` (295 s), ``top_large_ack_race_cancel`` (159 s)
+and ``top_large_tx_rto_chain`` (105 s).
 
 1.5 Watchdogs
 -------------
@@ -271,13 +264,12 @@ Before this change the unit builds were compiled at -Os and the copies at
 
 The targets that only ``make regress`` runs (``REGRESS_TARGETS``: the tests
 of ``TOP_REGRESS``, the random tests on seeds 2 to 5 and the regress
-proofs) were run on this tree with ``make -k`` in one build directory, and
-the CI targets ran in ``.ci/run`` on the same code (section 1.4). Every
-regress-only target passed except ``top_small_tx_loss_random_s5``, whose
-store model exceeded its outcome limit, then 1,024, in cycle 250,848, so
-its check could not decide. The limit was raised to 4,096 afterwards for
-another store test, and that seed was not run again. It is listed in
-``dv/known_issues.txt``.
+proofs, with the CI proofs again) were run on this tree with ``make -k -j2``
+in one build directory, and the CI targets ran in ``.ci/run`` on the same
+code (section 1.4). Every regress-only target passed except
+``top_small_tx_loss_random_s5``. In its cycle 250,848 the store model held
+7,263 outcomes, more than its limit of 4,096, so its check could not decide
+and the test failed. It is listed in ``dv/known_issues.txt``.
 
 .. table:: Regress-only targets on this tree
 
@@ -287,9 +279,9 @@ another store test, and that seed was not run again. It is listed in
    ``TOP_REGRESS`` (9 tests)               All passed
    Random tests on seeds 2 to 5 (20 runs)  19 passed, ``top_small_tx_loss_random_s5``
                                            undecided as above
-   Regress proofs (``formal_arm_deep``,    All passed, ``formal_frame_records_deep``
-   ``formal_frame_records_deep``,          in 647 s and ``formal_frame_replay`` in
-   ``formal_frame_replay``,                570 s of wall time on a loaded machine
+   Regress proofs (``formal_arm_deep``,    All passed
+   ``formal_frame_records_deep``,
+   ``formal_frame_replay``,
    ``formal_rtx_ring``,
    ``formal_rtx_stage``)
    ======================================= ============================================
