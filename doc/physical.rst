@@ -15,7 +15,7 @@ fakeregfile macros through the RAM wrappers. Layout is timed at two
 corners: WC, with the slow (SS) libraries, and BC, with the fast (FF)
 libraries. Both corners read the macro libraries as well.
 
-The small build has 416,792 cells (``make synth-small``, section 3.1),
+The small build has 426,010 cells (``make synth-small``, section 3.1),
 far past the 40,000 cells up to which the flow is run on a block whole, so
 layout runs unit by unit at the small build's parameters. A unit that is
 itself past 40,000 cells is laid out at a reduced size.
@@ -62,9 +62,11 @@ whole engine only          ``gy_rst_sync`` only. Its release from the
 ========================== =====================================================
 
 Recovery and removal checks are off in the timing after synthesis, because
-the reset is not yet buffered. The layouts of section 4.2 ran on a tree whose
-constraints applied the false path in every unit as well, so no figure in
-this document times the release of the reset.
+the reset is not yet buffered. The layouts of gy_txsched and gy_txspec in
+section 4.2 time ``rst_n`` as an input of the unit, with recovery and removal
+checked at both corners. The other layouts of section 4 ran on trees whose
+constraints applied the false path in every unit as well, and no figure in
+this document times the release from ``gy_rst_sync`` in the whole engine.
 
 2.2 Port delays
 ---------------
@@ -125,7 +127,7 @@ synthesis figures are the same either way. After it, a delay against the
 ideal edge would charge the whole insertion delay to every input hold check
 and credit it to every input setup check. In gy_ordtab that delay is
 488 ps at WC and 342 ps at BC, and the first layout with the delays against
-the ideal edge stopped in hold repair (section 4.2). Skew between a
+the ideal edge stopped in hold repair (section 4.3). Skew between a
 neighbour's clock and that of the reference flop is not modelled beyond the
 17 ps left in the minimum input delay.
 
@@ -135,70 +137,78 @@ neighbour's clock and that of the reference flop is not modelled beyond the
 3.1 Small build
 ---------------
 
-The whole small build was synthesized and timed at WC before placement
-(``make synth-small``, with one core). OpenSTA read the netlist with the slow
+The whole small build of this tree was synthesized and timed at WC before
+placement (``make synth-small`` with two cores, ``ORFS_CORES=2``, then
+``make synth-paths-small``). OpenSTA read the netlist with the slow
 libraries and the macro libraries, with ideal clocks and with recovery and
 removal checks off, because the reset is not yet buffered. The build has
-416,792 cells, of which 60 are macros (4 fakeram7 256x256 and 56
-fakeregfile 128x64), 65,083 flops and no latch. Yosys took 29 min 28 s of
-wall time and 829 s of CPU on a machine shared with other builds. The run
-is of the tree with the FCS lane select of gy_mac written as a
-concatenation (section 5.3). The run before that change, otherwise of the
-same RTL, had 416,280 cells and 65,067 flops, and its slacks differ only in
-the rows of gy_mac, gy_txspec and gy_csr, by less than 70 ps.
+426,010 cells, of which 60 are macros (4 fakeram7 256x256 and 56
+fakeregfile 128x64), 65,657 flops and no latch. The run record is listed
+below. The machine was shared with other builds and tests.
+
+================================= =========== ======== ===========
+Step                              Wall time   CPU      Peak memory
+================================= =========== ======== ===========
+Yosys (``1_2_yosys``)             10 min 25 s 627 s    1.3 GB
+``make synth-small``, whole       11 min 43 s --       1.8 GB
+================================= =========== ======== ===========
 
 The figures of each unit are listed below. Cells (macros included) and
 flops are counted on the netlist by OpenSTA, and the slack is that of the
-worst path ending in the unit. Synthesis flattens gy_ordtab, gy_txsched,
-gy_rtx, gy_rxparse, gy_mac and gy_rst_sync into gy_toe with dotted
-instance names, and their cells are counted by that name. The row gy_toe
-holds the glue logic left at the top and the paths that end on a top-level
-output.
+worst path ending in the unit. Synthesis flattens gy_txsched, gy_rtx,
+gy_rxparse, gy_mac and gy_rst_sync into gy_toe with dotted instance names,
+and their cells are counted by that name. gy_ordtab is kept as its own
+level. The row gy_toe holds the glue logic left at the top and the paths
+that end on a top-level output.
 
 ============ ======== ======= ======= =========== ===================================
 Unit         Cells    Flops   Macros  Setup, WC   Start of the worst path
 ============ ======== ======= ======= =========== ===================================
 gy_rst_sync  2        2       0       +2,430.8 ps gy_rst_sync
-gy_time      5,004    628     0       +1,037.8 ps ``time_in``
-gy_mac       6,722    386     0       +613.2 ps   ``ord_arm``, through gy_txsched and
+gy_time      4,932    628     0       +1,146.5 ps gy_time
+gy_mac       6,658    386     0       +670.2 ps   ``ord_arm``, through gy_txsched and
                                                   gy_txspec
-gy_rxparse   10,034   1,492   0       +1,314.9 ps gy_mac
-gy_tcprx     76,608   8,544   4       +806.3 ps   gy_session
-gy_frame     35,983   5,337   8       +726.7 ps   gy_frame
-gy_session   76,957   16,643  0       +1,145.1 ps gy_session
-gy_ordtab    27,243   4,561   32      +1,367.5 ps gy_ordtab
-gy_txsched   27,663   3,510   1       +1,058.2 ps ``ord_arm``
-gy_txspec    74,005   11,473  8       +626.3 ps   ``ord_arm``, through gy_txsched
-gy_rtx       39,513   5,916   4       +1,254.5 ps ``ord_arm``, through gy_txsched
-gy_csr       36,561   6,590   3       +473.5 ps   ``ord_arm``, through gy_txsched and
+gy_rxparse   9,975    1,492   0       +1,323.4 ps gy_mac
+gy_tcprx     81,375   8,738   4       +682.1 ps   gy_session
+gy_frame     35,861   5,337   8       +799.4 ps   gy_frame
+gy_session   79,461   16,699  0       +927.4 ps   gy_session
+gy_ordtab    29,383   4,853   32      +1,325.2 ps gy_ordtab
+gy_txsched   27,979   3,510   1       +1,061.9 ps ``ord_arm``
+gy_txspec    73,288   11,473  8       +611.4 ps   ``ord_arm``, through gy_txsched
+gy_rtx       39,909   5,948   4       +1,229.6 ps ``ord_arm``, through gy_txsched
+gy_csr       36,690   6,590   3       +537.0 ps   ``ord_arm``, through gy_txsched and
                                                   gy_txspec
 gy_toe       497      1       0       +495.7 ps   ``s_axil_awaddr``, through gy_csr
 ============ ======== ======= ======= =========== ===================================
 
-Every slack is positive at 2,560 ps. The worst path of the build runs from
-``ord_arm[132]`` through the arm checks of gy_txsched and the frame start
-of gy_txspec to the read enable of the host transmit queue of gy_csr, with
-+473.5 ps. The worst port-to-port path runs from ``s_axil_awaddr[10]`` to
-``s_axil_awready`` through the write address decode of gy_csr, with
-+495.7 ps. The worst paths into gy_csr,
-gy_txspec and gy_mac start at ``ord_arm[132]`` and pass the arm checks of
-gy_txsched and the frame start of gy_txspec. The one into gy_tcprx starts
-at a session event register of gy_session and ends at a ready flag of the
-out-of-order run table.
+Every slack is positive at 2,560 ps. The worst path of the build runs port
+to port, from ``s_axil_awaddr[14]`` to ``s_axil_awready`` through the write
+address decode of gy_csr, with +495.7 ps. The worst path through more than
+one unit starts at ``ord_arm[132]``, passes the arm checks and the port
+arbiter of gy_txsched and the frame assembler of gy_txspec, and ends at the
+read enable of the host transmit queue macro of gy_csr, with +537.0 ps. The
+worst paths into gy_txspec and gy_mac start at the same input, take the
+same way through gy_txsched into the frame assembler, and end at a header
+template register of gy_txspec (``u_tpl/u_hdr_even/rdata[0]``) and at
+``mac_txspec_lane4`` of gy_mac. The one into gy_tcprx starts at the session
+reset valid register of gy_session (``session_tcprx_reset_valid``) and
+passes the drain engine, the merge and the run table of the out-of-order
+store into the ready flag of a run table row.
 
 gy_txspec, gy_session and gy_tcprx are each past 40,000 cells at the small
-build's size. Their layouts at reduced sizes are not among the runs
-recorded here.
+build's size. gy_txspec is laid out at a reduced size (sections 4.2 and
+4.4), and gy_session and gy_tcprx have no size below 40,000 cells.
 
 3.2 Large build
 ---------------
 
-The whole large build was synthesized and timed in the same way
-(``make synth``, with two cores for ABC). Yosys took 2 h 10 min of wall
-time and 3,360 s of CPU with a peak of 3.7 GB, and the whole target 2 h
-21 min, on a machine shared with other builds. The build has 1,410,171
-cells, of which 388 are macros (32 fakeram7 256x256, 334 fakeregfile 128x64
-and 22 fakeregfile 64x64), 153,259 flops and no latch. The run is of the
+The figures of this section are of an earlier tree. The whole large build
+was synthesized and timed in the same way (``make synth``, with two cores
+for ABC). Yosys took 2 h 10 min of wall time and 3,360 s of CPU with a peak
+of 3.7 GB, and the whole target 2 h 21 min, on a machine shared with other
+builds. The build has 1,410,171 cells, of which 388 are macros (32 fakeram7
+256x256, 334 fakeregfile 128x64 and 22 fakeregfile 64x64), 153,259 flops
+and no latch. The run is of the
 tree before the FCS lane select of gy_mac was written as a concatenation
 (section 6), so each gy_mac has the 16 flops of ``fcs_q[31:16]`` fewer than
 the RTL asks for. The figures of each unit are listed below.
@@ -230,11 +240,11 @@ and ends in the header template forwarding register of port 1's gy_txspec
 (``u_tpl/hdr_fwd_data_q[22]``). The same start reaches the host transmit
 queue of gy_csr with +82.0 ps and, through the arm checks of gy_txsched and
 the frame start of gy_txspec, the transmit ready of port 1's gy_mac with
-+94.0 ps. In the small build the paths from ``csr_tpl_wr`` have +824.0 ps
-or more (section 3.3), and the cause of the difference has not been
-traced. The worst path into gy_tcprx starts at a session event register
-of gy_session and ends at a ready bit of the out-of-order run table, as in
-the small build, with +335.2 ps.
++94.0 ps. In the small build of this tree the named path from the same
+register (the VLAN tag check of section 3.3) has +882.6 ps, and the cause
+of the difference has not been traced. The worst path into gy_tcprx starts
+at a session event register of gy_session and ends at a ready bit of the
+out-of-order run table, with +335.2 ps.
 
 gy_tcprx_ooo, the out-of-order store, was also synthesized alone at the
 large size (``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2
@@ -259,7 +269,8 @@ figures above. The path has not been restructured.
 -----------------------
 
 The paths between units were timed on the same netlists
-(``make synth-paths-small`` and ``make synth-paths-large``) with OpenSTA's
+(``make synth-paths-small`` on this tree and ``make synth-paths-large`` on
+the earlier tree of section 3.2) with OpenSTA's
 ``find_timing_paths`` and ``report_checks -through`` on the ports of the
 modules that synthesis keeps. Each row gives the worst path through the
 pins named.
@@ -269,24 +280,24 @@ The paths are listed below with their figures in the small build.
 =========================== ===================================== ============================== ============
 Path                        Pins crossed                          Units, start to end            Setup, WC
 =========================== ===================================== ============================== ============
-Record FIFO head into       ``frame_ordtab_rec*`` into the bank   gy_frame, gy_ordtab, gy_frame  +1,621.7 ps
+Record FIFO head into       ``frame_ordtab_rec*`` into the bank   gy_frame, gy_ordtab, gy_frame  +1,679.6 ps
 gy_ordtab                   pipeline
-Record pop back into the    ``ordtab_frame_rec_ready`` into       gy_ordtab, gy_frame            +1,587.1 ps
+Record pop back into the    ``ordtab_frame_rec_ready`` into       gy_ordtab, gy_frame            +1,592.7 ps
 FIFO                        gy_frame
-Key RAM through the arm     ``key_new_rdata``, ``key_orig_rdata`` gy_ordtab, gy_txsched,         +830.6 ps
+Key RAM through the arm     ``key_new_rdata``, ``key_orig_rdata`` gy_ordtab, gy_txsched,         +755.4 ps
 checks                      into the gy_ordtab arm stage          gy_txspec, gy_mac
-Arm response into           ``ordtab_txsched_arm_rsp`` into       gy_ordtab, gy_txsched,         +830.6 ps
+Arm response into           ``ordtab_txsched_arm_rsp`` into       gy_ordtab, gy_txsched,         +755.4 ps
 gy_txspec                   gy_txsched, then ``txsched_txspec_*`` gy_txspec, gy_mac
                             into gy_txspec
-Schedule into gy_txspec     ``txsched_txspec_*`` into gy_txspec   ``ord_arm``, gy_txsched,       +473.5 ps
+Schedule into gy_txspec     ``txsched_txspec_*`` into gy_txspec   ``ord_arm``, gy_txsched,       +537.0 ps
                                                                   gy_txspec, gy_csr
-Drain-end selection         ``drain_end*`` of the first           gy_session, gy_tcprx           +806.3 ps
+Drain-end selection         ``drain_end*`` of the first           gy_session, gy_tcprx           +682.1 ps
                             gy_tcprx_ooo drain
-Staged segment into the     ``rtx_txsched_stage*`` into the port  gy_rtx, gy_txsched, gy_txspec, +861.7 ps
+Staged segment into the     ``rtx_txsched_stage*`` into the port  gy_rtx, gy_txsched, gy_txspec, +822.1 ps
 grant                       arbiter                               gy_csr
-VLAN tag check on the       ``arm_port_vlan*`` into the port      gy_csr, gy_txsched, gy_txspec, +824.0 ps
+VLAN tag check on the       ``arm_port_vlan*`` into the port      gy_csr, gy_txsched, gy_txspec, +882.6 ps
 retransmission grant        arbiter                               gy_csr
-Retransmission grant to     ``txsched_rtx_grant``,                ``ord_arm``, gy_txsched,       +1,254.5 ps
+Retransmission grant to     ``txsched_rtx_grant``,                ``ord_arm``, gy_txsched,       +1,229.6 ps
 gy_rtx                      ``txsched_rtx_discard``               gy_rtx
 =========================== ===================================== ============================== ============
 
@@ -297,19 +308,20 @@ Path                        Start and end in the small build
 =========================== ======================================================================
 Record FIFO head            ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.held_q[0]`` to
                             ``g_port[0].u_frame/u_rec/u_app_fifo/g_ram.fetch_ptr_q[8]``
-Record pop                  ``u_ordtab.u_arm/cb_issue_ptr_q[1]`` to the same FIFO read pointer
-Key RAM and arm response    read data 10 of ``u_ordtab.g_bank[0].g_way[1].u_key_b`` to
-                            ``g_port[0].u_mac.u_tx/xgmii_tx_data[51]``
+Record pop                  ``u_ordtab/u_arm/cb_issue_ptr_q[1]`` to the same FIFO read pointer
+Key RAM and arm response    read data 43 of ``u_ordtab/g_bank[0].g_way[1].u_key_b`` to
+                            ``g_port[0].u_mac.u_tx/xgmii_tx_data[24]``
 Schedule into gy_txspec     ``ord_arm[132]`` to the read enable of the host transmit queue
                             macro of gy_csr (``u_csr/u_txq.g_port[0].u_store``)
-Drain-end selection         ``u_session/session_csr_event_session[1]`` to
-                            ``u_tcprx/u_ooo/u_runs/g_row[7].u_row/ready``
-Staged segment              ``u_rtx.g_port[0].u_stage/seg_start_q[0]`` to the same read enable
-VLAN tag check              ``u_csr/u_regs/csr_tpl_wr[32]`` to the same read enable
-Retransmission grant        ``ord_arm[132]`` to ``u_rtx.g_port[0].u_stage/state_q[0]``
+Drain-end selection         ``u_session/session_tcprx_reset_valid`` to
+                            ``u_tcprx/u_ooo/u_runs/g_row[3].u_row/ready``
+Staged segment              ``u_rtx.g_port[0].u_stage/seg_start_q[2]`` to the same read enable
+VLAN tag check              ``u_csr/u_regs/csr_tpl_wr[33]`` to the same read enable
+Retransmission grant        ``ord_arm[132]`` to ``u_rtx.g_port[0].u_stage/state_q[2]``
 =========================== ======================================================================
 
-The key RAM path and the arm response path are the same path. In the
+The key RAM path and the arm response path are the same path, and so is
+the path through the arm response into the arm checks alone. In the
 small build there is one order-table bank, so the record FIFO feeds the
 bank pipeline directly and the bank hash is only the set index fold in the
 pipeline.
@@ -355,9 +367,11 @@ Each unit is placed at 40% core utilization with a placement density of
 placement, clock tree and global route, and detailed routing with antenna
 repair. Timing after routing uses parasitics extracted by OpenRCX with the
 platform's rules. Hold is repaired by the flow at both corners together,
-to a margin of 20 ps. gy_csr alone is placed at 30% utilization, for the
-reason given in section 4.3. No layout recorded here has yet run with that
-setting or with the reset timed in the unit (section 2.1).
+to a margin of 20 ps (40 ps for gy_txspec, section 4.4). gy_csr alone is
+placed at 30% utilization, for the reason given in section 4.3. No layout
+recorded here has yet run with that setting. Of the layouts recorded here,
+only those of gy_txsched and gy_txspec ran with the reset timed in the unit
+(section 2.1).
 
 ``make pnr-u`` runs the flow to its final report and then
 ``scripts/pnr_check.sh``. The flow's final report step also runs
@@ -372,53 +386,80 @@ when the router's DRC count is not zero, or when any of the four slacks
 -----------
 
 The units that have passed ``scripts/pnr_check.sh`` are listed below, each
-at the small build's parameters and with the port delays against a unit
-flop. Setup is read at WC and hold at BC from ``6_gy_signoff.rpt``, and
-the DRC count is the router's. Cells are standard cells after routing.
+at the small build's parameters (gy_txspec at its reduced size of section
+4.4) and with the port delays against a unit flop. Setup is read at WC and
+hold at BC from ``6_gy_signoff.rpt``, and the DRC count is the router's.
+Cells are standard cells after routing.
 
-========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
-Unit       Size      Cells   Area        Setup WC   Hold BC   Setup BC    Hold WC   DRC   Wall    Make target
-========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
-gy_time    PORTS 1   6,651   800.6 um2   +586.9 ps  +18.5 ps  +1,238.4 ps +22.1 ps  0     19 min  ``make pnr-gy_time``
-gy_mac     defaults  7,162   909.4 um2   +355.7 ps  +26.6 ps  +1,134.0 ps +47.6 ps  0     22 min  ``make pnr-gy_mac``
-gy_rxparse PORTS 1,  10,832  1,500.5 um2 +414.2 ps  +27.2 ps  +1,138.6 ps +46.9 ps  0     48 min  ``make pnr-gy_rxparse``
-           SESSIONS
-           8
-========== ========= ======= =========== ========== ========= =========== ========= ===== ======= ======================
+========== ==================== ======= =========== ========== ========= =========== ========= ===== ======= ======================
+Unit       Size                 Cells   Area        Setup WC   Hold BC   Setup BC    Hold WC   DRC   Wall    Make target
+========== ==================== ======= =========== ========== ========= =========== ========= ===== ======= ======================
+gy_time    PORTS 1              6,651   800.6 um2   +586.9 ps  +18.5 ps  +1,238.4 ps +22.1 ps  0     19 min  ``make pnr-gy_time``
+gy_mac     defaults             7,162   909.4 um2   +355.7 ps  +26.6 ps  +1,134.0 ps +47.6 ps  0     22 min  ``make pnr-gy_mac``
+gy_rxparse PORTS 1, SESSIONS 8  10,832  1,500.5 um2 +414.2 ps  +27.2 ps  +1,138.6 ps +46.9 ps  0     48 min  ``make pnr-gy_rxparse``
+gy_txsched PORTS 1, SESSIONS 8  32,557  3,951.9 um2 +61.1 ps   +18.0 ps  +579.1 ps   +27.1 ps  0     39 min  ``make pnr-gy_txsched``
+gy_txspec  SESSIONS 2, PORT 0,  36,836  4,471.6 um2 +323.9 ps  +12.7 ps  +761.0 ps   +52.6 ps  0     58 min  ``make pnr-gy_txspec``
+           APPEND_DEPTH 128
+========== ==================== ======= =========== ========== ========= =========== ========= ===== ======= ======================
+
+gy_txsched and gy_txspec were laid out from this tree with its
+``syn/config.mk`` and ``syn/constraints.sdc``, with four cores
+(``ORFS_CORES=4``) on a machine shared with other builds and tests. Every
+net is routed in both. Their run records are listed below, with the slack
+of the recovery and removal checks on the reset pins, which
+``scripts/pnr_check.sh`` also requires to be positive.
+
+========== =========== =========== ================ ============ ===========
+Unit       Wall time   Peak memory Detailed routing Recovery, WC Removal, BC
+========== =========== =========== ================ ============ ===========
+gy_txsched 39 min 10 s 10.3 GB     1,474 s          +1,059.4 ps  +31.8 ps
+gy_txspec  57 min 58 s 12.4 GB     2,525 s          +1,190.9 ps  +45.2 ps
+========== =========== =========== ================ ============ ===========
+
+The worst setup path of gy_txsched at WC runs port to port, from
+``csr_tpl_wr[42]`` through the forwarding of a VLAN template write in the
+arm stage (``arm_port_vlan``) and the port arbiter to
+``txsched_txspec_grant[133]``, and is charged the unit budget of 768 ps at
+both ends (section 2.2). In the whole small build that logic lies on the
+VLAN tag check path of section 3.3, with +882.6 ps. The worst hold path of
+gy_txspec at BC runs from the input ``csr_mtpl_wr[8]`` into a message
+template macro (``u_tpl/u_msg_even``).
 
 gy_rxparse was laid out from the RTL of this tree, with the constraints
 before ``rst_n`` was timed in a unit laid out alone. Its first detailed
 routing was killed for lack of memory, and the second resumed from the
 saved global route and converged (2,450 violations after the first pass,
 382 after the second, none at the end). The wall time is the sum of the
-flow's stages. gy_time and gy_mac were laid out from an earlier tree. The
-sources of gy_time are those
-of this tree. gy_mac has since had its FCS lane select written as a
-concatenation (section 6), which restores 16 flops that this layout lacks.
-The constraints have since changed only in their comments and in timing
+flow's stages. With the port delays against a unit flop, clock tree
+synthesis of gy_rxparse inserted one hold buffer, where its earlier layout
+against the ideal clock edge had needed 1,523. gy_time and gy_mac were laid
+out from an earlier tree. The sources of gy_time are those of this tree.
+gy_mac has since had its FCS lane select written as a concatenation
+(section 6), which restores 16 flops that this layout lacks. The
+constraints have since changed only in their comments and in timing
 ``rst_n`` as an ordinary input in a unit laid out alone (section 2.1), where
-both layouts took it as a false path. The 20 ps
-hold margin was added because +1.7 ps of hold on gy_time after global
-routing, in its first layout, left no room for the change from the
-global-route estimate to extracted parasitics. That layout (7,753 cells,
-+613.7 ps setup at WC, +11.0 ps hold at BC) and the first layout of gy_mac
-(7,569 cells, +415.7 ps and +13.4 ps) were placed and routed without the
-margin and are superseded by the rows above.
+both layouts took it as a false path. The 20 ps hold margin was added
+because +1.7 ps of hold on gy_time after global routing, in its first
+layout, left no room for the change from the global-route estimate to
+extracted parasitics. That layout (7,753 cells, +613.7 ps setup at WC,
++11.0 ps hold at BC) and the first layout of gy_mac (7,569 cells,
++415.7 ps and +13.4 ps) were placed and routed without the margin and are
+superseded by the rows above. The earlier layouts of
+gy_txsched and gy_txspec are superseded by theirs.
 
 4.3 Failed and unfinished layouts
 ---------------------------------
 
-The other layouts of this tree are listed below with the last stage they
-reached. Cells, setup and hold are the flow's global-route metrics, with
-setup and hold taken over both corners, unless the row says otherwise. They
-are not sign-off figures.
+The layouts that have not passed are listed below with the last stage they
+reached. All ran on earlier trees. Cells, setup and hold are the flow's
+global-route metrics, with setup and hold taken over both corners, unless
+the row says otherwise. They are not sign-off figures.
 
 ========== =================== ============ ================== ======= ========== ========
 Unit       Size                Result       Stage reached      Cells   Setup      Hold
 ========== =================== ============ ================== ======= ========== ========
 gy_rtx     PORTS 1, SESSIONS 8 killed       detailed routing   44,676  +398.6 ps  +18.9 ps
 gy_frame   SESSIONS 8          killed twice detailed routing   37,865  +2.8 ps    +27.8 ps
-gy_txsched PORTS 1, SESSIONS 8 killed       detailed routing   33,224  +66.4 ps   +20.3 ps
 gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
            8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
 gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps  +17.9 ps
@@ -426,22 +467,16 @@ gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps
                                tree)
 ========== =================== ============ ================== ======= ========== ========
 
-gy_rtx, gy_frame and gy_csr were started together from the release tree
+gy_rtx, gy_frame and gy_csr were run together on one earlier tree
 (``make pnr-gy_rtx``, ``make pnr-gy_frame``, ``make pnr-gy_csr``), each
 with two cores on a machine shared with other layouts and syntheses.
-gy_txsched was started when gy_csr had failed (``make pnr-gy_txsched``)
-and gy_rxparse when gy_frame and gy_txsched had been killed
-(``make pnr-gy_rxparse``, section 4.2). With the port delays against a unit flop, clock tree
-synthesis of gy_rxparse inserted one hold buffer, where its earlier layout
-against the ideal clock edge had needed 1,523.
 
-gy_rtx, gy_frame and gy_txsched were killed by the operating system for
-lack of memory in the first pass of detailed routing, after 2 h 21 min,
-2 h 11 min and 40 min of wall time. The router of gy_rtx had reached 10%
-of the pass with no violation and 11.5 GB, that of gy_frame 60% with 3,814
-violations and 10.4 GB, and that of gy_txsched 30% with 1,472 violations
-and 7.0 GB. None of these runs says anything about the design. Each can be
-run again with the same settings, and ``make pnr-u`` then resumes at
+gy_rtx and gy_frame were killed by the operating system for lack of memory
+in the first pass of detailed routing, after 2 h 21 min and 2 h 11 min of
+wall time. The router of gy_rtx had reached 10% of the pass with no
+violation and 11.5 GB, and that of gy_frame 60% with 3,814 violations and
+10.4 GB. Neither run says anything about the design. Each can be run
+again with the same settings, and ``make pnr-u`` then resumes at
 detailed routing from the saved global route, but only with enough free
 memory for the router. gy_frame was started again in that way and was
 killed again early in the first pass.
@@ -524,11 +559,11 @@ finding to address.
 
 The sources that gy_ordtab reads are those of the second layout, apart from
 package constants and a record type that it does not use, and it ran with
-the configuration and constraints of the release tree. A third layout can
+the configuration and constraints of an earlier tree. A third layout can
 therefore continue the second from its global route, with the reset still
 untimed in the unit, and the falling count suggests that it would route
-with no change of setting. It has not been run,
-because no layout slot was free.
+with no change of setting. It has not been run, because no layout slot was
+free.
 
 4.4 Reduced sizes
 -----------------
@@ -537,12 +572,15 @@ gy_txspec, gy_session and gy_tcprx are each past 40,000 cells at the small
 build's size. Each was synthesized at smaller parameters
 (``make pnr-synth-u`` with the ``pnr_params_u`` of the Makefile), and the
 figures are listed below. Cells are standard cells only, and the area
-includes the macros.
+includes the macros. The gy_txspec row is the synthesis of this tree made
+by the layout of section 4.2. The rows of gy_session and gy_tcprx, and the
+cell counts of parts of units given after the table, are of an earlier
+tree.
 
 ========== ====================================== ======= ====== ======================= ==========
 Unit       Parameters                             Cells   Flops  Macros                  Area (um2)
 ========== ====================================== ======= ====== ======================= ==========
-gy_txspec  SESSIONS 2, PORT 0, APPEND_DEPTH 128   30,848  4,047  9 fakeregfile 128x64    6,538.8
+gy_txspec  SESSIONS 2, PORT 0, APPEND_DEPTH 128   31,089  4,047  9 fakeregfile 128x64    6,561.3
 gy_session PORTS 1, SESSIONS 2                    50,865  11,328 --                      7,850.3
 gy_tcprx   PORTS 1, SESSIONS 2, OOO_BYTES 2048    52,323  6,343  4 fakeregfile 64x64     7,800.4
 gy_tcprx   PORTS 1, SESSIONS 2, OOO_BYTES 1024    48,173  6,210  6 fakeregfile 32x46     6,901.6
@@ -553,8 +591,8 @@ gy_txspec has a parameter for the depth of its append buffer
 places the buffer in one fakeregfile macro in place of about 21,400 cells
 of flops, and the unit fits below 40,000 cells with 2 sessions. The 24 unit
 tests of gy_txspec passed with the default and, in a copy of the tree, with
-128 words. The whole-build syntheses of section 3 ran before the parameter
-was added, and its default gives the same RTL. gy_session stays past
+128 words. The large build of section 3.2 ran before the parameter was
+added, and its default gives the same RTL. gy_session stays past
 40,000 cells at its smallest size, because its eight-stage event pipeline
 (21,863 cells) does not shrink with SESSIONS, and SESSIONS 1 is refused by
 the RAM wrapper. gy_tcprx stays past it because its receive lane, write
@@ -563,20 +601,9 @@ OOO_BYTES 1024 row needs a macro that ``syn/config.mk`` does not list and
 was only measured. Both units need a layout below the unit level, for
 example gy_tcprx_ooo alone, which is not set up.
 
-The layout of gy_txspec at the size above (``make pnr-gy_txspec``) reached
-global routing in 26 minutes with 35,442 instances, +270.0 ps of setup and
-+21.4 ps of hold over both corners (global-route metrics). Its detailed
-routing was killed for lack of memory after 1 h 6 min at a peak of
-11.7 GB, with the violation count falling (8,633 after the first pass,
-2,785 at 90% of the second). A second run from the same global route was
-lost to a restart of its shell after 15 minutes, and a third was stopped
-at 70% of the first pass with 3,424 violations and 9.4 GB, to leave memory
-to the whole-build synthesis. A fourth layout, of the current tree, ran
-alone with three threads and finished in 2 h 29 min: 35,726 cells,
-4,390.7 um2, every net routed with no DRC or antenna violation, +340.8 ps of
-setup at WC and +760.8 ps at BC, but -3.7 ps of hold at BC (+15.0 ps at WC),
-so ``scripts/pnr_check.sh`` fails it and gy_txspec has no signed-off
-layout. The failing hold path was not traced.
+Hold of gy_txspec is repaired to a margin of 40 ps, because its earlier
+layout of this tree, repaired to the 20 ps margin, routed with -3.7 ps of
+hold at BC. Its layout with the 40 ps margin is signed off (section 4.2).
 
 5 Gate-level reset check
 ========================
@@ -591,8 +618,10 @@ end.
 
 The units, the control outputs checked and the results are listed below.
 Each unit netlist is the synthesized netlist of ``make pnr-synth-u``. The
-netlists of this section, unit and whole build, were synthesized from an
-earlier tree, and the checks have not been run on the release tree.
+unit checks ran on this tree (``make gate`` with ``ORFS_CORES=1``, which
+synthesizes each unit first) in 5 min 22 s of wall time with a peak of
+0.4 GB, and every unit passed with its control outputs known from reset for
+440 cycles.
 
 ========== ================================================================ ======
 Unit       Control outputs checked                                          Result
@@ -607,14 +636,14 @@ gy_csr     ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,         Pas
            ``s_axil_arready``, ``s_axil_rvalid``, ``irq``,
            ``host_rx_tvalid``, ``host_tx_tready``, host request,
            ``csr_init_done``
-gy_frame   ``dec_tvalid``, ``dec_tlast``, record valids, init done          Pass  
-gy_ordtab  ``ord_evt_valid``, record ready, sweep done, init done           Pass   
+gy_frame   ``dec_tvalid``, ``dec_tlast``, record valids, init done          Pass
+gy_ordtab  ``ord_evt_valid``, record ready, sweep done, init done           Pass
 ========== ================================================================ ======
 
-A copy of the gy_mac testbench that leaves ``rst_n`` unknown instead of
-asserting it fails with 3,472 unknown samples, so the check does see an
-unknown output. The make target of every row is ``make gate``
-(``make gate-gy_mac`` for one unit).
+On an earlier tree, a copy of the gy_mac testbench that leaves ``rst_n``
+unknown instead of asserting it failed with 3,472 unknown samples, so the
+check does see an unknown output. The make target of every row is
+``make gate`` (``make gate-gy_mac`` for one unit).
 
 The unit testbenches drive their neighbours' ports with constants, so the
 unit checks cover each unit's own reset and not the start-up order between
@@ -623,8 +652,9 @@ units. That order is covered by the check of the whole small build
 in the same way with the receive lanes idle (control 0xFF, data 0x07 in
 every lane), no order, host or register traffic, and every response and
 received frame accepted. Reset is held for 8 cycles and the run goes on for
-1,000 cycles after its release. Its control outputs and result are listed
-below.
+1,000 cycles after its release. It has not been run on this tree. Its
+control outputs and its result on the small netlist of an earlier tree are
+listed below.
 
 ========== ================================================================ ======
 Build      Control outputs checked                                          Result
@@ -671,13 +701,14 @@ signed variable in the FCS lane select of gy_mac_tx
 and the flops of ``fcs_q[31:16]`` were removed. The netlist's gy_mac_tx,
 simulated alone with the ASAP7 Verilog cell models against the RTL with
 random frames, differed in the same bytes in 228 of 3,008 cycles. The
-index is now a concatenation, ``{offset[1:0], 3'b000}``, and the synthesis
-of section 3.1 has 16 more flops in gy_mac. No other part-select of a
-signed variable is used as an index in the RTL (a search of ``rtl/``), but
-other constructs that this frontend could read wrongly are checked only by
-these netlist tests and the reset checks of section 5.
+index is now a concatenation, ``{offset[1:0], 3'b000}``, and gy_mac in the
+synthesis of section 3.1 keeps the flops of ``fcs_q[31:16]``. No other
+part-select of a signed variable is used as an index in the RTL (a search
+of ``rtl/``), but other constructs that this frontend could read wrongly
+are checked only by these netlist tests and the reset checks of section 5.
 
-On the netlist of section 3.1, with the index fixed, both tests pass. The
+On the small netlist of an earlier tree, with the index fixed, both tests
+pass. They have not been run on the netlist of this tree (section 3.1). The
 figures of that run are listed below. The build steps shared the machine
 with syntheses, layouts and two CI runs.
 
@@ -701,24 +732,25 @@ simulated.
 7 Not run
 =========
 
-The following were not run on the release tree, or did not finish.
+The following were not run on this tree, or did not finish.
 
 * Large build: ``make synth`` ran on an earlier tree, before the FCS select
   fix of gy_mac (section 3.2) and the mends of gy_txspec, gy_ordtab,
-  gy_session, gy_txsched, gy_frame and gy_tcprx, and no large netlist was
-  simulated. On this tree gy_ordtab, gy_session, gy_txsched and gy_frame
+  gy_session, gy_txsched, gy_frame, gy_tcprx and gy_rtx, and no large
+  netlist was simulated. gy_ordtab, gy_session, gy_txsched and gy_frame
   were synthesized alone at the large size with the unit budget on every
-  port (worst setup at WC +683.9, +952.0, +171.8 and +708.7 ps), and
-  ``make synth-small`` ran whole (421,126 cells, worst +495.7 ps, named
-  paths +512.4 ps or more).
-* Layouts: gy_txspec misses hold at BC by 3.7 ps (section 4.4). gy_rtx,
-  gy_frame and gy_txsched were killed for lack of memory, gy_csr failed in global routing and its retry at 30%
-  utilization was killed in synthesis, and a third layout of gy_ordtab has
-  not been run (sections 4.3 and 4.4). gy_session and gy_tcprx have no size
-  below 40,000 cells, and no layout below the unit level is set up.
-* Reset release: recovery and removal are not checked before placement,
-  and the layouts took ``rst_n`` of each unit as a false path, so the
-  release of the reset is not timed anywhere.
-* Gate level: the reset checks of section 5 ran on netlists of an earlier
-  tree, and only two top-level tests, on seed 1, ran on a netlist
-  (section 6).
+  port (worst setup at WC +683.9, +952.0, +171.8 and +708.7 ps), on an
+  earlier tree whose sources of these four units are those of this tree.
+* Layouts: gy_rtx and gy_frame were killed for lack of memory, gy_csr
+  failed in global routing and its retry at 30% utilization was killed in
+  synthesis, and a third layout of gy_ordtab has not been run, all on
+  earlier trees (section 4.3). gy_session and gy_tcprx have no size below
+  40,000 cells, and no layout below the unit level is set up.
+* Reset release: recovery and removal are not checked before placement, and
+  the layouts of gy_time, gy_mac and gy_rxparse took ``rst_n`` of the unit
+  as a false path. The release is timed only in the layouts of gy_txsched
+  and gy_txspec, against the unit budget (section 4.2), and not from
+  ``gy_rst_sync`` in the whole engine.
+* Gate level: the reset check of the whole small build (section 5) and the
+  two top-level tests of section 6, on seed 1 only, ran on a small netlist
+  of an earlier tree, and no large netlist was simulated.
