@@ -202,49 +202,55 @@ build's size. gy_txspec is laid out at a reduced size (sections 4.2 and
 3.2 Large build
 ---------------
 
-The figures of this section are of an earlier tree. The whole large build
-was synthesized and timed in the same way (``make synth``, with two cores
-for ABC). Yosys took 2 h 10 min of wall time and 3,360 s of CPU with a peak
-of 3.7 GB, and the whole target 2 h 21 min, on a machine shared with other
-builds. The build has 1,410,171 cells, of which 388 are macros (32 fakeram7
-256x256, 334 fakeregfile 128x64 and 22 fakeregfile 64x64), 153,259 flops
-and no latch. The run is of the
-tree before the FCS lane select of gy_mac was written as a concatenation
-(section 6), so each gy_mac has the 16 flops of ``fcs_q[31:16]`` fewer than
-the RTL asks for. The figures of each unit are listed below.
+The whole large build was synthesized and timed in the same way
+(``make synth``, with two cores for ABC). Yosys took 40 min 42 s of wall
+time and 2,465 s of CPU with a peak of 3.8 GB, and the whole target
+44 min 42 s with a peak of 5.9 GB, on a machine shared with other builds.
+The build has 1,463,863 cells, of which 388 are macros (32 fakeram7
+256x256, 334 fakeregfile 128x64 and 22 fakeregfile 64x64), 154,607 flops
+and no latch. The figures of each unit are listed below.
 
 ==================== ========= ======= ======= =========== ======================================
 Unit                 Cells     Flops   Macros  Setup, WC   Start of the worst path
 ==================== ========= ======= ======= =========== ======================================
 gy_rst_sync          2         2       0       +2,430.8 ps gy_rst_sync
-gy_time              9,390     1,090   0       +1,052.6 ps ``time_in``
-gy_mac, port 0       6,277     370     0       +329.4 ps   gy_csr, through gy_txsched and gy_txspec
-gy_mac, port 1       6,404     370     0       +94.0 ps    gy_csr, through gy_txsched and gy_txspec
-gy_rxparse           52,261    7,800   0       +1,281.3 ps gy_mac
-gy_tcprx             431,030   32,998  16      +335.2 ps   gy_session
-gy_frame, port 0     21,693    2,480   14      +665.8 ps   gy_frame
-gy_frame, port 1     21,682    2,480   14      +690.4 ps   gy_frame
-gy_session           176,820   33,795  8       +1,034.8 ps gy_session
-gy_ordtab            140,116   20,757  256     +1,288.4 ps gy_ordtab
-gy_txsched           174,681   11,232  8       +549.6 ps   gy_csr
-gy_txspec, port 0    96,623    9,165   16      +151.9 ps   gy_csr
-gy_txspec, port 1    96,387    9,166   16      +70.2 ps    gy_csr
-gy_rtx               105,949   11,936  32      +679.0 ps   gy_rtx
-gy_csr               70,849    9,617   8       +82.0 ps    gy_csr
-gy_toe               7         1       0       +560.0 ps   ``s_axil_awaddr``, through gy_csr
+gy_time              9,390     1,090   0       +1,052.6 ps gy_toe
+gy_mac, port 0       6,399     386     0       +120.8 ps   gy_csr
+gy_mac, port 1       6,869     386     0       +294.8 ps   gy_csr
+gy_rxparse           52,279    7,800   0       +1,258.9 ps gy_mac of port 1
+gy_tcprx             461,885   33,386  16      +363.6 ps   gy_session
+gy_frame, port 0     21,647    2,480   14      +649.0 ps   gy_frame
+gy_frame, port 1     21,690    2,480   14      +747.8 ps   gy_frame
+gy_session           179,789   34,075  8       +962.2 ps   gy_session
+gy_ordtab            145,055   21,341  256     +1,277.4 ps gy_ordtab
+gy_txsched           179,537   11,232  8       +527.7 ps   gy_csr
+gy_txspec, port 0    96,542    9,165   16      -6.7 ps     gy_csr
+gy_txspec, port 1    96,817    9,166   16      +91.4 ps    gy_csr
+gy_rtx               115,043   12,000  32      +668.8 ps   gy_rtx
+gy_csr               70,912    9,617   8       +135.6 ps   gy_csr
+gy_toe               7         1       0       +569.9 ps   gy_toe
 ==================== ========= ======= ======= =========== ======================================
 
-Every slack is positive at 2,560 ps. The worst path of the build, +70.2 ps,
-starts at a template write register of gy_csr (``u_regs/csr_tpl_wr[34]``)
-and ends in the header template forwarding register of port 1's gy_txspec
-(``u_tpl/hdr_fwd_data_q[22]``). The same start reaches the host transmit
-queue of gy_csr with +82.0 ps and, through the arm checks of gy_txsched and
-the frame start of gy_txspec, the transmit ready of port 1's gy_mac with
-+94.0 ps. In the small build of this tree the named path from the same
-register (the VLAN tag check of section 3.3) has +882.6 ps, and the cause
-of the difference has not been traced. The worst path into gy_tcprx starts
-at a session event register of gy_session and ends at a ready bit of the
-out-of-order run table, with +335.2 ps.
+One path misses the clock at WC before placement, by 6.7 ps. It starts at
+the template write register ``u_csr/u_regs/csr_tpl_wr[34]`` (bit 2 of the
+template word index) and ends in the header template forwarding register
+``g_port[0].u_txspec/u_tpl/hdr_fwd_data_q[22]``, through the arm checks of
+gy_txsched (``u_txsched/u_arm``), the port arbiter and the grant decode of
+gy_txspec (``u_asm``). The register has only an inverted output, and one
+INVx1 cell restores the true value for 29 loads. With no buffer inserted
+before placement that cell takes 579.2 ps of the 2,557.2 ps arrival. The
+same start reaches port 1's gy_txspec with +91.4 ps, port 0's gy_mac with
++120.8 ps and the host transmit queue of gy_csr with +135.6 ps. In the
+small build the named paths from the same kind of register have +882.6 ps
+or more (section 3.3), where the word index drives fewer loads. The
+earlier synthesis of this build, of a tree before the mends of gy_txspec,
+gy_txsched and five other units, had +70.2 ps on the same path, ending in
+port 1's gy_txspec. The build was not placed whole, so no timing after
+buffering exists for the path, and the RTL was not changed for it.
+
+The worst path into gy_tcprx starts at a session event register of
+gy_session (``session_csr_event_session[4]``) and ends at a ready bit of
+the out-of-order run table, with +363.6 ps.
 
 gy_tcprx_ooo, the out-of-order store, was also synthesized alone at the
 large size (``make synth SYNTH_TOP=gy_tcprx_ooo SYNTH_PARAMS="PORTS 2
@@ -269,8 +275,8 @@ figures above. The path has not been restructured.
 -----------------------
 
 The paths between units were timed on the same netlists
-(``make synth-paths-small`` on this tree and ``make synth-paths-large`` on
-the earlier tree of section 3.2) with OpenSTA's
+(``make synth-paths-small`` and ``make synth-paths-large``, both on this
+tree) with OpenSTA's
 ``find_timing_paths`` and ``report_checks -through`` on the ports of the
 modules that synthesis keeps. Each row gives the worst path through the
 pins named.
@@ -326,35 +332,35 @@ small build there is one order-table bank, so the record FIFO feeds the
 bank pipeline directly and the bank hash is only the set index fold in the
 pipeline.
 
-The same paths in the large build (``make synth-paths-large``) are listed
-below. The large build has two order-table banks behind the record
-dispatcher, so the record path through the bank hash is timed there on its
-own.
+The same paths in the large build (``make synth-paths-large``, 2 min
+9 s with a peak of 5.0 GB) are listed below. The large build has two
+order-table banks behind the record dispatcher, so the record path through
+the bank hash is timed there on its own.
 
 =============================== ============ ===================================================================
 Path                            Setup, WC    Start and end in the large build
 =============================== ============ ===================================================================
-Record into gy_ordtab           +1,830.1 ps  a queue count of the record dispatcher (``u_ordtab/g_disp.u_disp``)
-                                             to itself
+Record into gy_ordtab           +1,703.9 ps  a queue count of the record dispatcher (``u_ordtab/g_disp.u_disp``)
+                                             to another
 Record pop into the FIFO        +1,415.4 ps  ``g_port[0].u_frame/u_rec/u_app_fifo`` held flag to its read
                                              pointer
 Record through the bank hash    +1,415.4 ps  the same path
-Key RAM through the arm checks  +773.6 ps    read data 29 of a key RAM of bank 0 to
-                                             ``g_port[0].u_mac.u_tx/xgmii_tx_data[56]``
-Schedule into gy_txspec         +151.9 ps    ``u_csr/u_regs/csr_tpl_wr[34]`` to
-                                             ``g_port[0].u_txspec/u_tpl/hdr_fwd_even_q``
-Drain-end selection             +335.2 ps    ``u_session/session_csr_event_session[4]`` to
-                                             ``u_tcprx/u_ooo/u_runs/g_row[48].u_row/ready``
-Staged segment into the grant   +873.4 ps    ``u_rtx/g_port[0].u_stage/seg_start_q[1]`` to the same template
+Key RAM through the arm checks  +723.7 ps    read data 57 of a key RAM of bank 0 to
+                                             ``g_port[0].u_mac.u_tx/xgmii_tx_data[11]``
+Arm response into gy_txspec     +723.7 ps    the same path
+Schedule into gy_txspec         -6.7 ps      ``u_csr/u_regs/csr_tpl_wr[34]`` to
+                                             ``g_port[0].u_txspec/u_tpl/hdr_fwd_data_q[22]``
+Drain-end selection             +363.6 ps    ``u_session/session_csr_event_session[4]`` to
+                                             ``u_tcprx/u_ooo/u_runs/g_row[57].u_row/ready``
+Staged segment into the grant   +734.1 ps    ``u_rtx/g_port[0].u_stage/seg_start_q[1]`` to the same template
                                              register
-VLAN tag check on the grant     +151.9 ps    the same path as the schedule into gy_txspec
-Retransmission grant to gy_rtx  +886.4 ps    ``u_csr/u_regs/csr_tpl_wr[34]`` to
-                                             ``u_rtx/g_port[0].u_stage/state_q[0]``
+VLAN tag check on the grant     -6.7 ps      the same path as the schedule into gy_txspec
+Retransmission grant to gy_rtx  +834.1 ps    ``u_csr/u_regs/csr_tpl_wr[34]`` to
+                                             ``u_rtx/g_port[0].u_stage/state_q[1]``
 =============================== ============ ===================================================================
 
-Every named path is positive. The worst path of the large build
-(+70.2 ps, section 3.2) runs between gy_csr and port 1's gy_txspec from the
-same template write register and is not one of the named pins' paths.
+Two named paths are the negative path of section 3.2. Every other named
+path is positive.
 
 4 Layout
 ========
@@ -734,13 +740,9 @@ simulated.
 
 The following were not run on this tree, or did not finish.
 
-* Large build: ``make synth`` ran on an earlier tree, before the FCS select
-  fix of gy_mac (section 3.2) and the mends of gy_txspec, gy_ordtab,
-  gy_session, gy_txsched, gy_frame, gy_tcprx and gy_rtx, and no large
-  netlist was simulated. gy_ordtab, gy_session, gy_txsched and gy_frame
-  were synthesized alone at the large size with the unit budget on every
-  port (worst setup at WC +683.9, +952.0, +171.8 and +708.7 ps), on an
-  earlier tree whose sources of these four units are those of this tree.
+* Large build: ``make synth`` ran on this tree and misses the clock by
+  6.7 ps at WC before placement (section 3.2). It was not placed, and no
+  large netlist was simulated.
 * Layouts: gy_rtx and gy_frame were killed for lack of memory, gy_csr
   failed in global routing and its retry at 30% utilization was killed in
   synthesis, and a third layout of gy_ordtab has not been run, all on
