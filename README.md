@@ -67,21 +67,21 @@ Gauley-TOE Verification (`doc/verification.rst`) gives the tiers, the
 profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 (`doc/formal.rst`) the proofs with their depths.
 
-`.ci/run` was timed on clean clones of this tree with an empty HOME, both
-at once on one 8-core machine: the 2-core run pinned to cores 0 and 1, and
-the other run pinned to the remaining six cores, so that it stands for the
-8-core case with two cores fewer. A whole-build synthesis, its timing, a
-gate-level build, a layout, the Murphi models and the regress proofs ran on
-the same machine at the time (after the first 20 minutes pinned to cores 2
-to 7), so both figures are upper bounds:
+`.ci/run` was timed on clean clones of this tree with an empty HOME on
+one 8-core machine: the 2-core run pinned to cores 0 and 1 while a layout,
+a synthesis and the regress-only tests ran on the other six, and then a
+run pinned to cores 2 to 7, which stands for the 8-core case with two cores
+fewer, while the layout and one regress seed ran on cores 0 and 1. Both
+figures are upper bounds:
 
 | Run | Wall time | CPU time | Budget |
 |---|---|---|---|
-| 6 cores, `taskset -c 2-7 bash .ci/run` | 1,339 s (22.3 min) | 4,898 s | 30 min on 8 cores |
-| 2 cores, `taskset -c 0,1 bash .ci/run` | 2,719 s (45.3 min) | 4,442 s | 75 min |
+| 6 cores, `taskset -c 2-7 bash .ci/run` | 862 s (14.4 min) | 3,866 s | 30 min on 8 cores |
+| 2 cores, `taskset -c 0,1 bash .ci/run` | 1,921 s (32.0 min) | 3,728 s | 75 min |
 
-Both runs passed. `make regress` (outside CI) has not been run whole on
-this tree (Gauley-TOE Verification, section 1.7).
+Both runs passed. `make regress` (outside CI) was run on this tree as its
+regress-only targets (Gauley-TOE Verification, section 1.7): all passed but
+one seed, listed under Known issues.
 
 The top-level simulators compile every testbench task as a function of its
 own (`/*verilator no_inline_task*/`) at -O2 and run 12 to 24 times faster
@@ -289,11 +289,13 @@ gate-gy_toe_small`, on an earlier tree).
 
 ## Release
 
-This tree is not released as 1.0. The small build is synthesized from
-this tree with positive slack at WC before placement, but the large build
-is not, most unit layouts have not finished or fail sign-off (table
-above), and the gate-level checks and `make model` were not run on this
-tree. Coverage, formal, the regress-only tests and the regress proofs were.
+This tree is not released as 1.0. Both builds are synthesized from this
+tree, but the large build misses the clock at WC before placement by
+6.7 ps, and the layouts of gy_frame, gy_rtx, gy_csr, gy_ordtab, gy_session
+and gy_tcprx have not finished on this tree (tables above). The unit reset
+checks, `make model`, coverage, formal, the regress-only tests and the
+regress proofs ran on this tree. The reset check of the whole small build
+and the top-level tests on its netlist ran on an earlier tree.
 
 ## Known issues
 
@@ -324,5 +326,5 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Acknowledgment check | The receive lane checks SEG.ACK against the frames committed on the port before the segment's header, and gy_session against the commits it has taken before the segment's event. A frame that commits between the two can let the session take an ACK that the lane dropped, and in SYN-SENT open the session without the lane's load of RCV.NXT. Only a peer that acknowledges bytes before they have left can cause it (found by reasoning, no test). |
 | Retransmission at the send limit | A timeout's range that the send limit clips is not resumed when an ACK opens the window during the recovery, because gy_session has already moved its resume point to the end of the range. The clipped bytes are sent again at the next timeout (found by reasoning, no test). |
 | Layout | gy_rxparse, gy_time, gy_mac, gy_txsched and gy_txspec have signed-off layouts (gy_time and gy_mac of earlier trees, gy_mac before the FCS select fix). gy_txspec met hold only after its hold repair margin was raised from 20 to 40 ps: with 20 ps it routed with -3.7 ps of hold at BC. The layouts of gy_frame and gy_rtx were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
-| Regress seed | `top_small_tx_loss_random_s5` failed in the regress run of this tree: in cycle 250,848 the store model held more outcomes than its limit of 1,024, so its check could not decide. The limit was then raised to 4,096 for another store test, and this seed was not run again. |
+| Regress seed | `top_small_tx_loss_random_s5` fails: in cycle 250,848 the store model held 7,263 outcomes, more than its limit of 4,096, so its check could not decide. The other 19 seeded runs pass. |
 | Gate level | The reset checks (`make gate`, `make gate-gy_toe_small`) ran on netlists of an earlier tree. Only `order_idle` and `rx_deframe`, on seed 1, ran on the small netlist. No large netlist was simulated, and no formal check compares RTL and netlist, so another fault of the synthesis frontend outside what those tests exercise would not be found. |
