@@ -404,14 +404,15 @@ gy_time    PORTS 1              6,651   800.6 um2   +586.9 ps  +18.5 ps  +1,238.
 gy_mac     defaults             7,162   909.4 um2   +355.7 ps  +26.6 ps  +1,134.0 ps +47.6 ps  0     22 min  ``make pnr-gy_mac``
 gy_rxparse PORTS 1, SESSIONS 8  10,832  1,500.5 um2 +414.2 ps  +27.2 ps  +1,138.6 ps +46.9 ps  0     48 min  ``make pnr-gy_rxparse``
 gy_txsched PORTS 1, SESSIONS 8  32,557  3,951.9 um2 +61.1 ps   +18.0 ps  +579.1 ps   +27.1 ps  0     39 min  ``make pnr-gy_txsched``
+gy_rtx     PORTS 1, SESSIONS 8  42,851  5,606.1 um2 +483.5 ps  +20.8 ps  +1,150.4 ps +37.9 ps  0     84 min  ``make pnr-gy_rtx``
 gy_txspec  SESSIONS 2, PORT 0,  36,836  4,471.6 um2 +323.9 ps  +12.7 ps  +761.0 ps   +52.6 ps  0     58 min  ``make pnr-gy_txspec``
            APPEND_DEPTH 128
 ========== ==================== ======= =========== ========== ========= =========== ========= ===== ======= ======================
 
-gy_txsched and gy_txspec were laid out from this tree with its
-``syn/config.mk`` and ``syn/constraints.sdc``, with four cores
-(``ORFS_CORES=4``) on a machine shared with other builds and tests. Every
-net is routed in both. Their run records are listed below, with the slack
+gy_txsched, gy_txspec and gy_rtx were laid out from this tree with its
+``syn/config.mk`` and ``syn/constraints.sdc``, gy_txsched and gy_txspec with
+four cores (``ORFS_CORES=4``) and gy_rtx with three, on a machine shared with
+other builds and tests. Every net is routed in each. Their run records are listed below, with the slack
 of the recovery and removal checks on the reset pins, which
 ``scripts/pnr_check.sh`` also requires to be positive.
 
@@ -420,6 +421,7 @@ Unit       Wall time   Peak memory Detailed routing Recovery, WC Removal, BC
 ========== =========== =========== ================ ============ ===========
 gy_txsched 39 min 10 s 10.3 GB     1,474 s          +1,059.4 ps  +31.8 ps
 gy_txspec  57 min 58 s 12.4 GB     2,525 s          +1,190.9 ps  +45.2 ps
+gy_rtx     84 min 21 s 19.9 GB     3,860 s          +1,199.3 ps  +23.2 ps
 ========== =========== =========== ================ ============ ===========
 
 The worst setup path of gy_txsched at WC runs port to port, from
@@ -429,7 +431,10 @@ arm stage (``arm_port_vlan``) and the port arbiter to
 both ends (section 2.2). In the whole small build that logic lies on the
 VLAN tag check path of section 3.3, with +882.6 ps. The worst hold path of
 gy_txspec at BC runs from the input ``csr_mtpl_wr[8]`` into a message
-template macro (``u_tpl/u_msg_even``).
+template macro (``u_tpl/u_msg_even``). The detailed routing of gy_rtx
+converged from 10,664 violations after its first pass to none, and the
+setup path of its final report starts at the input ``txspec_rtx_append``
+and ends in the append queue of ``u_merge``.
 
 gy_rxparse was laid out from the RTL of this tree, with the constraints
 before ``rst_n`` was timed in a unit laid out alone. Its first detailed
@@ -451,7 +456,7 @@ extracted parasitics. That layout (7,753 cells, +613.7 ps setup at WC,
 +11.0 ps hold at BC) and the first layout of gy_mac (7,569 cells,
 +415.7 ps and +13.4 ps) were placed and routed without the margin and are
 superseded by the rows above. The earlier layouts of
-gy_txsched and gy_txspec are superseded by theirs.
+gy_txsched, gy_txspec and gy_rtx are superseded by theirs.
 
 4.3 Failed and unfinished layouts
 ---------------------------------
@@ -464,7 +469,6 @@ the row says otherwise. They are not sign-off figures.
 ========== =================== ============ ================== ======= ========== ========
 Unit       Size                Result       Stage reached      Cells   Setup      Hold
 ========== =================== ============ ================== ======= ========== ========
-gy_rtx     PORTS 1, SESSIONS 8 killed       detailed routing   44,676  +398.6 ps  +18.9 ps
 gy_frame   SESSIONS 8          killed twice detailed routing   37,865  +2.8 ps    +27.8 ps
 gy_csr     PORTS 1, SESSIONS   failed       global routing     41,767  +423.9 ps  +20.0 ps
            8, ORDERS 512                                       (CTS)   (CTS)      (CTS)
@@ -473,19 +477,18 @@ gy_ordtab  PORTS 1, SESSIONS   stopped      detailed routing   37,297  +487.9 ps
                                tree)
 ========== =================== ============ ================== ======= ========== ========
 
-gy_rtx, gy_frame and gy_csr were run together on one earlier tree
-(``make pnr-gy_rtx``, ``make pnr-gy_frame``, ``make pnr-gy_csr``), each
-with two cores on a machine shared with other layouts and syntheses.
+gy_frame and gy_csr were run together on one earlier tree
+(``make pnr-gy_frame``, ``make pnr-gy_csr``), each with two cores on a
+machine shared with other layouts and syntheses.
 
-gy_rtx and gy_frame were killed by the operating system for lack of memory
-in the first pass of detailed routing, after 2 h 21 min and 2 h 11 min of
-wall time. The router of gy_rtx had reached 10% of the pass with no
-violation and 11.5 GB, and that of gy_frame 60% with 3,814 violations and
-10.4 GB. Neither run says anything about the design. Each can be run
-again with the same settings, and ``make pnr-u`` then resumes at
-detailed routing from the saved global route, but only with enough free
-memory for the router. gy_frame was started again in that way and was
-killed again early in the first pass.
+gy_frame was killed by the operating system for lack of memory in the
+first pass of detailed routing, after 2 h 11 min of wall time, with the
+router at 60% of the pass, 3,814 violations and 10.4 GB. The run says
+nothing about the design. It can be run again with the same settings, and
+``make pnr-u`` then resumes at detailed routing from the saved global
+route, but only with enough free memory for the router (the router of
+gy_rtx peaked at 19.9 GB). It was started again in that way and was killed
+again early in the first pass.
 
 gy_csr failed in global routing (``GRT-0116 Global routing finished with
 congestion``) after 1 h 21 min of wall time. After 30 extra iterations 280
