@@ -146,7 +146,8 @@ than the earlier -O0 build. Design evaluation takes 75 to 94 % of a run.
 
 The figures below were measured by the tests named on this tree: the CI
 tests by `.ci/run`, and the tests and proofs that only `make regress` runs
-by a run of those targets (Gauley-TOE Verification, section 1.7). Every top-level test also checks the send side against the model:
+(Gauley-TOE Verification, section 1.7) by a run of those targets on the
+same tree. Every top-level test also checks the send side against the model:
 each new-data segment must end inside SND.UNA + min(cwnd, peer window,
 4,064), every retransmission and timeout must match the model's RTO, and
 every byte sent again must equal the byte first sent at its sequence
@@ -172,32 +173,34 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Orders deciding while the peer window closes | sent, aborted or refused by the window in force | 24 sent, 12 aborted, 12 refused over a 48-cycle sweep | `top_small_tx_window_armed` |
 | Retry limit of one | RST one doubled RTO after the retransmission, lost order reported | at tick step 64, timeout 48,835 cycles (model 48,828), RST 97,566 cycles later (model 97,656), lost order reported after the reopen | `top_small_tx_retry_limit` |
 | Retransmission cut at the frame cap | 198 bytes untagged, 194 tagged | first and largest retransmission 198 bytes untagged and 194 tagged, 246 bytes outstanding | `top_small_rtx_cut` |
+| Staged retransmission and an ACK or window change before its grant | checked at the grant, a segment outside [SND.UNA, SND.NXT) or past the send limit discarded and the rest cut again from the larger of its start and SND.UNA within the send limit (section 8) | with the window cut to 41 bytes while the first cut of 198 bytes was on the wire, 1 segment followed and it lay inside the window, and with an ACK of 164 bytes and that window before the first cut's grant, the cut left as the 41 bytes from the new SND.UNA 14 cycles (small) and 11 cycles (large) after the holding arms released the port and 2 segments followed inside the window, the next timeout resent those 41 bytes from SND.UNA, the other session's order went again at its own timeout, and every order arrived once the window reopened, in both builds | `top_small_rtx_shrink_window`, `top_large_rtx_shrink_window`, `top_small_rtx_shrink_ack`, `top_large_rtx_shrink_ack` |
 | Arm refused at the send limit | refused exactly when the order passes the window | refused after exactly floor(W / 41) orders of 41 bytes, for windows W of 123 to 246 bytes | `top_small_arm_send_limit` |
 | RTO above the 1 ms floor, Karn's rule | timeout at the model's RTO from SRTT and RTTVAR | at tick step 64, with the venue delay scaled to the same 589 us, 53,648 cycles (model 53,515, RTO 1,096 us), no RTT sample from a fast retransmission | `top_small_tx_rto` |
 | RTO firing during a speculative send | order aborted or refused by the collapsed cwnd | at tick step 64, 11 orders chained across the expiry, each armed in cycle F - 2 of the one before; the last accepted order aborted with ABORT_SEND_LIMIT and the next arm was refused SESSION | `top_small_tx_rto_spec` |
-| Random loss in both directions | every venue byte once and in order, no new data outside the send limit, every byte sent again equal to the first copy | 20, 10 and 20 per mille loss, duplication and reordering of venue data, engine data and pure ACKs, 600 orders on 2 sessions and 203 on 4 sessions over 2 ports, all matched the model, with 11 fast retransmissions in the small run and 3 fast retransmissions and 1 timeout in the large run | `top_small_tx_loss_random`, `top_large_tx_loss_random` |
-| Lost fast retransmission | recovered at the model's RTO | timeout after 390,635 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
+| Random loss in both directions | every venue byte once and in order, no new data outside the send limit, every byte sent again equal to the first copy | 20, 10 and 20 per mille loss, duplication and reordering of venue data, engine data and pure ACKs, 600 orders on 2 sessions and 200 on 4 sessions over 2 ports, all matched the model, with 10 fast retransmissions and 1 timeout in the small run and 7 fast retransmissions in the large run | `top_small_tx_loss_random`, `top_large_tx_loss_random` |
+| Lost fast retransmission | recovered at the model's RTO | timeout after 390,670 cycles (model 390,625), every retransmitted byte equal to the first copy | `top_small_tx_rtx_loss` |
 | Loss of the order that spans 2^32 | recovered with no gap in sequence space | fast retransmission on port 0 and RTO on port 1, SND.NXT wrapped on both | `top_large_tx_wrap_loss` |
 | Orders in flight against the model's cwnd | four SMSS at the open, ssthresh after fast recovery | matched the model | `top_small_tx_fast_rtx` |
 | Timestamps against the model | to the lane | every stamp matched | every `top_*` test |
 | Throttle | exactly N in any W | W - 1 refused, W admitted | `tx_throttle`, `top_small_throttle` |
 | Heartbeat interval of 1 ms | 390,625 cycles at the reset tick step, 48,828 at step 64 | 48,824 to 48,832 cycles between heartbeats at step 64 | `top_small_heartbeat` |
 | Reconnect backoff | waits of F, 2F and F again after LIVE (F = 2 ms, M = 4 ms), each between T - 1 and T ms | at tick step 64, 95,483, 195,312 and 95,430 cycles from the close to the SYN, as the model gave | `top_small_reconnect` |
-| Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,764 cycles after the close for a 1 ms wait, 40 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
+| Reconnect with orders and venue messages in flight | SYN after the model's wait, arms refused until the lost-order sweep ends | SYN 358,749 cycles after the close for a 1 ms wait, 56 arms refused SESSION from the login to the end of the sweep, none accepted with sweep events still due | `top_small_reconnect_inflight` |
 | Reset release to first accepted transfer | stated in the specification | 132 cycles small, 1,028 large | `top_small_reset_access`, `top_large_reset_access` |
 | Last free store block asked for by both ports in one cycle | port 0 gets it (specification section 4.9.1) | port 0's segment held, port 1's dropped and counted, dropped again while the store stayed full and held once it emptied, stream matched the model | `top_large_rx_ooo_last_block` |
 | Last free block taken by both ports with frames of unequal length | the earlier take first, each store word at its take cycle (section 4.9.1) | 200 and 40 bytes, 40 and 200 bytes and 300 and 60 bytes raced, outcomes and ACKs matched the model | `top_large_store_race` |
 | Last free block wanted by both ports in one take cycle | port 0 (section 4.9.1) | port 1's byte in lane 7 one cycle before port 0's in lane 0, both words taking in the same cycle: port 0's segment held, port 1's dropped and counted | `top_large_store_tie` |
-| Replay from three and four messages below the requested sequence | every venue message once on the stream and in the order table (section 5) | 9 duplicates dropped, 42 sequenced messages counted once, strategy stream matched the venue's | `top_small_replay_early`, `top_large_replay_early`, `top_small_replay_random` |
+| Replay from three and four messages below the requested sequence | every venue message once on the stream and in the order table (section 5) | 9 duplicates dropped and 42 sequenced messages counted once small, 9 and 41 large, 14 and 56 in the random run, strategy stream matched the venue's | `top_small_replay_early`, `top_large_replay_early`, `top_small_replay_random` |
 | Message cut by a close and replayed whole | `cut` on the first transfer of the next segment, the partial copy dropped (section 5.2) | every cut found where the model expected it, including after a killed first segment, and no cut without an open message | `top_small_cut_on_close`, `top_large_cut_on_close`, `top_small_cut_none` |
 | Frame of a closed connection waiting behind an order | nothing but the RST leaves after the close (section 5.2) | pure ACK and FIN met a venue RST and a SESSION_CMD reset at 24 offsets, none left | `top_small_close_wait_rst`, `top_small_close_cmd_ack`, `tx_close_pending` |
 | Venue loss, reorder and duplication on both ports | every venue byte once and in order, drained bytes used | every byte once and in order at seeds 1 to 5 | `top_large_rx_ooo_random` and its seeds in `make regress` |
 | TIME-WAIT restart by the venue's FIN sent again | the configured wait runs again from that FIN, in whole milliseconds (specification section 5.1) | at tick step 64, CLOSED 119,804 cycles after the FIN sent again and 193,045 cycles after the first ACK, for a 3 ms wait | `top_small_timer_regs` |
 | Reconnect under loss after the retry limit and after silence | SYN after the model's wait, replay from the next expected sequence | at tick step 64, SYN 46,632 and 97,586 cycles after the two closes for a 1 ms first wait, 28 replayed messages matched the model | `top_small_reconnect_loss` |
-| Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,144 to 1,462 bytes held back at the close, 23 and 103 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
+| Replay across segment boundaries after three reconnects | replayed venue messages reach the stream once, from the next expected sequence | at tick step 16, three rounds with 1,222 to 2,188 bytes held back at the close, 23 and 99 replayed messages of two sessions matched the model | `top_large_reconnect_replay` |
 | Session events at the worst rate of section 5.3 | no event queue overflow with 64-byte segments at the 5-byte gap on both ports, orders sent and every session's timer expiring | 11,700-cycle flood at 99 and 100 frames per 1,000 cycles on each port, 141 order and cancel pairs per port (98 arms refused at the send limit and retried), the heartbeats of all 64 sessions within 500 cycles starting 8,200 cycles into the flood, no segment dropped, queue assertions armed throughout | `top_large_event_worst` |
 | Order-table record rate at the worst mix of section 3.5 | no segment refused for record room | no segment dropped, 2,602 order events matched the model, no venue retransmission | `top_large_ordtab_mix` |
 | Right edge of the receive window | RCV.NXT + RCV.WND never moves left (RFC 9293, section 3.8.6) | checked by the venue peer on every ACK of every top-level test and by the assertion `a_edge_not_left` | every `top_*` test |
+| Venue answer starting right after the engine's frame | SEG.ACK checked against SND.NXT of the frames committed before the answer's header is parsed, a SYN-ACK taken at ISS + 1 once the SYN counts, SEG.ACK above SND.NXT dropped and acknowledged (section 4.6) | 596 cases in each build, answers starting 1 to 18 cycles after the end of the engine's frame, 182 to cancels, 308 to orders with another session's segments or frames on the same port, 66 to SYNs and 40 with SEG.ACK one above SND.NXT, no case failed | `top_*_ack_race_cancel`, `top_*_ack_race_order`, `top_*_ack_race_synack`, `top_*_ack_race_above` |
 | Drained run joining stored segments | decodes as the same bytes delivered live | heartbeat segments joined in one run, a length prefix split at the seam, three ends in one beat, matched the live stream byte for byte | `rx_pair_ooo_join` |
 | RST from the venue in every state | as section 5.5 states | SYN-SENT, ESTABLISHED at and beyond the window, FIN-WAIT-1, FIN-WAIT-2, TIME-WAIT and a reconnect wait matched the model, nothing sent back | `top_small_rst_syn_sent`, `top_small_rst_window`, `top_small_rst_closing` |
 | Reconnect wait capped at the larger of F and M | F, 2F and so on up to the cap | at tick step 64, F = 1 ms and M = 3 ms gave 1, 2, 3 and 3 ms; F = 2 ms and M = 1 ms gave 2 and 2 ms | `top_small_reconnect_cap` |
@@ -205,9 +208,9 @@ and no flag the test did not cause, and every FCS must match zlib's crc32.
 | Two timeouts in a row under loss | second timeout at twice the RTO | 97,656 cycles in the small build, 390,592 cycles in the large build (model 390,625) | `top_small_tx_rto_chain`, `top_large_tx_rto_chain` |
 | Arm across the end of fast recovery | send limit seen at t + 13 after the new ACK (section 3.1) | arm at t + 12 accepted, at t + 13 refused; go check at t + 12 sent, at t + 14 aborted | `top_small_tx_fr_arm` |
 | Template write during an undecided order | aborted with ABORT_TEMPLATE from cycle 0 to the last go cycle (section 6.3) | every write cycle checked | `tx_mtpl_write_undecided` |
-| Lost-order sweep per session | t + 411 small and t + 1,565 large after the login accept's terminate, plus 385 or 1,537 per sweep queued ahead (section 5.6) | 412 and 1,566 alone (one cycle for the payload in the terminate beat), 7 and 63 queued sessions within their bounds | `top_small_sweep_time`, `top_large_sweep_time` |
+| Lost-order sweep per session | t + 411 small and t + 1,565 large after the login accept's terminate, plus 385 or 1,537 per sweep queued ahead (section 5.6) | 411 and 1,565 alone, 7 and 63 queued sessions within their bounds | `top_small_sweep_time`, `top_large_sweep_time` |
 | Timer latency at the worst event rate | at most 672 cycles in the large build with no flag of the session ahead (section 5.3) | 618 cycles at most over 62 sessions, measured to the heartbeat's start character | `top_large_event_worst` |
-| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 95.7 % of lines and 93.8 % of branches, large build 95.1 % and 93.0 %, no exclusion | `make COVERAGE=1 coverage` |
+| Line and branch coverage of the shipped RTL | at least 90 % of lines and of branches per build | small build 96.5 % of lines and 94.8 % of branches, large build 96.0 % and 94.1 %, no exclusion | `make COVERAGE=1 coverage` |
 | Cover points of the test plan | every point hit | 63 of 63, over the CI tests of both builds | `make COVERAGE=1 coverage` |
 | Deframer proof at two sessions | every committed message delivered once, in order and intact, nothing released before its commit, a killed segment leaves its state, replayed duplicates dropped | proved by k-induction (stream and state) with R = N in CI and with any replay number in regress, records bounded at depth 9 in CI and 12 in regress | `make formal`, `make formal-regress` |
 | Retransmit ring proof | appends only on go, none from an aborted frame, frees only on ACK | bounded at depth 24 on a 64-byte ring, contents to depth 15, staged read-back from preloaded rings to depth 19 in regress | `make formal`, `make formal-regress` |
