@@ -62,7 +62,7 @@ whole engine only          ``gy_rst_sync`` only. Its release from the
 ========================== =====================================================
 
 Recovery and removal checks are off in the timing after synthesis, because
-the reset is not yet buffered. The layouts of gy_txsched and gy_txspec in
+the reset is not yet buffered. The layouts of gy_txsched, gy_txspec and gy_rtx in
 section 4.2 time ``rst_n`` as an input of the unit, with recovery and removal
 checked at both corners. The other layouts of section 4 ran on trees whose
 constraints applied the false path in every unit as well, and no figure in
@@ -376,7 +376,7 @@ platform's rules. Hold is repaired by the flow at both corners together,
 to a margin of 20 ps (40 ps for gy_txspec, section 4.4). gy_csr alone is
 placed at 30% utilization, for the reason given in section 4.3. No layout
 recorded here has yet run with that setting. Of the layouts recorded here,
-only those of gy_txsched and gy_txspec ran with the reset timed in the unit
+only those of gy_txsched, gy_txspec and gy_rtx ran with the reset timed in the unit
 (section 2.1).
 
 ``make pnr-u`` runs the flow to its final report and then
@@ -746,15 +746,15 @@ The following were not run on this tree, or did not finish.
 * Large build: ``make synth`` ran on this tree and misses the clock by
   6.7 ps at WC before placement (section 3.2). It was not placed, and no
   large netlist was simulated.
-* Layouts: gy_rtx and gy_frame were killed for lack of memory, gy_csr
+* Layouts: gy_frame was killed for lack of memory, gy_csr
   failed in global routing and its retry at 30% utilization was killed in
   synthesis, and a third layout of gy_ordtab has not been run, all on
   earlier trees (section 4.3). gy_session and gy_tcprx have no size below
   40,000 cells, and no layout below the unit level is set up.
 * Reset release: recovery and removal are not checked before placement, and
   the layouts of gy_time, gy_mac and gy_rxparse took ``rst_n`` of the unit
-  as a false path. The release is timed only in the layouts of gy_txsched
-  and gy_txspec, against the unit budget (section 4.2), and not from
+  as a false path. The release is timed only in the layouts of gy_txsched,
+  gy_txspec and gy_rtx, against the unit budget (section 4.2), and not from
   ``gy_rst_sync`` in the whole engine.
 * Gate level: the reset check of the whole small build (section 5) and the
   two top-level tests of section 6, on seed 1 only, ran on a small netlist

@@ -269,8 +269,8 @@ no negative setup or hold slack at WC and BC (`scripts/pnr_check.sh`).
 | gy_rxparse | PORTS 1, SESSIONS 8 | routed, this tree's RTL with `rst_n` a false path | 10,832 | 1,500.5 um2 | +414.2 ps | +27.2 ps | 0 | `make pnr-gy_rxparse` |
 | gy_txsched | PORTS 1, SESSIONS 8 | routed, this tree | 32,557 | 3,951.9 um2 | +61.1 ps | +18.0 ps | 0 | `make pnr-gy_txsched` |
 | gy_txspec | SESSIONS 2, APPEND_DEPTH 128 | routed, this tree, hold repaired to 40 ps | 36,836 | 4,471.6 um2 | +323.9 ps | +12.7 ps | 0 | `make pnr-gy_txspec` |
+| gy_rtx | PORTS 1, SESSIONS 8 | routed, this tree | 42,851 | 5,606.1 um2 | +483.5 ps | +20.8 ps | 0 | `make pnr-gy_rtx` |
 | gy_frame | SESSIONS 8 | killed twice for lack of memory in detailed routing; +2.8 ps setup after global route on the deframer's carry loop | 37,865 | | | | | `make pnr-gy_frame` |
-| gy_rtx | PORTS 1, SESSIONS 8 | killed for lack of memory in detailed routing; +398.6 ps setup after global route | 44,676 | | | | | `make pnr-gy_rtx` |
 | gy_csr | PORTS 1, SESSIONS 8, ORDERS 512 | failed in global routing, 280 overflows beside its densest pins; a retry at 30% utilization was killed in synthesis | 41,767 | | | | | `make pnr-gy_csr` |
 | gy_ordtab | PORTS 1, SESSIONS 8, ORDERS 512 | earlier tree, stopped in detailed routing with 8,778 violations and falling | 37,297 | | | | | `make pnr-gy_ordtab` |
 | gy_session | none | no size below 40,000 cells (50,865 at 2 sessions) | | | | | | `make pnr-synth-gy_session` |
@@ -294,8 +294,8 @@ gate-gy_toe_small`, on an earlier tree).
 
 This tree is not released as 1.0. Both builds are synthesized from this
 tree, but the large build misses the clock at WC before placement by
-6.7 ps, and the layouts of gy_frame, gy_rtx, gy_csr, gy_ordtab, gy_session
-and gy_tcprx have not finished on this tree (tables above). The unit reset
+6.7 ps, and gy_frame, gy_csr, gy_ordtab, gy_session and gy_tcprx have no
+signed-off layout (tables above). The unit reset
 checks, `make model`, coverage, formal, the regress-only tests and the
 regress proofs ran on this tree. The reset check of the whole small build
 and the top-level tests on its netlist ran on an earlier tree.
@@ -328,6 +328,6 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Synthesis | The large build misses the clock by 6.7 ps at WC before placement, on the path from the template write register `csr_tpl_wr[34]` of gy_csr through the arm checks of gy_txsched and the grant of gy_txspec into the header template forwarding register of port 0's gy_txspec. 579 ps of it is one INVx1 cell that drives 29 loads, because the netlist is timed before any buffer is inserted. Its earlier synthesis, of a tree before the mends of gy_txspec, gy_txsched and five other units, had +70.2 ps on the same path. Neither build was placed whole, so no timing after buffering exists for this path. gy_tcprx_ooo synthesized alone at the large size has -174.9 ps from its input `reset_session` under the unit budget of 768 ps; in the whole build that input is a register output of gy_session. |
 | Acknowledgment check | The receive lane checks SEG.ACK against the frames committed on the port before the segment's header, and gy_session against the commits it has taken before the segment's event. A frame that commits between the two can let the session take an ACK that the lane dropped, and in SYN-SENT open the session without the lane's load of RCV.NXT. Only a peer that acknowledges bytes before they have left can cause it (found by reasoning, no test). |
 | Retransmission at the send limit | A timeout's range that the send limit clips is not resumed when an ACK opens the window during the recovery, because gy_session has already moved its resume point to the end of the range. The clipped bytes are sent again at the next timeout (found by reasoning, no test). |
-| Layout | gy_rxparse, gy_time, gy_mac, gy_txsched and gy_txspec have signed-off layouts (gy_time and gy_mac of earlier trees, gy_mac before the FCS select fix). gy_txspec met hold only after its hold repair margin was raised from 20 to 40 ps: with 20 ps it routed with -3.7 ps of hold at BC. The layouts of gy_frame and gy_rtx were killed for lack of memory in detailed routing, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
+| Layout | gy_rxparse, gy_time, gy_mac, gy_txsched, gy_txspec and gy_rtx have signed-off layouts (gy_time and gy_mac of earlier trees, gy_mac before the FCS select fix). gy_txspec met hold only after its hold repair margin was raised from 20 to 40 ps: with 20 ps it routed with -3.7 ps of hold at BC. The layout of gy_frame was killed for lack of memory in detailed routing on an earlier tree, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
 | Regress seed | `top_small_tx_loss_random_s5` fails: in cycle 250,848 the store model held 7,263 outcomes, more than its limit of 4,096, so its check could not decide. The other 19 seeded runs pass. |
 | Gate level | The reset checks (`make gate`, `make gate-gy_toe_small`) ran on netlists of an earlier tree. Only `order_idle` and `rx_deframe`, on seed 1, ran on the small netlist. No large netlist was simulated, and no formal check compares RTL and netlist, so another fault of the synthesis frontend outside what those tests exercise would not be found. |
