@@ -319,7 +319,7 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Arm check window | Exact only while the hot fields show a commit within 32 cycles, and an entry is dropped after 255 cycles. |
 | RST challenge ACK | The RFC 5961 challenge ACK is not built (specification section 5.5). |
 | Receiving port | A segment whose CAM entry names a port other than its session's own is dropped and counted, driven only by the unit test `tcprx_foreign_port`. |
-| Random loss seeds | The random loss tests on seeds 1 to 4 of the small build drew no timeout, so timeouts under loss are exercised by the directed `tx_rto_chain` tests only. |
+| Random loss seeds | Of the random loss tests of the small build on seeds 1 to 5, only seed 1 drew a timeout (one, on session 0), so timeouts under loss are exercised mostly by the directed `tx_rto_chain` tests. |
 | Capture order | A pure ACK that starts within a few cycles of a venue segment's terminate can be written to the capture after that segment. |
 | Model of closing states | The model learns that a session is CLOSED only from an RST, not from a FIN-WAIT-2 or TIME-WAIT expiry. |
 | Formal depth | The record properties of the deframer are bounded (depth 9 in CI, 12 in regress), the ring contents of gy_rtx are checked to depth 15 on a 64-byte ring only, the staged read-back to depth 19 from preloaded rings with no new data, replay is proved by induction in regress only (CI checks it to depth 8, short of a dropped duplicate's end), the arm wait is bounded at depth 64, and no proof covers store ownership. |
