@@ -330,4 +330,4 @@ also listed in `dv/known_issues.txt`, and open review findings in
 | Retransmission at the send limit | A timeout's range that the send limit clips is not resumed when an ACK opens the window during the recovery, because gy_session has already moved its resume point to the end of the range. The clipped bytes are sent again at the next timeout (found by reasoning, no test). |
 | Layout | gy_rxparse, gy_time, gy_mac, gy_txsched, gy_txspec and gy_rtx have signed-off layouts (gy_time and gy_mac of earlier trees, gy_mac before the FCS select fix). gy_txspec met hold only after its hold repair margin was raised from 20 to 40 ps: with 20 ps it routed with -3.7 ps of hold at BC. The layout of gy_frame was killed for lack of memory in detailed routing on an earlier tree, gy_csr failed in global routing on pin congestion at its left edge (a retry at 30% utilization was killed in synthesis), and gy_ordtab was stopped in detailed routing with its violations falling. gy_frame had +2.8 ps of setup after global routing on the deframer's carry loop. gy_session and gy_tcprx have no size below 40,000 cells (50,865 and 48,173 at 2 sessions). |
 | Regress seed | `top_small_tx_loss_random_s5` fails: in cycle 250,848 the store model held 7,263 outcomes, more than its limit of 4,096, so its check could not decide. The other 19 seeded runs pass. |
-| Gate level | The reset checks (`make gate`, `make gate-gy_toe_small`) ran on netlists of an earlier tree. Only `order_idle` and `rx_deframe`, on seed 1, ran on the small netlist. No large netlist was simulated, and no formal check compares RTL and netlist, so another fault of the synthesis frontend outside what those tests exercise would not be found. |
+| Gate level | The unit reset checks (`make gate`) ran on this tree, but the check of the whole small build (`make gate-gy_toe_small`) and the top-level tests `order_idle` and `rx_deframe`, on seed 1 only, ran on a small netlist of an earlier tree. No large netlist was simulated, and no formal check compares RTL and netlist, so another fault of the synthesis frontend outside what those tests exercise would not be found. |
