@@ -196,7 +196,9 @@ to cores 0 and 1 of an 8-core machine while a layout, a synthesis and the
 regress-only tests ran on cores 2 to 7. The other run was pinned to cores
 2 to 7 after it, while the layout and one regress seed ran on cores 0 and
 1, so it stands for the 8-core budget with two cores fewer. Both figures
-are upper bounds, and both runs passed.
+are upper bounds. A last run with all 8 cores and nothing else on the
+machine was of the tree with only documents and the known-issue list
+changed since. All three runs passed.
 
 .. table:: Measured runs of .ci/run
 
@@ -205,6 +207,7 @@ are upper bounds, and both runs passed.
    ==================================== ============ =========== ==========
    6 cores, ``taskset -c 2-7``          862 s        3,866 s     1,800 s
    2 cores, ``taskset -c 0,1``          1,921 s      3,728 s     4,500 s
+   8 cores, alone                       793 s        4,416 s     1,800 s
    ==================================== ============ =========== ==========
 
 The CPU time is user and system time from ``/usr/bin/time`` around the

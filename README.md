@@ -71,15 +71,17 @@ profile of the simulators and the CI budget, and Gauley-TOE Formal Proofs
 one 8-core machine: the 2-core run pinned to cores 0 and 1 while a layout,
 a synthesis and the regress-only tests ran on the other six, and then a
 run pinned to cores 2 to 7, which stands for the 8-core case with two cores
-fewer, while the layout and one regress seed ran on cores 0 and 1. Both
-figures are upper bounds:
+fewer, while the layout and one regress seed ran on cores 0 and 1, so
+those two figures are upper bounds. The third run, of a tree that differs
+from this one in documents only, had the machine to itself:
 
 | Run | Wall time | CPU time | Budget |
 |---|---|---|---|
 | 6 cores, `taskset -c 2-7 bash .ci/run` | 862 s (14.4 min) | 3,866 s | 30 min on 8 cores |
 | 2 cores, `taskset -c 0,1 bash .ci/run` | 1,921 s (32.0 min) | 3,728 s | 75 min |
+| 8 cores, `bash .ci/run`, alone on the machine | 793 s (13.2 min) | 4,416 s | 30 min on 8 cores |
 
-Both runs passed. `make regress` (outside CI) was run on this tree as its
+All three runs passed. `make regress` (outside CI) was run on this tree as its
 regress-only targets (Gauley-TOE Verification, section 1.7): all passed but
 one seed, listed under Known issues.
 
